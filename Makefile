@@ -1,0 +1,55 @@
+# =============================================================================
+# Makefile : lint, test, elaboration, coverage, formal, mutants and layout
+# =============================================================================
+
+SHELL      := /bin/bash
+PYTHON     ?= python3
+BUILD      ?= build
+JOBS       ?= $(shell nproc)
+BUILDS     := inv_fce_nic inv_fce_lookup
+POINTS     := min default max slice4
+
+export TMPDIR ?= /tmp
+
+.PHONY: all ci lint test elab coverage formal mutants synth pnr clean
+
+all: ci
+
+ci: lint test elab
+
+# -----------------------------------------------------------------------------
+# Lint: Verilator -Wall and slang on each shipped build
+# -----------------------------------------------------------------------------
+lint:
+	@set -e; for build in $(BUILDS); do \
+	  echo "lint verilator $$build"; \
+	  verilator --lint-only -Wall --top-module $$build \
+	    lint/verilator.vlt -F rtl/$$build.f; \
+	  echo "lint slang $$build"; \
+	  slang --top $$build -F rtl/$$build.f -Weverything \
+	    $$(grep -v '^#' lint/slang.waivers | cut -d' ' -f1); \
+	done
+
+# -----------------------------------------------------------------------------
+# Simulation
+# -----------------------------------------------------------------------------
+test:
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) $(TESTS)
+
+# -----------------------------------------------------------------------------
+# Elaboration: latches, loops, undriven and multiply driven nets
+# -----------------------------------------------------------------------------
+elab:
+	@set -e; mkdir -p $(BUILD)/elab; for build in $(BUILDS); do \
+	  echo "elab $$build"; \
+	  yosys -q -l $(BUILD)/elab/$$build.log -c syn/elab.tcl -- $$build; \
+	done
+
+# -----------------------------------------------------------------------------
+# Layout flow, outside CI
+# -----------------------------------------------------------------------------
+synth pnr:
+	$(MAKE) -C syn $@
+
+clean:
+	rm -rf $(BUILD)
