@@ -41,6 +41,7 @@ package inv_pkg;
 
   localparam int unsigned BEAT_W      = 512;
   localparam int unsigned KEEP_W      = BEAT_W / 8;
+  localparam int unsigned TUSER_W     = 1 + RULE_ID_W;
 
   // frame limits, in stream bytes without FCS
   localparam int unsigned MIN_FRAME_BYTES = 60;
@@ -59,6 +60,15 @@ package inv_pkg;
   localparam int unsigned TCAM_LAT       = 12;
   // inv_lookup key input to registered result, at every parameter point
   localparam int unsigned LOOKUP_LATENCY = 20;
+  // rx beat in cycle t leaves inv_ingress on beat_o in cycle t + INGRESS_BEAT_LAT
+  localparam int unsigned INGRESS_BEAT_LAT = 2;
+  // a frame's key leaves inv_ingress at most this many cycles after its first beat
+  localparam int unsigned INGRESS_KEY_LAT  = 5;
+  // key arbiter: key in cycle t is issued by cycle t + ARB_MAX_LAT at line rate
+  localparam int unsigned ARB_MAX_LAT      = 2;
+  // a result reaches inv_edit at most this many cycles after its frame's first
+  // rx beat, under line-rate input
+  localparam int unsigned RESULT_DEADLINE  = INGRESS_KEY_LAT + ARB_MAX_LAT + LOOKUP_LATENCY + 1;
 
   // ===========================================================================
   // Key
