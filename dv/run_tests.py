@@ -71,7 +71,7 @@ def build(tb, point, build_root, coverage):
     out.mkdir(parents=True, exist_ok=True)
     top = f"tb_{tb}"
     cmd = ["verilator", "--binary", "--timing", "--assert", "-j", "2",
-           "-O2", "--x-assign", "unique", "--x-initial", "unique",
+           "-O2", "--x-assign", "unique", "--x-initial", "unique", "--timescale", "1ns/1ps",
            "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-UNOPTFLAT",
            "--top-module", top, "-Mdir", str(out / "obj"), "-o", top,
            "-F", str(TB_DIR / tb / "files.f")]
@@ -121,7 +121,7 @@ def main():
         print("no tests selected")
         print("0 passed, 1 failed")
         return 1
-    build_root = pathlib.Path(args.build_root)
+    build_root = pathlib.Path(args.build_root).resolve()
     if args.coverage:
         build_root = build_root.parent / "cov"
 

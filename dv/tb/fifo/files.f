@@ -1,0 +1,2 @@
+-F ../../../rtl/common/common.f
+tb_fifo.sv
