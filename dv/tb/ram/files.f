@@ -1,2 +1,3 @@
 -F ../../../rtl/common/common.f
+ram_check.sv
 tb_ram.sv

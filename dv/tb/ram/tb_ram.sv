@@ -1,167 +1,48 @@
 // =============================================================================
-// tb_ram.sv : RAM wrapper test, single-port and 1R1W
+// tb_ram.sv : RAM wrapper test over several shapes
 // =============================================================================
 
 `timescale 1ns / 1ps
 
 module tb_ram;
 
-  localparam int unsigned DEPTH  = 256;
-  localparam int unsigned WIDTH  = 72;
-  localparam int unsigned ADDR_W = $clog2(DEPTH);
-  localparam int unsigned CYCLES = 20000;
+  localparam int unsigned SHAPES = 4;
 
   logic clk = 1'b0;
-  logic rst_n;
 
   always #1 clk = ~clk;
 
-  int unsigned checks;
-  int unsigned errors;
+  logic        [SHAPES-1:0] done;
+  int unsigned              checks [SHAPES];
+  int unsigned              errors [SHAPES];
 
-  task automatic check(input bit cond, input string what);
-    checks++;
-    if (!cond) begin
-      errors++;
-      $display("ERROR %0t: %s", $time, what);
-    end
-  endtask
-
-  // ---------------------------------------------------------------------------
-  // Devices
-  // ---------------------------------------------------------------------------
-  logic              sp_req;
-  logic              sp_we;
-  logic [ADDR_W-1:0] sp_addr;
-  logic [WIDTH-1:0]  sp_wdata;
-  logic [WIDTH-1:0]  sp_rdata;
-
-  inv_ram_sp #(
-    .DEPTH (DEPTH),
-    .WIDTH (WIDTH)
-  ) u_sp (
-    .clk_i   (clk),
-    .rst_ni  (rst_n),
-    .req_i   (sp_req),
-    .we_i    (sp_we),
-    .addr_i  (sp_addr),
-    .wdata_i (sp_wdata),
-    .rdata_o (sp_rdata)
-  );
-
-  logic              dp_we;
-  logic [ADDR_W-1:0] dp_waddr;
-  logic [WIDTH-1:0]  dp_wdata;
-  logic              dp_re;
-  logic [ADDR_W-1:0] dp_raddr;
-  logic [WIDTH-1:0]  dp_rdata;
-
-  inv_ram_1r1w #(
-    .DEPTH (DEPTH),
-    .WIDTH (WIDTH)
-  ) u_dp (
-    .clk_i   (clk),
-    .rst_ni  (rst_n),
-    .we_i    (dp_we),
-    .waddr_i (dp_waddr),
-    .wdata_i (dp_wdata),
-    .re_i    (dp_re),
-    .raddr_i (dp_raddr),
-    .rdata_o (dp_rdata)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Models
-  // ---------------------------------------------------------------------------
-  logic [WIDTH-1:0] sp_model [DEPTH];
-  logic [WIDTH-1:0] dp_model [DEPTH];
-  logic [WIDTH-1:0] sp_expect;
-  logic [WIDTH-1:0] dp_expect;
-  bit               sp_expect_valid;
-  bit               dp_expect_valid;
-  bit               saw_same_addr;
-
-  function automatic logic [WIDTH-1:0] random_word();
-    return {$urandom, $urandom, $urandom};
-  endfunction
-
-  always @(posedge clk) begin
-    if (sp_expect_valid) check(sp_rdata == sp_expect, "single-port read data");
-    if (dp_expect_valid) check(dp_rdata == dp_expect, "1R1W read data");
-    sp_expect_valid <= 1'b0;
-    dp_expect_valid <= 1'b0;
-    if (sp_req && !sp_we) begin
-      sp_expect       <= sp_model[sp_addr];
-      sp_expect_valid <= 1'b1;
-    end
-    if (sp_req && sp_we) sp_model[sp_addr] <= sp_wdata;
-    if (dp_re) begin
-      dp_expect       <= dp_model[dp_raddr];
-      dp_expect_valid <= 1'b1;
-    end
-    if (dp_we) dp_model[dp_waddr] <= dp_wdata;
-    if (dp_we && dp_re && dp_waddr == dp_raddr) saw_same_addr = 1'b1;
-  end
+  // flops, one 256-deep macro stack, narrow deep tiles, shallow wide tiles
+  ram_check #(.DEPTH(32),   .WIDTH(40))  u_small  (.clk(clk), .done(done[0]), .checks(checks[0]), .errors(errors[0]));
+  ram_check #(.DEPTH(256),  .WIDTH(300)) u_medium (.clk(clk), .done(done[1]), .checks(checks[1]), .errors(errors[1]));
+  ram_check #(.DEPTH(4096), .WIDTH(100)) u_deep   (.clk(clk), .done(done[2]), .checks(checks[2]), .errors(errors[2]));
+  ram_check #(.DEPTH(64),   .WIDTH(520)) u_wide   (.clk(clk), .done(done[3]), .checks(checks[3]), .errors(errors[3]));
 
   initial begin
-    checks = 0;
-    errors = 0;
-    sp_req = 1'b0;
-    sp_we = 1'b0;
-    sp_addr = '0;
-    sp_wdata = '0;
-    dp_we = 1'b0;
-    dp_re = 1'b0;
-    dp_waddr = '0;
-    dp_raddr = '0;
-    dp_wdata = '0;
-    sp_expect_valid = 1'b0;
-    dp_expect_valid = 1'b0;
-    rst_n = 1'b0;
-    repeat (2) @(posedge clk);
-    #0.1 rst_n = 1'b1;
-
-    // initialize both through their write ports, back to back
-    for (int addr = 0; addr < DEPTH; addr++) begin
-      sp_req = 1'b1; sp_we = 1'b1; sp_addr = ADDR_W'(addr); sp_wdata = random_word();
-      dp_we = 1'b1; dp_waddr = ADDR_W'(addr); dp_wdata = random_word();
-      @(posedge clk);
-      #0.1;
+    int unsigned total_checks;
+    int unsigned total_errors;
+    wait (&done);
+    total_checks = 0;
+    total_errors = 0;
+    for (int shape = 0; shape < SHAPES; shape++) begin
+      total_checks += checks[shape];
+      total_errors += errors[shape];
     end
-
-    // random traffic; a narrow address window forces same-address collisions
-    for (int cycle = 0; cycle < CYCLES; cycle++) begin
-      int unsigned window;
-      window = (cycle < CYCLES / 2) ? DEPTH : 4;
-      sp_req   = $urandom_range(3) != 0;
-      sp_we    = $urandom_range(1);
-      sp_addr  = ADDR_W'($urandom_range(window - 1));
-      sp_wdata = random_word();
-      dp_we    = $urandom_range(1);
-      dp_re    = $urandom_range(3) != 0;
-      dp_waddr = ADDR_W'($urandom_range(window - 1));
-      dp_raddr = ADDR_W'($urandom_range(window - 1));
-      dp_wdata = random_word();
-      @(posedge clk);
-      #0.1;
-    end
-    sp_req = 1'b0;
-    dp_we = 1'b0;
-    dp_re = 1'b0;
-    repeat (2) @(posedge clk);
-    check(saw_same_addr, "read and write of one address in one cycle seen");
-
-    if (errors == 0) begin
-      $display("TEST PASSED checks=%0d", checks);
+    if (total_errors == 0) begin
+      $display("TEST PASSED checks=%0d", total_checks);
     end else begin
-      $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
+      $display("TEST FAILED errors=%0d checks=%0d", total_errors, total_checks);
       $fatal(1);
     end
     $finish;
   end
 
   initial begin
-    #200000;
+    #400000;
     $display("TEST FAILED watchdog");
     $fatal(1);
   end
