@@ -53,3 +53,9 @@ synth pnr:
 
 clean:
 	rm -rf $(BUILD)
+
+# -----------------------------------------------------------------------------
+# Mutants: deliberate one-line test bugs, each run on a copy
+# -----------------------------------------------------------------------------
+mutants:
+	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)
