@@ -1,0 +1,156 @@
+=============
+Design review
+=============
+
+The architecture was reviewed against the requirements before design work
+started, by working concrete cases through it: requests meeting on one
+rule or queue, full queues, errors at the limits, and the cycle budgets.
+Each fault found is listed below with its failing case, its severity, the
+fix now in the design and the test that covers it. DR-1 to DR-10 come from
+the review of the first plan and DR-11 to DR-15 from the review of the
+revised plan. A test is named as ``testbench/test``.
+
+.. list-table:: Review findings
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - DR-1
+     - Input beyond line-rate spacing backs up a port's key FIFO. A frame
+       dropped as late still has its key looked up, so the next frame takes
+       its result and every later frame is shifted until reset. The retired
+       sequence also stops, so later deletes never complete.
+     - high
+     - Key, result and frame completion carry the port's frame sequence
+       number. The delay-line head discards stale results and every frame
+       retires its number, delivered or dropped.
+     - ``fce_nic/late_burst``
+   * - DR-2
+     - A modify writes the action in one free cycle and the priority in a
+       later one. Frames looked up in between get the old priority with the
+       new action, a rule that never existed.
+     - high
+     - Updates ride keyless slots, and a command writes its action from
+       the same slot as its match change, at the stage where keys read the
+       action. Every command has one commit point.
+     - ``lookup/modify_mix``
+   * - DR-3
+     - The lookup variant fed a key every cycle reads every table every
+       cycle. Inserts never write, the command FIFO fills, and statistics
+       reads and aging scans never start.
+     - high
+     - The key input has a ready, held low one cycle in three by default.
+       The RESERVE register sets the reservation, and with 0 the user must
+       leave idle cycles.
+     - ``fce_lookup/reserve_updates``
+   * - DR-4
+     - With frame counter updates every third cycle and a fixed
+       read-to-write distance, other counter operations find almost no
+       free read and write pair. An aging pass grows about twentyfold and a
+       STATS_READ waits over 100 cycles.
+     - high
+     - Counter reads start on even cycles and writes land on odd cycles. A
+       frame update waits at most one cycle, and 0.169 operation per cycle
+       is left per lane at line rate.
+     - ``fce_nic/stats_under_load``
+   * - DR-5
+     - In the lookup variant a lane chosen by cycle parity puts keys on
+       every even cycle all in lane 0, at its full capacity, so host reads,
+       clears and scans never start.
+     - high
+     - The lane toggles on every hit.
+     - ``fce_lookup/lane_toggle``
+   * - DR-6
+     - A retried insert of an installed key rewrites its action and zeroes
+       its live counters before returning EXISTS. An insert that returns
+       FULL leaves an active idle timer that later reports a rule that was
+       never installed.
+     - medium
+     - The insert first checks for the key and secures a place. Counters,
+       idle timer, match entry and action are written only after, and a
+       failing status changes nothing.
+     - ``exact_path/insert_exists``, ``exact_path/insert_full``
+   * - DR-7
+     - Rewriting the valid ternary slot of the only rule for a flow
+       invalidates it for the whole column rewrite, about 750 cycles, and
+       its frames miss.
+     - medium
+     - TCAM_WRITE accepts only an invalid slot (BUSY otherwise).
+       TCAM_MODIFY changes priority, action and timeout without a rewrite.
+       A match change is written into a free slot that retires the old one
+       at its commit point.
+     - ``tcam_path/write_busy``, ``fce_nic/tcam_retire_hitless``
+   * - DR-8
+     - A TCAM_WRITE with a retire slot completes at once. The host reuses
+       the retired rule ID for an exact insert, and frames that hit the
+       retired slot just before read the new action and count into the
+       cleared counters.
+     - medium
+     - Every command that takes a rule out of the tables, TCAM_WRITE with
+       a retire slot included, completes only after drain.
+     - ``fce_nic/retire_reuse``
+   * - DR-9
+     - With a 256-beat output FIFO and every admission reserving 145
+       beats, the frame after a 9,216-byte frame finds 115 beats free and
+       is dropped as output-full with the sink ready.
+     - medium
+     - The output FIFO has 512 beats. A cut-through frame is admitted
+       against its known length plus one beat for a push, and only a
+       store-and-forward frame reserves the maximum frame.
+     - ``fce_nic/jumbo``
+   * - DR-10
+     - Both ports miss in the same cycle and their two records need two
+       writes per cycle into one FIFO, so one is lost although both buckets
+       hold tokens.
+     - medium
+     - Each port builds its records in its own FIFO and a round-robin
+       merge forwards whole records. The two buckets together are limited
+       to the stream's one beat per cycle.
+     - ``fce_nic/exc_both_ports``
+   * - DR-11
+     - A frame longer than 9,216 bytes would fill the output FIFO beyond
+       the maximum-frame reservation, overrunning it or blocking the port.
+     - medium
+     - An oversize frame is dropped whole at ingress at the beat that
+       passes 9,216 bytes and counted in DROP_OVERSIZE. The rest of it up
+       to tlast is discarded, so it never takes more than the maximum-frame
+       room.
+     - ``fce_nic/oversize``
+   * - DR-12
+     - Lengths counted with and without the FCS disagree between units, so
+       60- and 61-byte frames could be dropped as runts and byte counters
+       differ by four per frame.
+     - medium
+     - Every length and byte counter is in stream bytes without the FCS. A
+       runt is shorter than 60 bytes, so 60- and 61-byte frames are
+       classified.
+     - ``ingress/runt_limits``
+   * - DR-13
+     - Closely spaced one-beat frames on one port, each with a VLAN push,
+       leave the editor more beats than arrive and overflow the path to
+       the editor or the counter operations.
+     - medium
+     - An elastic FIFO sits before each editor and a frame-op FIFO before
+       each counter lane. A frame that finds either without room is dropped
+       whole as late before its completion is raised.
+     - ``fce_nic/push_burst``
+   * - DR-14
+     - A burst of exception records within the bucket's burst is refused
+       because a three-beat record buffer per port holds one record only.
+     - medium
+     - Each port has a record FIFO that holds a full token burst of 8
+       records, so records within the burst are never refused for room.
+     - ``fce_nic/exc_burst``
+   * - DR-15
+     - A completion posted between the driver's queue read and its write
+       clearing a latched completion interrupt is left without an
+       interrupt.
+     - medium
+     - The completion-ready and event-ready causes follow queue occupancy
+       and cannot be cleared by a write. Only error causes are latched and
+       cleared by writing one, and a new error in the clearing cycle wins.
+     - ``ctrl/irq_level_race``

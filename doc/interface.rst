@@ -1,0 +1,1089 @@
+=====================================
+Inverness-FCE interface specification
+=====================================
+
+1. Overview
+===========
+
+Inverness-FCE classifies received Ethernet frames against exact and ternary
+rule tables, applies the winning rule's action and header rewrite, keeps
+per-rule counters and idle timers, and reports misses to the host. Rules are
+installed by commands written over AXI4-Lite.
+
+1.1 Variants
+------------
+
+Two top levels are built from the same units.
+
+``inv_fce_nic``
+  Two receive ports (rx0, rx1) from the MACs, one transmit port per receive
+  port toward receive DMA, an exception stream toward the host, AXI4-Lite
+  control and an interrupt. Every frame is parsed into a key, classified,
+  edited and delivered or dropped.
+
+``inv_fce_lookup``
+  A key and metadata in, a result out, up to one per cycle, with the same
+  tables, counters, aging and control but no parser, editor or packet path.
+
+1.2 Parameters
+--------------
+
+Both tops take the parameters below. Every other size follows from them.
+
+=================  =============================  =======
+Parameter          Range                          Default
+=================  =============================  =======
+NUM_BANKS          2 to 8                         4
+BANK_ENTRIES       1,024 to 16,384, power of two  8,192
+TCAM_ENTRIES       64 to 2,048, power of two      512
+TCAM_SLICE_BITS    8 or 4                         8
+=================  =============================  =======
+
+Each bank is an exact table with its own mask profile, so NUM_BANKS is also
+the number of profiles. Rules are named by a rule ID chosen by the host in
+the range 0 to RULE_IDS - 1, where RULE_IDS = NUM_BANKS x BANK_ENTRIES +
+TCAM_ENTRIES (33,280 at the default point). A bank holds BANK_ENTRIES
+entries in two half tables (A and B) of BANK_ENTRIES / 8 buckets of 4 ways,
+plus a stash of 8 entries. TCAM_SLICE_BITS changes area and timing only and
+is not visible at the ports.
+
+1.3 Clock and reset
+-------------------
+
+The block has one clock, ``clk_i`` (450 MHz target), and one active-low
+reset, ``rst_ni``. The reset is asserted asynchronously and released
+synchronously inside the block through a two-stage synchronizer. Section 13
+gives what the reset does.
+
+2. Ports
+========
+
+2.1 inv_fce_nic
+---------------
+
+The nic variant has the ports below. ``N`` is 0 or 1 and every rx and tx
+port exists twice.
+
+=========================  ===  =====  ==========================================
+Port                       Dir  Width  Description
+=========================  ===  =====  ==========================================
+clk_i                      in   1      clock
+rst_ni                     in   1      reset, active low
+s_axis_rxN_tvalid_i        in   1      beat valid (no tready, never stalled)
+s_axis_rxN_tdata_i         in   512    frame data
+s_axis_rxN_tkeep_i         in   64     byte enables
+s_axis_rxN_tlast_i         in   1      last beat of a frame
+s_axis_rxN_tuser_i         in   1      MAC error, sampled with tlast only
+m_axis_txN_tvalid_o        out  1      beat valid
+m_axis_txN_tready_i        in   1      sink ready
+m_axis_txN_tdata_o         out  512    edited frame data
+m_axis_txN_tkeep_o         out  64     byte enables
+m_axis_txN_tlast_o         out  1      last beat of a frame
+m_axis_txN_tdest_o         out  8      output queue
+m_axis_txN_tuser_o         out  19     [18] hit, [17:0] rule ID
+m_axis_exc_tvalid_o        out  1      exception record beat valid
+m_axis_exc_tready_i        in   1      sink ready
+m_axis_exc_tdata_o         out  512    record data
+m_axis_exc_tkeep_o         out  64     byte enables
+m_axis_exc_tlast_o         out  1      last beat of a record
+s_axil_*                   n/a  n/a    AXI4-Lite slave, 12-bit address, 32-bit data
+irq_o                      out  1      interrupt, level, active high
+=========================  ===  =====  ==========================================
+
+The AXI4-Lite slave has the full set of AXI4-Lite signals (``awvalid``,
+``awready``, ``awaddr``, ``awprot``, ``wvalid``, ``wready``, ``wdata``,
+``wstrb``, ``bvalid``, ``bready``, ``bresp``, ``arvalid``, ``arready``,
+``araddr``, ``arprot``, ``rvalid``, ``rready``, ``rdata``, ``rresp``), each
+named ``s_axil_<signal>_i`` or ``s_axil_<signal>_o`` by direction.
+
+2.2 inv_fce_lookup
+------------------
+
+The lookup variant has the ports below, with the same clock, reset,
+AXI4-Lite slave and interrupt as the nic.
+
+=================  ===  =====  ===============================================
+Port               Dir  Width  Description
+=================  ===  =====  ===============================================
+key_valid_i        in   1      key offered
+key_ready_o        out  1      key accepted when both are high
+key_i              in   256    key, layout of section 3.1
+key_meta_i         in   32     user metadata, returned with the result
+key_len_i          in   14     byte count added to the rule's byte counter
+res_valid_o        out  1      result valid, no backpressure
+res_hit_o          out  1      a rule matched
+res_rule_id_o      out  18     winning rule ID, 0 on a miss
+res_prio_o         out  16     winning priority, 0 on a miss
+res_action_o       out  234    action of the rule (section 5.1), 0 on a miss
+res_meta_o         out  32     key_meta_i of the key
+=================  ===  =====  ===============================================
+
+2.3 Stream rules
+----------------
+
+Every AXI4-Stream port of the nic carries frames as they appear on the wire
+after the preamble and without the FCS. Byte 0 of a frame is
+``tdata[7:0]`` of its first beat, byte 1 is ``tdata[15:8]``, and so on.
+``tkeep`` is contiguous from bit 0, all ones on every beat but the last,
+and has at least one bit set. Beats of one frame may be separated by idle
+cycles. A frame's length is its number of stream bytes, so a minimum
+Ethernet frame (64 bytes with FCS) is 60 bytes long here.
+
+The rx ports have no ready and are never stalled. Input that breaks these
+rules is not checked and its handling is not specified. The tx and exc
+ports follow the AXI4-Stream handshake, so a beat is held until it is
+accepted. On tx, ``tdest`` and ``tuser`` are constant over all beats of a
+frame. ``tdest`` is the output queue and ``tuser`` is {hit, rule ID} of the
+frame's classification, {0, 0} for a miss.
+
+3. Key
+======
+
+3.1 Key layout
+--------------
+
+Every frame is classified by a 256-bit key built from the OpenFlow 1.0
+field list. The fields are packed from bit 255 down in the order below.
+Multi-byte fields are in network byte order, the first byte on the wire
+being the most significant.
+
+=======  ================  =======  ==============================================
+Number   Field             Bits     Content
+=======  ================  =======  ==============================================
+0        in_port           255:240  receive port, 0 or 1
+1        eth_src           239:192  source MAC address (bytes 6 to 11)
+2        eth_dst           191:144  destination MAC address (bytes 0 to 5)
+3        eth_type          143:128  EtherType after all VLAN tags
+4        vlan_id           127:116  VID of the outer tag, 0 when untagged
+5        vlan_pcp          115:113  PCP of the outer tag, 0 when untagged
+6        ip_src            112:81   IPv4 source address
+7        ip_dst            80:49    IPv4 destination address
+8        ip_proto          48:41    IPv4 protocol
+9        ip_tos            40:35    DSCP, the upper 6 bits of the TOS byte
+10       l4_src            34:19    TCP or UDP source port, ICMP type
+11       l4_dst            18:3     TCP or UDP destination port, ICMP code
+12       flags             2:0      [2] vlan_tagged, [1] ip_fragment,
+                                    [0] header_malformed
+=======  ================  =======  ==============================================
+
+The field number is the bit of the field-enable map of a profile (section
+4.1). All 3 flag bits are enabled together by field 12.
+
+3.2 Parser
+----------
+
+The nic builds the key of every frame from its first 128 bytes. In the
+rules below ``L`` is the frame length and ``byte(n)`` the frame's byte n.
+
+Ethernet and VLAN. eth_dst is bytes 0 to 5, eth_src bytes 6 to 11, and the
+first EtherType is bytes 12 and 13. An EtherType of 0x8100 or 0x88A8 is a
+VLAN tag. Up to two tags are parsed. The first tag is the outer tag and
+sets vlan_tagged, vlan_pcp (TCI bits 15:13) and vlan_id (TCI bits 11:0).
+The second tag's TCI is ignored. eth_type is the EtherType that follows the
+last parsed tag, so a third tag leaves eth_type = 0x8100 or 0x88A8 and the
+frame is not IPv4. The IPv4 header, if any, starts at offset ``o`` = 14, 18
+or 22 for zero, one or two tags.
+
+IPv4. The frame is IPv4 when eth_type = 0x0800. Its header is valid when
+the version (upper nibble of byte(o)) is 4, the IHL (lower nibble of
+byte(o)) is at least 5, and o + 4 x IHL <= L. A valid header gives the
+fields below.
+
+=============  ===============================================================
+Field          Source
+=============  ===============================================================
+ip_tos         byte(o+1)[7:2]
+ip_proto       byte(o+9)
+ip_src         bytes o+12 to o+15
+ip_dst         bytes o+16 to o+19
+ip_fragment    1 when MF (byte(o+6) bit 5) is set or the fragment offset
+               {byte(o+6)[4:0], byte(o+7)} is not zero
+=============  ===============================================================
+
+The total length and header checksum fields are not checked, and IPv4
+options are skipped by the IHL.
+
+L4. The L4 header starts at p = o + 4 x IHL. In a non-first fragment
+(offset not zero) l4_src and l4_dst are zero and nothing past the IPv4
+header is read. Otherwise the fields below are taken when the frame holds
+the L4 header's fixed part.
+
+========  =============  ====================  ====================
+ip_proto  Required size  l4_src                l4_dst
+========  =============  ====================  ====================
+6 (TCP)   p + 20 <= L    bytes p, p+1          bytes p+2, p+3
+17 (UDP)  p + 8 <= L     bytes p, p+1          bytes p+2, p+3
+1 (ICMP)  p + 4 <= L     {0x00, byte(p)} type  {0x00, byte(p+1)} code
+other     none           0                     0
+========  =============  ====================  ====================
+
+Malformed headers. header_malformed is set in the two cases below, and
+the fields named are forced to zero.
+
+=========================================  ====================================
+Case                                       Fields forced to zero
+=========================================  ====================================
+IPv4 header not valid (version not 4, IHL  ip_src, ip_dst, ip_proto, ip_tos,
+below 5, or header cut by the frame end)   l4_src, l4_dst, ip_fragment
+valid IPv4 header, TCP, UDP or ICMP        l4_src, l4_dst (IPv4 fields kept)
+without its required size
+=========================================  ====================================
+
+Other frames. When eth_type is not 0x0800 every IPv4 and L4 field,
+ip_fragment and header_malformed are zero. in_port is the port number (0
+or 1). Ethernet and VLAN fields are always filled because every classified
+frame holds at least 60 bytes. The deepest header field read is the TCP
+header end at byte 101 (two tags, 40 bytes of IPv4 options), so L4 ports
+may lie in the second beat.
+
+In the lookup variant there is no parser. ``key_i`` is used as given,
+including in_port and the flags.
+
+4. Classification
+=================
+
+Every key is looked up in all banks and in the ternary table in one lookup
+cycle. The result is the matching rule of highest priority, or a miss.
+
+4.1 Profiles and exact banks
+----------------------------
+
+Bank b has profile b. A profile holds a 13-bit field-enable map (bit n
+enables field number n of section 3.1), a source and a destination prefix
+length (0 to 32) and a 32-bit hash seed. Its mask is ``profile_mask`` of
+the shared package: every bit of an enabled field is 1 and every bit of a
+disabled field is 0, except that ip_src and ip_dst keep only their leading
+``src_prefix`` or ``dst_prefix`` bits (a prefix of 0 masks the whole
+address). After reset every profile is all zero, so every key masks to zero
+in every bank.
+
+An entry holds a masked key, a rule ID and a priority. Bank b matches key K
+when one of its entries holds K & mask_b. A bank holds each masked key at
+most once, so a bank gives at most one match. The host may give keys
+unmasked in commands, and the bank masks them with its profile.
+
+The bucket of a masked key M is chosen by a CRC-32C hash with the bank's
+seed. The hash is computed bit by bit, starting from the seed, with the
+reflected polynomial 0x82F63B78, feeding key bit 255 first down to bit 0,
+and without final inversion::
+
+  crc = seed
+  for i = 255 downto 0:
+      feedback = crc[0] xor M[i]
+      crc = (crc >> 1) xor (feedback ? 0x82F63B78 : 0)
+
+With R = log2(BANK_ENTRIES / 8) row bits, the entry lives in bucket
+``crc[R-1:0]`` of half A, in bucket ``crc[16+R-1:16]`` of half B, or in the
+stash. These are ``crc32c_key``, ``bucket_a`` and ``bucket_b`` of the shared
+package. As a check value, seed 0x12345678 and the key
+0x0001000000000000000000000000080000001400000214000004220026900280
+(in_port 1, eth_type 0x0800, ip_src 10.0.0.1, ip_dst 10.0.0.2, UDP, ports
+1234 and 80, every other field 0) give crc = 0x56CF8293, bucket 0x293 of
+half A and 0x2CF of half B at the default size. The placement of entries is visible only through FULL completions
+(section 9). With random keys each bank reaches at least 90% occupancy
+before its first FULL.
+
+4.2 Ternary entries
+-------------------
+
+The ternary table has TCAM_ENTRIES slots. A valid slot s holds a 256-bit
+value, a 256-bit mask, a priority and a rule ID. It matches key K when
+``((K xor value) & mask) == 0``, so a mask bit of 1 means the bit must
+match. Invalid slots never match.
+
+4.3 Resolution
+--------------
+
+Among the matching bank entries and ternary slots, the one of highest
+priority (16-bit, unsigned, larger wins) gives the result. Ties are broken
+in a fixed order: a lower bank wins over a higher bank, any bank wins over
+the ternary table, and a lower ternary slot wins over a higher one.
+
+The result has the fields below.
+
+========  ==========================================  ==============
+Field     Hit                                         Miss
+========  ==========================================  ==============
+hit       1                                           0
+rule_id   rule ID of the winner                       0
+prio      priority of the winner                      0
+action    action of rule_id, as last written          all zero
+========  ==========================================  ==============
+
+The action is stored per rule ID, so it follows the rule when the exact
+engine moves its entry. The host must not give the same rule ID to two
+installed rules. The block does not check this, and two such rules share
+one action and one set of counters.
+
+5. Actions
+==========
+
+5.1 Action word
+---------------
+
+An action is the 234-bit packed word below (``inv_action_t``). Bit 0 is the
+least significant bit of command register ACT0.
+
+===========  ========  ======================================================
+Field        Bits      Meaning
+===========  ========  ======================================================
+kind         233:232   0 FORWARD, 1 DROP, 2 TO_HOST, 3 reserved (not used)
+queue        231:224   output queue (tdest)
+vlan_op      223:222   0 KEEP, 1 SET, 2 PUSH, 3 POP
+vlan_tci     221:206   TCI for SET and PUSH
+set_eth_src  205       rewrite eth_src
+eth_src      204:157   new source MAC
+set_eth_dst  156       rewrite eth_dst
+eth_dst      155:108   new destination MAC
+set_ip_src   107       rewrite IPv4 source
+ip_src       106:75    new IPv4 source
+set_ip_dst   74        rewrite IPv4 destination
+ip_dst       73:42     new IPv4 destination
+set_dscp     41        rewrite DSCP
+dscp         40:35     new DSCP
+set_l4_src   34        rewrite TCP or UDP source port
+l4_src       33:18     new source port
+set_l4_dst   17        rewrite TCP or UDP destination port
+l4_dst       16:1      new destination port
+dec_ttl      0         decrement the IPv4 TTL
+===========  ========  ======================================================
+
+5.2 Disposition
+---------------
+
+A hit frame is handled by the first rule of the list below that applies.
+
+1. kind = DROP. The frame is dropped and counted in DROP_ACTION. The other
+   fields are ignored.
+2. dec_ttl = 1 on an IPv4 frame without header_malformed whose TTL
+   (byte(o+8)) is 0 or 1. The frame is dropped, counted in DROP_TTL, and an
+   exception record with reason TTL is offered.
+3. kind = FORWARD. The edited frame is delivered to ``queue``.
+4. kind = TO_HOST. An exception record with reason TO_HOST is offered, and
+   the edited frame is also delivered to ``queue``.
+
+A miss is handled by the miss policy of its port (section 6.5). Every
+delivered frame can still be dropped as output-full (section 6.3).
+
+5.3 Header edits
+----------------
+
+A delivered hit frame is edited as its action says. Offsets below are those
+of the received frame (section 3.2). The result is the same as making the
+field rewrites on the received frame and then applying the VLAN operation.
+
+========  ===================================================================
+Edit      Effect
+========  ===================================================================
+SET       When vlan_tagged, bytes 14 and 15 (outer TCI) := vlan_tci. No
+          effect on an untagged frame.
+PUSH      Insert {0x81, 0x00, vlan_tci[15:8], vlan_tci[7:0]} at byte 12, so
+          the new tag is outermost and the frame grows by 4 bytes. A frame
+          that had two tags leaves with three.
+POP       When vlan_tagged, remove bytes 12 to 15, so the frame shrinks by 4
+          bytes. No effect on an untagged frame. The frame is not padded.
+MAC       set_eth_dst writes bytes 0 to 5 and set_eth_src bytes 6 to 11.
+IPv4      set_ip_src writes bytes o+12 to o+15, set_ip_dst bytes o+16 to
+          o+19, set_dscp byte(o+1)[7:2] (ECN bits kept), dec_ttl
+          byte(o+8) - 1.
+L4 ports  set_l4_src writes bytes p, p+1 and set_l4_dst bytes p+2, p+3.
+========  ===================================================================
+
+The IPv4 edits apply only to an IPv4 frame (eth_type 0x0800) whose key has
+header_malformed = 0, and are ignored otherwise. The L4 port edits apply
+only when, in addition, ip_proto is 6 or 17 and the fragment offset is zero
+(an unfragmented frame or a first fragment). A frame with header_malformed
+set receives only its MAC and VLAN edits.
+
+5.4 Checksums
+-------------
+
+Checksums are updated incrementally by equation 3 of RFC 1624, HC' =
+~(~HC + ~m + m'), for every changed 16-bit word.
+
+* The IPv4 header checksum (bytes o+10, o+11) covers the address, DSCP and
+  TTL edits.
+* The TCP (p+16, p+17) or UDP (p+6, p+7) checksum covers the port edits
+  and, through the pseudo-header, the address edits. It is updated only
+  where the L4 port edits may apply. ICMP checksums are never changed.
+* A received UDP checksum of 0 (no checksum) stays 0. A computed UDP
+  checksum of 0x0000 is sent as 0xFFFF.
+
+When the received checksum was correct, the result equals a full
+recomputation. An incorrect received checksum stays incorrect by the same
+amount.
+
+6. Frame handling in the nic
+============================
+
+6.1 Ingress checks
+------------------
+
+Each rx port checks every frame and drops the frames below whole, before
+classification. When several reasons apply, the frame is counted once, by
+the first reason in this order.
+
+============  ==================================================================
+Reason        Condition
+============  ==================================================================
+not-ready     the first beat arrives while the block is not ready (section 13)
+oversize      the frame is longer than 9,216 bytes. The frame is dropped at the
+              beat that passes 9,216 bytes and the rest of it, up to tlast, is
+              discarded.
+MAC error     ``tuser`` is 1 on the tlast beat
+runt          the frame is shorter than 60 bytes
+late          see section 6.4
+============  ==================================================================
+
+A frame of exactly 60 bytes and one of 9,216 bytes are classified. A
+dropped frame never appears on tx or in an exception record.
+
+After reset the port discards every beat up to and including the first
+beat with tlast, without counting it, because a frame may have been in
+progress. The first frame counted is the one that starts after that beat.
+
+6.2 Latency and cut-through
+---------------------------
+
+A frame whose fate is known when its first beat is due on tx is cut
+through, and its first beat leaves a fixed time after it came in. This
+time is PASS_LATENCY, at most 48 cycles and constant for a port while its
+sink is ready. PASS_LATENCY is counted from the cycle in which the first
+beat is valid on rx to the cycle in which the same frame's first beat is
+first valid on tx. Its value is measured by the top-level line-rate test.
+
+A frame is cut through when its last beat arrives at most W_CT cycles
+after its first beat. W_CT is fixed by the implementation and lies between
+16 cycles and PASS_LATENCY, so every frame whose beats arrive within 16
+cycles is cut through. A longer frame is held in the output FIFO until its
+last beat has arrived (store-and-forward), so a MAC error or oversize drop
+still removes it whole. The constant latency holds for cut-through frames
+that find their port's output FIFO empty.
+
+Input is within line rate when every frame's first beat comes at least
+(L + 24) x 0.036 cycles after the previous frame's first beat on the same
+port, L being the previous frame's length (its wire time at 100 Gb/s and
+450 MHz, with FCS, preamble and gap). A generator may round these times to
+cycles with a running accumulator. With input within line rate on both
+ports and every sink ready, no frame is dropped as late or output-full.
+
+6.3 Output FIFO
+---------------
+
+Each tx port has an output FIFO of 512 beats. A frame to be delivered is
+admitted only if the FIFO has room for it when its first beat is due,
+counting beats held or reserved by frames already admitted. A cut-through
+frame needs ceil(L / 64) beats, plus one when its action pushes a tag. A
+store-and-forward frame needs 145 beats, the maximum frame with a push. A
+frame without room is dropped whole and counted in DROP_OUT_FULL. The FIFO
+is never overrun, and back-to-back 9,216-byte frames pass without drop
+while the sink is ready.
+
+6.4 Late frames
+---------------
+
+Each frame's result must be ready when its first beat reaches the end of
+the fixed delay line, and the frame needs room in its port's editor input
+FIFO and in the frame-op FIFO of its statistics lane. If either is missing
+the frame is dropped whole as late and counted in DROP_LATE. A late frame
+is not classified, so it raises no completion, no counter of a rule and no
+exception record. Results and frames are matched by sequence number, so a
+late frame never shifts the results of later frames. Late drops happen only
+with input beyond line rate, for example closely spaced one-beat frames
+whose actions push a tag.
+
+6.5 Misses
+----------
+
+A missed frame offers an exception record with reason MISS. The frame
+itself follows the port's miss policy in register MISS_CFG. It is
+delivered unedited to the port's miss queue with ``tuser`` = {0, 0}, or
+dropped and counted in DROP_MISS. The record does not depend on the policy
+or on output FIFO room.
+
+6.6 Frame completion and accounting
+-----------------------------------
+
+A frame that passes the ingress checks and is not late raises a frame
+completion when its fate is known: at the end of the delay line for a
+cut-through frame and at its last beat for a store-and-forward frame. The
+completion counts HITS or MISSES of the port and, for a hit, adds one
+packet and the frame's received length to the rule's counters (section
+11). Frames dropped later by action, TTL, miss policy or output-full are
+still counted as hits or misses.
+
+Once the ports are idle and every FIFO has drained, the port counters
+satisfy the three identities below, modulo 2^32. The first holds per
+port after every run and is the accounting rule of the block.
+
+* FRAMES_IN = HITS + MISSES + DROP_RUNT + DROP_MAC_ERR + DROP_OVERSIZE +
+  DROP_NOT_READY + DROP_LATE
+* frames on tx = HITS + MISSES - DROP_ACTION - DROP_TTL - DROP_MISS -
+  DROP_OUT_FULL
+* EXC_SENT + EXC_REFUSED = MISSES + DROP_TTL + TO_HOST hits that are not
+  TTL drops
+
+BYTES_IN adds the length of every frame counted in FRAMES_IN, limited to
+9,280 bytes (the bytes up to the beat that passes 9,216 bytes) for a longer
+frame.
+
+7. Exception records
+====================
+
+7.1 Record format
+-----------------
+
+An exception record is a header beat followed by the first min(L, 128)
+bytes of the frame as received (before edits), in one or two beats, with
+tlast on the last beat. The header beat has ``tkeep`` all ones and carries
+``inv_exc_hdr_t`` in ``tdata[299:0]``, with zeros above. The frame beats
+use ``tkeep`` as on rx. A record is offered when its frame's fate is known
+(section 6.6), so a frame dropped at ingress, including a long frame that
+ends with a MAC error, never raises one.
+
+=========  ========  ============================================================
+Field      Bits      Content
+=========  ========  ============================================================
+reason     299:298   1 MISS, 2 TO_HOST, 3 TTL
+port       297       receive port
+seq        296:289   internal frame sequence number (informative only)
+hit        288       1 for TO_HOST and TTL, 0 for MISS
+rule_id    287:270   rule ID, 0 for MISS
+length     269:256   received frame length in bytes
+key        255:0     the frame's key as parsed, unmasked
+=========  ========  ============================================================
+
+7.2 Rate limit and merge
+------------------------
+
+Every record needs a token from its port's token bucket and room for a
+whole record in its port's record FIFO. Each bucket holds up to
+``token_burst`` tokens and gains one every ``token_period`` cycles while
+it holds fewer (register TOKEN_CFGn). A record offered at least
+``token_period`` cycles after the bucket was emptied finds a token. The
+bucket is full after reset and after every write of its TOKEN_CFGn
+register.
+
+Each port's record FIFO holds 8 whole records, the largest burst, so while
+the exc sink is ready and each port's token_period is at least 6 cycles,
+no record that has a token is refused for room. A record without a token or
+without room is not sent. It is counted in EXC_REFUSED and the frame is not
+affected. An accepted record is counted in EXC_SENT.
+
+Records of one port leave in frame order. The two ports' records are
+merged round-robin, one whole record at a time, so beats of two records
+never interleave. Records raised by both ports in the same cycle are both
+accepted if each has a token and room, and their order on the stream is
+free.
+
+8. Register map
+===============
+
+8.1 Access rules
+----------------
+
+Registers are 32 bits wide at 4-byte aligned offsets of a 12-bit address
+space. Address bits 1:0 and ``wstrb`` are ignored, so every write writes
+the whole register. ``awprot`` and ``arprot`` are ignored. A write to a
+read-only register is ignored and a read of a write-only register returns
+0, both with an OKAY response. An access to an unmapped offset gets SLVERR,
+and a read of one returns 0. Writes take effect in the order of their
+responses. Reserved bits read 0 and are ignored on write.
+
+8.2 Summary
+-----------
+
+The registers below exist in both variants unless noted. Access is RO
+(read-only), RW, W1C (write one to clear) or WO (write-only, the write
+itself acts).
+
+==============  ===========  ======  ===========  =======================================
+Offset          Name         Access  Reset        Description
+==============  ===========  ======  ===========  =======================================
+0x000           ID           RO      0x494E5601   block identifier
+0x004           CONFIG       RO      build        parameters of the build
+0x008           STATUS       RO      see 8.3      ready and queue levels
+0x00C           IRQ_STATUS   RO      0x0          interrupt causes
+0x010           IRQ_ENABLE   RW      0x0          interrupt cause enables
+0x014           ERROR        W1C     0x0          error flags
+0x018           DB_REFUSED   RO      0x0          refused doorbells, wrapping
+0x01C           AGE_TICK     RW      0x0          cycles per aging tick, 0 = off
+0x020           RESERVE      RW      0x3          lookup key reservation
+0x024           MISS_CFG     RW      0x01000100   per-port miss policy
+0x028           TOKEN_CFG0   RW      0x00080010   port 0 token bucket
+0x02C           TOKEN_CFG1   RW      0x00080010   port 1 token bucket
+0x030           EVT_DROPS    RO      0x0          events refused by a full queue, wrapping
+0x040           CMD_CTRL     RW      0x0          opcode, bank, clear, tag
+0x044           CMD_RULE     RW      0x0          rule ID
+0x048           CMD_PRIO     RW      0x0          priority and idle timeout
+0x04C           CMD_SLOT     RW      0x0          ternary slot and retire slot
+0x050           CMD_PROF     RW      0x0          profile field enables and prefixes
+0x054           CMD_SEED     RW      0x0          profile hash seed
+0x058           DOORBELL     WO      n/a          queue the staged command
+0x060 - 0x07C   CMD_KEY0-7   RW      0x0          key or ternary value, word n
+0x080 - 0x09C   CMD_MASK0-7  RW      0x0          ternary mask, word n
+0x0A0 - 0x0BC   CMD_ACT0-7   RW      0x0          action, word n
+0x0C0           CPL_HEAD     RO      0x0          oldest completion
+0x0C4           CPL_DATA0_L  RO      0x0          its data0, bits 31:0
+0x0C8           CPL_DATA0_H  RO      0x0          its data0, bits 63:32
+0x0CC           CPL_DATA1_L  RO      0x0          its data1, bits 31:0
+0x0D0           CPL_DATA1_H  RO      0x0          its data1, bits 63:32
+0x0D4           CPL_POP      WO      n/a          remove the oldest completion
+0x0E0           EVT_HEAD     RO      0x0          oldest event
+0x0E4           EVT_RULE     RO      0x0          its rule ID
+0x0E8           EVT_INFO     RO      0x0          its information word
+0x0EC           EVT_POP      WO      n/a          remove the oldest event
+0x100 - 0x138   CNT port 0   RO      0x0          counters of port 0 (lookup: of keys)
+0x140 - 0x178   CNT port 1   RO      0x0          counters of port 1 (nic only)
+==============  ===========  ======  ===========  =======================================
+
+Every other offset is unmapped, including 0x034 to 0x03C, 0x05C, 0x0D8,
+0x0DC, 0x0F0 to 0x0FC, 0x13C, 0x17C and 0x180 upward. In the lookup variant
+0x140 to 0x17C is unmapped as well.
+
+8.3 Global registers
+--------------------
+
+CONFIG reads back the build parameters in the fields below.
+
+======  ===============  ===================================
+Bits    Field            Value
+======  ===============  ===================================
+3:0     num_banks        NUM_BANKS
+7:4     bank_entries_lg  log2(BANK_ENTRIES), 10 to 14
+11:8    tcam_entries_lg  log2(TCAM_ENTRIES), 6 to 11
+15:12   tcam_slice_bits  TCAM_SLICE_BITS, 4 or 8
+16      lookup_variant   1 in inv_fce_lookup, 0 in inv_fce_nic
+======  ===============  ===================================
+
+STATUS shows the state of the block and of its queues.
+
+======  =========  =============================================================
+Bits    Field      Meaning
+======  =========  =============================================================
+0       ready      the initialization sweep has ended (section 13)
+1       cmd_full   the command FIFO holds 8 commands, a doorbell would be refused
+2       cmd_busy   a queued or executing command has not posted its completion
+12:8    cpl_level  entries in the completion queue, 0 to 16
+20:16   evt_level  entries in the event queue, 0 to 16
+======  =========  =============================================================
+
+IRQ_STATUS and IRQ_ENABLE share the bit layout below. Section 12 describes
+the causes.
+
+====  =====  ===========================================
+Bit   Field  Cause
+====  =====  ===========================================
+0     cpl    completion queue not empty
+1     evt    event queue not empty
+2     error  ERROR is not zero
+====  =====  ===========================================
+
+ERROR latches the errors below. Writing a 1 clears a bit, and a new error
+in the same cycle as the clear leaves the bit set.
+
+====  =============  ===========================================================
+Bit   Field          Set when
+====  =============  ===========================================================
+0     doorbell_full  a doorbell was refused because the command FIFO was full
+1     evt_overflow   an expiry event was refused because the event queue was full
+====  =============  ===========================================================
+
+AGE_TICK holds the number of cycles per aging tick (section 11.2). The
+value 0 stops aging. RESERVE bits 3:0 set the key reservation of the
+lookup variant (section 14.1) and have no effect in the nic.
+
+MISS_CFG sets the miss policy of both ports. It is read and written in both
+variants and acts only in the nic.
+
+======  =================  ======  ===========================================
+Bits    Field              Reset   Meaning
+======  =================  ======  ===========================================
+7:0     miss_queue0        0       tdest of port 0 missed frames
+8       miss_to_queue0     1       1 deliver port 0 misses, 0 drop them
+23:16   miss_queue1        0       tdest of port 1 missed frames
+24      miss_to_queue1     1       1 deliver port 1 misses, 0 drop them
+======  =================  ======  ===========================================
+
+TOKEN_CFG0 and TOKEN_CFG1 set the token bucket of port 0 and port 1
+(section 7.2).
+
+======  ============  ======  ===================================================
+Bits    Field         Reset   Meaning
+======  ============  ======  ===================================================
+15:0    token_period  16      cycles per token, 0 acts as 1
+19:16   token_burst   8       bucket size, 0 refuses every record, above 8 acts as 8
+======  ============  ======  ===================================================
+
+8.4 Command staging registers
+-----------------------------
+
+The host writes a command into the staging registers below and then writes
+any value to DOORBELL (section 9). Each command uses only the fields listed
+for its opcode in section 9.1 and ignores the rest. The staging registers
+keep their values after a doorbell and read back as written.
+
+=========  ======  ============  ===============================================
+Register   Bits    Field         Meaning
+=========  ======  ============  ===============================================
+CMD_CTRL   3:0     opcode        section 9.1
+CMD_CTRL   6:4     bank          bank and profile number
+CMD_CTRL   7       clear         STATS_READ clears the counters it reads
+CMD_CTRL   31:16   tag           returned in the completion
+CMD_RULE   17:0    rule_id       rule ID
+CMD_PRIO   15:0    prio          priority
+CMD_PRIO   31:16   timeout       idle timeout in ticks, 0 = never
+CMD_SLOT   10:0    slot          ternary slot
+CMD_SLOT   26:16   retire_slot   ternary slot to retire
+CMD_SLOT   31      retire_en     retire retire_slot with this write
+CMD_PROF   12:0    field_en      bit n enables field number n (section 3.1)
+CMD_PROF   21:16   src_prefix    ip_src prefix length, 0 to 32
+CMD_PROF   29:24   dst_prefix    ip_dst prefix length, 0 to 32
+CMD_SEED   31:0    seed          hash seed
+CMD_KEYn   31:0    key           key bits 32n+31 to 32n
+CMD_MASKn  31:0    mask          ternary mask bits 32n+31 to 32n
+CMD_ACTn   31:0    action        action bits 32n+31 to 32n (ACT7: 9:0 only)
+=========  ======  ============  ===============================================
+
+8.5 Completion and event queues
+-------------------------------
+
+The completion queue and the event queue hold 16 entries each. The head
+registers show the oldest entry and reading them never removes it. A write
+of any value to CPL_POP or EVT_POP removes the oldest entry, and has no
+effect on an empty queue. While a queue is empty its head and data
+registers read 0.
+
+========  ======  =======  =====================================================
+Register  Bits    Field    Meaning
+========  ======  =======  =====================================================
+CPL_HEAD  0       valid    the queue is not empty
+CPL_HEAD  7:4     opcode   opcode of the command
+CPL_HEAD  11:8    status   0 OK, 1 EXISTS, 2 NOT_FOUND, 3 FULL, 4 BUSY, 5 BAD_ARG
+CPL_HEAD  31:16   tag      tag of the command
+EVT_HEAD  0       valid    the queue is not empty
+EVT_HEAD  7:4     kind     1 EXPIRY
+EVT_RULE  17:0    rule_id  rule the event refers to
+EVT_INFO  31:0    info     0 for EXPIRY
+========  ======  =======  =====================================================
+
+8.6 Counters
+------------
+
+Each counter block holds the 32-bit counters below, read-only, wrapping and
+cleared only by reset. The block of port 0 starts at 0x100 and that of
+port 1 at 0x140. In the lookup variant only the block at 0x100 exists.
+There FRAMES_IN counts accepted keys, BYTES_IN adds their key_len_i, HITS
+and MISSES count results, and every other counter reads 0.
+
+======  ==============  ==================================================
+Offset  Name            Counts
+======  ==============  ==================================================
+0x00    FRAMES_IN       frames seen after the post-reset resynchronization
+0x04    BYTES_IN        bytes of those frames (section 6.6)
+0x08    HITS            classified frames that hit a rule
+0x0C    MISSES          classified frames that missed
+0x10    DROP_RUNT       ingress drops, shorter than 60 bytes
+0x14    DROP_MAC_ERR    ingress drops, MAC error
+0x18    DROP_OVERSIZE   ingress drops, longer than 9,216 bytes
+0x1C    DROP_NOT_READY  ingress drops, block not ready
+0x20    DROP_LATE       drops as late (section 6.4)
+0x24    DROP_OUT_FULL   drops for lack of output FIFO room
+0x28    DROP_ACTION     drops by a DROP action
+0x2C    DROP_TTL        drops by TTL expiry
+0x30    DROP_MISS       missed frames dropped by the miss policy
+0x34    EXC_SENT        exception records accepted for sending
+0x38    EXC_REFUSED     exception records refused (no token or no room)
+======  ==============  ==================================================
+
+9. Commands
+===========
+
+The host changes the tables with commands. A doorbell copies the staging
+registers into an 8-entry command FIFO. Commands execute one at a time in
+FIFO order, and each posts exactly one completion into the completion
+queue, in the same order. A command starts only while the block is ready
+and the completion queue has room for its completion, so a full completion
+queue delays commands but never loses a completion.
+
+A doorbell that finds 8 commands waiting is refused. Its write gets
+SLVERR, ERROR.doorbell_full is set, DB_REFUSED is incremented and the
+command is not queued. The command being executed does not count against
+the 8 entries.
+
+9.1 Opcodes
+-----------
+
+The opcodes, the staging fields each uses and their effect are listed
+below. "Key" means the CMD_KEY words and "action" the CMD_ACT words.
+
+===  ============  ================================  ===========================================
+Op   Name          Fields used                       Effect
+===  ============  ================================  ===========================================
+0    NOP           tag                               none, completes BAD_ARG
+1    EXACT_INSERT  bank, key, rule_id, prio,         adds key & mask_bank to the bank with
+                   timeout, action                   rule_id and prio, writes the action,
+                                                     clears the rule's counters and arms its
+                                                     idle timer
+2    EXACT_DELETE  bank, key                         removes the entry of key & mask_bank and
+                                                     disarms its rule's idle timer
+3    EXACT_MODIFY  bank, key, prio, timeout, action  rewrites prio and action of the entry of
+                                                     key & mask_bank, sets its rule's timeout
+                                                     and re-arms its idle timer
+4    TCAM_WRITE    slot, key (value), mask,          fills an invalid slot and makes it valid,
+                   rule_id, prio, timeout, action,   writes the action, clears the counters and
+                   retire_en, retire_slot            arms the idle timer. With retire_en the
+                                                     retire slot becomes invalid at the same
+                                                     commit point and its rule is disarmed
+5    TCAM_MODIFY   slot, prio, timeout, action       rewrites prio and action of a valid slot,
+                                                     sets the timeout and re-arms the timer
+6    TCAM_DELETE   slot                              makes a valid slot invalid and disarms its
+                                                     rule's idle timer
+7    PROFILE_SET   bank, field_en, src_prefix,       sets the profile of an empty bank
+                   dst_prefix, seed
+8    STATS_READ    rule_id, clear                    reads the rule's counters, and clears them
+                                                     when clear = 1
+===  ============  ================================  ===========================================
+
+Opcodes 9 to 15 complete with BAD_ARG and change nothing. Every command
+uses the tag field of CMD_CTRL, returned in its completion.
+
+9.2 Statuses
+------------
+
+A command whose status is not OK changes no table, action, counter or
+idle timer. Argument checks (BAD_ARG) come first. The statuses are given
+below.
+
+=========  ===================================================================
+Status     Returned when
+=========  ===================================================================
+OK         the command was carried out
+EXISTS     EXACT_INSERT of a masked key already present in the bank
+NOT_FOUND  EXACT_DELETE or EXACT_MODIFY of a masked key absent from the bank,
+           TCAM_MODIFY or TCAM_DELETE of an invalid slot
+FULL       EXACT_INSERT finding no free way in either bucket, no relocation
+           path of at most four moves and no free stash entry
+BUSY       TCAM_WRITE to a valid slot, PROFILE_SET of a bank holding an entry
+BAD_ARG    bank >= NUM_BANKS (exact commands and PROFILE_SET), rule_id >=
+           RULE_IDS (EXACT_INSERT, TCAM_WRITE, STATS_READ), slot or
+           retire_slot (with retire_en) >= TCAM_ENTRIES, retire_en with
+           retire_slot = slot, a prefix length above 32 (PROFILE_SET), NOP
+           and opcodes 9 to 15
+=========  ===================================================================
+
+Retiring a slot that is already invalid has no effect and does not change
+the status. A completion carries data0 and data1. STATS_READ with status
+OK returns the packet count in data0 and the byte count in data1. Every
+other completion carries 0 in both.
+
+9.3 Commit point and drain
+--------------------------
+
+Every command that changes the tables has exactly one commit point, the
+lookup cycle in which all of its match and action changes take effect
+together. Keys looked up before it see the old state and keys looked up
+after it see the new state (section 10). The completion is posted after the
+commit point.
+
+Three commands take a rule out of the tables: EXACT_DELETE, TCAM_DELETE and
+TCAM_WRITE with retire_en. Each completes only after drain, when every
+frame or key looked up before its commit point has either raised its
+completion, and so been counted in the rule's counters, or been dropped. The rule's counters are then final and
+can be read by STATS_READ. The host may give a removed rule's ID to a new
+rule only after this completion. Drain waits for frames still being
+received on rx to end.
+
+Under full line-rate traffic on both ports a TCAM_WRITE completes within
+1,024 cycles of its start, drain excluded. EXACT_INSERT may move up to four
+installed entries of its bank before its commit point, and each moved rule
+keeps matching in every cycle of the move.
+
+10. Ordering and concurrency
+============================
+
+10.1 Lookup cycle
+-----------------
+
+Each key is looked up in exactly one cycle, its lookup cycle, and sees
+every table, profile and action as they stand in that cycle. Keys are
+looked up one per cycle. Table updates use only cycles without a key, so
+updates never delay or drop a key. In the nic each port's keys are looked
+up in frame order, so once a frame of a port sees a commit, every later
+frame of that port sees it too. In the lookup variant keys are looked up in
+the order they are accepted. A key accepted, or a frame whose first beat
+arrives, after the host has read a command's completion in CPL_HEAD is
+looked up after that command's commit point.
+
+10.2 Meeting requests
+---------------------
+
+Where requests meet on one rule, queue or register, the outcome is fixed
+as below, or the order is free as stated.
+
+=====================================  ========================================================
+Requests                               Outcome
+=====================================  ========================================================
+Two commands on one rule               executed and completed in doorbell order
+Command and frame hit on one rule      the frame sees the old rule if its lookup precedes
+                                       the commit point and the new rule otherwise, never old
+                                       priority with new action or the reverse
+Key under relocation by an insert      keeps hitting its rule in every cycle
+STATS_READ and a hit in one cycle      order free: the read includes the hit or not, and a
+                                       hit not included is counted afterwards
+STATS_READ with clear and a hit        the hit is either returned and cleared, or left in the
+                                       counters after the clear, never lost or counted twice
+Aging scan and a hit on one rule       order free: the hit is seen by this visit or the next
+Aging scan and a delete of the rule    an expiry event may be queued before the delete's
+                                       completion, never after it
+Delete and frames in flight            frames looked up before the commit are counted before
+                                       the completion (section 9.3)
+Rule ID reuse                          only after the completion of the removing command
+Doorbell with the command FIFO full    refused with SLVERR, not queued (section 9)
+Both ports raise records in one cycle  both accepted if each has a token and room, order on
+                                       the stream free (section 7.2)
+Completion between a queue read and    the cpl cause stays asserted while the queue is not
+an interrupt service                   empty and cannot be cleared by a write, so no
+                                       completion is missed
+ERROR set and its clear in one cycle   the bit stays set
+Read and write on AXI4-Lite together   order free, the read returns the old or the new value
+=====================================  ========================================================
+
+11. Statistics and aging
+========================
+
+11.1 Rule counters
+------------------
+
+Each rule ID has a 64-bit packet counter, a 64-bit byte counter and a hit
+bit. Every hit adds one packet and its byte count (the received frame
+length in the nic, key_len_i in the lookup variant) and sets the hit bit.
+The counters wrap. They are cleared by EXACT_INSERT and TCAM_WRITE before
+the commit point, read by STATS_READ, and cleared by STATS_READ with clear
+= 1 in the same atomic step as the read. The hit bit is not readable and
+is cleared only by the aging scan, EXACT_INSERT and TCAM_WRITE. After reset the counters
+of a rule ID that has not been inserted are not defined.
+
+Each rule's counters are kept in two lanes whose sum is returned. In the
+nic each port counts into its own lane, and in the lookup variant
+successive hits alternate between the lanes. A rule hit in every cycle is
+counted without loss while STATS_READ and aging still progress.
+
+11.2 Aging
+----------
+
+Each rule ID has an idle timeout in ticks (0 = never), an idle count, an
+active flag and a reported flag. EXACT_INSERT and TCAM_WRITE make the
+rule active and unreported with idle count 0. EXACT_MODIFY and TCAM_MODIFY
+set the new timeout and clear the idle count and the reported flag.
+EXACT_DELETE, TCAM_DELETE and a retire make the rule inactive, and an
+inactive rule raises no event.
+
+A tick comes every AGE_TICK cycles. At each tick, if no scan pass is
+running, the scanner starts a pass that visits every rule ID once. A tick
+during a pass is skipped. Each visit of an active rule takes the steps
+below.
+
+1. The hit bit is read and cleared.
+2. The idle count becomes 0 when the hit bit was set and grows by one
+   otherwise, saturating at 65,535.
+3. A rule with timeout T > 0, not reported, whose idle count is at least T
+   offers an expiry event (EXPIRY, rule ID, info 0).
+
+An accepted event marks the rule reported, and a reported rule raises no
+further event until it is inserted again or modified. A hit does not re-arm
+it. An event that finds the event queue full is refused. It is counted in
+EVT_DROPS, sets ERROR.evt_overflow and leaves the rule unreported, so it is
+offered again at the next pass if the rule is still idle.
+
+An idle rule is therefore reported at the T-th consecutive visit that finds
+its hit bit clear, counted from its insert or modify or from the last visit
+that found a hit. A pass takes at least RULE_IDS / 2 cycles, because a visit
+uses both counter lanes, and is expected to take up to about 6 x RULE_IDS
+cycles under full line-rate traffic on both ports (the top-level test
+measures it). AGE_TICK should therefore be at least 8 x RULE_IDS. A
+shorter tick is safe, but ticks are then skipped and idle time is counted
+in passes. The block never deletes an expired rule. The host decides and
+sends the delete.
+
+12. Interrupts
+==============
+
+``irq_o`` is a level, high while any bit of IRQ_STATUS & IRQ_ENABLE is set,
+and follows a change of a cause or of IRQ_ENABLE within two cycles. The
+causes are listed in section 8.3. The cpl and evt causes equal "queue not
+empty" and fall only when the host pops the last entry. The error cause is
+the OR of the ERROR bits and falls when the host clears them. IRQ_STATUS
+itself is read-only. A driver pops completions until CPL_HEAD.valid reads
+0, which cannot lose a completion that arrives during its service.
+
+13. Reset
+=========
+
+13.1 Effect of reset
+--------------------
+
+The block has one clock domain and one reset. While reset is asserted and
+until the synchronized reset ends, no port accepts a transfer: the
+AXI4-Lite ready signals are low, tx and exc ``tvalid`` are low, rx beats
+are ignored and ``key_ready_o`` and ``res_valid_o`` are low. A reset in
+mid-frame cuts off a frame in progress on tx or exc, and the sink must
+discard it. Commands queued or executing are lost without completion.
+
+Reset sets every register to its reset value, empties the command FIFO,
+the completion and event queues, the delay lines, the output and record
+FIFOs, clears every counter of section 8.6, every profile and every ternary
+valid bit, and fills the token buckets. The action and rule counter
+memories are not cleared, because insert writes them before a rule can
+hit.
+
+13.2 Initialization sweep
+-------------------------
+
+After reset the block clears the exact tables and the aging memory. The
+sweep ends at most RULE_IDS + 64 cycles after the synchronized reset ends,
+and STATUS.ready = 1 shows its end. During the sweep the ports behave as
+below.
+
+* Registers can be read and written, and doorbells queue commands, which
+  start only after the sweep.
+* Frames whose first beat arrives are dropped as not-ready and counted.
+* ``key_ready_o`` of the lookup variant is low.
+
+A frame whose first beat arrives after a read of STATUS has returned ready
+= 1 is never dropped as not-ready. An AXI4-Lite access offered in the first
+cycle after reset, or during reset, waits for its ready and then completes
+normally.
+
+14. Lookup variant
+==================
+
+14.1 Key port and reservation
+-----------------------------
+
+A key is accepted in a cycle in which ``key_valid_i`` and ``key_ready_o``
+are both high. ``key_ready_o`` does not depend on ``key_valid_i``. It is low
+in reset and during the sweep, and in one cycle of every N, where N is the
+RESERVE register. Those cycles are left free for table updates. With N = 0
+there is no reservation, and commands make progress only in cycles in which
+the user offers no key, so the user must leave idle cycles for updates.
+N = 1 holds ready low in every cycle.
+
+14.2 Results
+------------
+
+Each accepted key gives exactly one result, ``res_valid_o`` high exactly
+LOOKUP_LATENCY + 1 = 21 cycles after the cycle in which the key was
+accepted. Results come in key order and cannot be stalled. The result
+fields follow section 4.3, with ``res_meta_o`` equal to the key's
+``key_meta_i``. Every hit adds one packet and ``key_len_i`` bytes to the
+rule's counters.
+
+14.3 Differences from the nic
+-----------------------------
+
+The lookup variant has no packet path, so sections 3.2, 5.2 to 5.4, 6 and 7
+do not apply. MISS_CFG and TOKEN_CFGn can be read and written and have no
+effect. The counter block at 0x100 counts keys (section 8.6). A delete
+drains keys instead of frames, completing once every key looked up before
+its commit point has given its result and been counted.
