@@ -59,3 +59,10 @@ clean:
 # -----------------------------------------------------------------------------
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)
+
+# -----------------------------------------------------------------------------
+# Coverage: every test with line and branch coverage, then the merged figure
+# -----------------------------------------------------------------------------
+coverage:
+	$(PYTHON) dv/run_tests.py --coverage --jobs $(JOBS) $(TESTS)
+	$(PYTHON) scripts/coverage.py

@@ -90,7 +90,7 @@ def run(tb, name, point, plusargs, out, seed_base, timeout):
     binary = out / "obj" / f"tb_{tb}"
     log = out / f"{name}.log"
     cmd = [str(binary), f"+test={name}", f"+verilator+seed+{seed_base}",
-           "+verilator+rand+reset+2"] + plusargs
+           "+verilator+rand+reset+2", f"+verilator+coverage+file+{name}.dat"] + plusargs
     start = time.time()
     try:
         result = subprocess.run(cmd, cwd=out, capture_output=True, text=True, timeout=timeout)
