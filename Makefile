@@ -34,7 +34,7 @@ lint:
 # Simulation
 # -----------------------------------------------------------------------------
 test:
-	$(PYTHON) dv/run_tests.py --jobs $(JOBS) $(TESTS)
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) $(if $(TESTS),'$(TESTS)')
 
 # -----------------------------------------------------------------------------
 # Elaboration: latches, loops, undriven and multiply driven nets
@@ -64,5 +64,21 @@ mutants:
 # Coverage: every test with line and branch coverage, then the merged figure
 # -----------------------------------------------------------------------------
 coverage:
-	$(PYTHON) dv/run_tests.py --coverage --jobs $(JOBS) $(TESTS)
+	$(PYTHON) dv/run_tests.py --coverage --jobs $(JOBS) $(if $(TESTS),'$(TESTS)')
 	$(PYTHON) scripts/coverage.py
+
+# -----------------------------------------------------------------------------
+# Formal: every SymbiYosys task under formal/, each must pass
+# -----------------------------------------------------------------------------
+formal:
+	@set -e; mkdir -p $(BUILD)/formal; found=0; pass=0; fail=0; \
+	for job in formal/*/*.sby; do \
+	  [ -e "$$job" ] || continue; found=1; \
+	  name=$$(basename $$job .sby); \
+	  if (cd $$(dirname $$job) && sby -f -d $(CURDIR)/$(BUILD)/formal/$$name $$(basename $$job)) \
+	       > $(BUILD)/formal/$$name.log 2>&1; then \
+	    echo "PASS  $$job"; pass=$$((pass+1)); \
+	  else echo "FAIL  $$job (see $(BUILD)/formal/$$name.log)"; fail=$$((fail+1)); fi; \
+	done; \
+	[ $$found = 1 ] || { echo "no formal jobs found"; fail=1; }; \
+	echo "$$pass passed, $$fail failed"; [ $$fail = 0 ]
