@@ -1,0 +1,1188 @@
+// =============================================================================
+// tb_ingress.sv : ingress capture, parser and drop testbench
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_ingress;
+
+  import inv_pkg::*;
+
+  localparam logic [SRC_W-1:0] PORT = 1'b1;
+  localparam int unsigned WATCHDOG = 2_000_000;
+  localparam int unsigned DRAIN_CYCLES = 24;
+  localparam int unsigned MAX_ERRORS = 20;
+  localparam int unsigned BEAT_BYTES = BEAT_W / 8;
+  localparam int unsigned LEN_LIMIT = MAX_FRAME_BYTES + BEAT_BYTES;
+
+  // bounds written from the unit timing of the package
+  localparam int unsigned KEY_LAT_FIRST = INGRESS_KEY_LAT;
+  localparam int unsigned KEY_LAT_SECOND = INGRESS_KEY_LAT - 1;
+
+  typedef logic [7:0] frame_t[$];
+
+  // ===========================================================================
+  // Clock and design under test
+  // ===========================================================================
+  logic clk;
+  logic rst_n = 1'b0;
+  logic enable = 1'b0;
+  logic rx_valid = 1'b0;
+  logic [BEAT_W-1:0] rx_data;
+  logic [KEEP_W-1:0] rx_keep;
+  logic rx_last;
+  logic rx_user;
+  logic beat_valid;
+  inv_beat_t beat;
+  logic key_valid;
+  inv_key_req_t key;
+  inv_port_cnt_t cnt;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  inv_ingress #(
+      .PORT(PORT)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .enable_i       (enable),
+      .s_axis_tvalid_i(rx_valid),
+      .s_axis_tdata_i (rx_data),
+      .s_axis_tkeep_i (rx_keep),
+      .s_axis_tlast_i (rx_last),
+      .s_axis_tuser_i (rx_user),
+      .beat_valid_o   (beat_valid),
+      .beat_o         (beat),
+      .key_valid_o    (key_valid),
+      .key_o          (key),
+      .cnt_o          (cnt)
+  );
+
+  // ===========================================================================
+  // Bookkeeping
+  // ===========================================================================
+  int unsigned checks;
+  int unsigned errors;
+  int unsigned cycle;
+
+  function automatic void check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      if (errors <= MAX_ERRORS) begin
+        $display("ERROR cycle %0d: %s", cycle, what);
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Frame builder
+  // ===========================================================================
+  typedef struct packed {
+    logic [47:0]      dst;
+    logic [47:0]      src;
+    logic [1:0]       tags;
+    logic [2:0][15:0] tpid;
+    logic [2:0][15:0] tci;
+    logic [15:0]      eth_type;
+    logic [3:0]       version;
+    logic [3:0]       ihl;
+    logic [7:0]       tos;
+    logic             dont_frag;
+    logic             more_frags;
+    logic [12:0]      frag_offset;
+    logic [7:0]       ttl;
+    logic [7:0]       proto;
+    logic [31:0]      ip_src;
+    logic [31:0]      ip_dst;
+    logic [15:0]      l4_src;
+    logic [15:0]      l4_dst;
+  } hdr_t;
+
+  function automatic logic [47:0] rand48();
+    return {16'($urandom()), $urandom()};
+  endfunction
+
+  function automatic logic [15:0] rand_tpid();
+    return ($urandom_range(0, 1) == 0) ? 16'h8100 : 16'h88A8;
+  endfunction
+
+  // IPv4 header with random fields, no tags, not fragmented
+  function automatic hdr_t ip_hdr(input logic [7:0] proto);
+    hdr_t h;
+    h           = '0;
+    h.dst       = rand48();
+    h.src       = rand48();
+    h.tpid[0]   = rand_tpid();
+    h.tpid[1]   = rand_tpid();
+    h.tpid[2]   = rand_tpid();
+    h.tci[0]    = 16'($urandom());
+    h.tci[1]    = 16'($urandom());
+    h.tci[2]    = 16'($urandom());
+    h.eth_type  = 16'h0800;
+    h.version   = 4'd4;
+    h.ihl       = 4'd5;
+    h.tos       = 8'($urandom());
+    h.dont_frag = 1'($urandom());
+    h.ttl       = 8'($urandom());
+    h.proto     = proto;
+    h.ip_src    = $urandom();
+    h.ip_dst    = $urandom();
+    h.l4_src    = 16'($urandom());
+    h.l4_dst    = 16'($urandom());
+    return h;
+  endfunction
+
+  function automatic hdr_t other_hdr(input logic [15:0] eth_type);
+    hdr_t h;
+    h          = ip_hdr(8'd6);
+    h.eth_type = eth_type;
+    return h;
+  endfunction
+
+  function automatic void push_be(ref frame_t f, input logic [63:0] value, input int count);
+    for (int i = count - 1; i >= 0; i--) begin
+      f.push_back(value[8*i+:8]);
+    end
+  endfunction
+
+  // frame of exactly len bytes, headers cut or padded with random bytes
+  function automatic frame_t build_frame(input hdr_t h, input int len);
+    frame_t f;
+    int     l3;
+    push_be(f, 64'(h.dst), 6);
+    push_be(f, 64'(h.src), 6);
+    for (int t = 0; t < int'(h.tags); t++) begin
+      push_be(f, 64'(h.tpid[t]), 2);
+      push_be(f, 64'(h.tci[t]), 2);
+    end
+    push_be(f, 64'(h.eth_type), 2);
+    l3 = f.size();
+    if (h.eth_type == 16'h0800) begin
+      f.push_back({h.version, h.ihl});
+      f.push_back(h.tos);
+      push_be(f, 64'(len - l3), 2);
+      push_be(f, 64'($urandom()), 2);
+      f.push_back({1'b0, h.dont_frag, h.more_frags, h.frag_offset[12:8]});
+      f.push_back(h.frag_offset[7:0]);
+      f.push_back(h.ttl);
+      f.push_back(h.proto);
+      push_be(f, 64'($urandom()), 2);
+      push_be(f, 64'(h.ip_src), 4);
+      push_be(f, 64'(h.ip_dst), 4);
+      for (int i = 20; i < 4 * int'(h.ihl); i++) begin
+        f.push_back(8'($urandom()));
+      end
+      push_be(f, 64'(h.l4_src), 2);
+      push_be(f, 64'(h.l4_dst), 2);
+    end
+    while (f.size() < len) begin
+      f.push_back(8'($urandom()));
+    end
+    while (f.size() > len) begin
+      void'(f.pop_back());
+    end
+    return f;
+  endfunction
+
+  function automatic frame_t raw_frame(input int len);
+    return build_frame(other_hdr(16'h88B5), len);
+  endfunction
+
+  // ===========================================================================
+  // Reference parser
+  // ===========================================================================
+  function automatic logic [7:0] byte_at(input frame_t f, input int idx);
+    return (idx < f.size()) ? f[idx] : 8'h00;
+  endfunction
+
+  function automatic logic [15:0] be16(input frame_t f, input int idx);
+    return {byte_at(f, idx), byte_at(f, idx + 1)};
+  endfunction
+
+  // Key of a frame by the parser rules. deepest is the highest byte offset
+  // the key reads or needs present. A frame that has not ended is taken as
+  // long enough for every header.
+  function automatic void ref_parse(input frame_t f, input bit ended, output inv_key_t key_out,
+                                    output int deepest);
+    inv_key_t        k;
+    int              len;
+    int              type_at;
+    int              tags;
+    int              l3;
+    int              l4;
+    int              ihl;
+    int              need;
+    logic     [15:0] eth_type;
+    logic     [15:0] tci;
+    logic     [12:0] offset;
+    logic     [ 7:0] proto;
+
+    len       = ended ? f.size() : 32'h4000_0000;
+    k         = '0;
+    deepest   = 13;
+    k.in_port = 16'(PORT);
+    for (int i = 0; i < 6; i++) begin
+      k.eth_dst[47-8*i-:8] = byte_at(f, i);
+      k.eth_src[47-8*i-:8] = byte_at(f, 6 + i);
+    end
+
+    type_at  = 12;
+    tags     = 0;
+    eth_type = be16(f, type_at);
+    while ((tags < 2) && ((eth_type == 16'h8100) || (eth_type == 16'h88A8))) begin
+      if (tags == 0) begin
+        tci                 = be16(f, type_at + 2);
+        k.flags.vlan_tagged = 1'b1;
+        k.vlan_pcp          = tci[15:13];
+        k.vlan_id           = tci[11:0];
+      end
+      tags++;
+      type_at += 4;
+      eth_type = be16(f, type_at);
+      deepest  = type_at + 1;
+    end
+    k.eth_type = eth_type;
+
+    if (eth_type == 16'h0800) begin
+      l3      = type_at + 2;
+      ihl     = int'(byte_at(f, l3) & 8'h0F);
+      deepest = l3;
+      if ((byte_at(f, l3) >> 4) != 8'd4 || ihl < 5) begin
+        k.flags.header_malformed = 1'b1;
+      end else begin
+        deepest = l3 + 4 * ihl - 1;
+        if (l3 + 4 * ihl > len) begin
+          k.flags.header_malformed = 1'b1;
+        end else begin
+          proto = byte_at(f, l3 + 9);
+          offset = {byte_at(f, l3 + 6) & 8'h1F, byte_at(f, l3 + 7)};
+          k.ip_tos = byte_at(f, l3 + 1) >> 2;
+          k.ip_proto = proto;
+          k.ip_src = {
+            byte_at(f, l3 + 12), byte_at(f, l3 + 13), byte_at(f, l3 + 14), byte_at(f, l3 + 15)
+          };
+          k.ip_dst = {
+            byte_at(f, l3 + 16), byte_at(f, l3 + 17), byte_at(f, l3 + 18), byte_at(f, l3 + 19)
+          };
+          k.flags.ip_fragment = ((byte_at(f, l3 + 6) & 8'h20) != 0) || (offset != 0);
+          l4 = l3 + 4 * ihl;
+          need = (proto == 8'd6) ? 20 : (proto == 8'd17) ? 8 : (proto == 8'd1) ? 4 : 0;
+          if ((offset == 0) && (need != 0)) begin
+            deepest = l4 + need - 1;
+            if (l4 + need > len) begin
+              k.flags.header_malformed = 1'b1;
+            end else if (proto == 8'd1) begin
+              k.l4_src = {8'h00, byte_at(f, l4)};
+              k.l4_dst = {8'h00, byte_at(f, l4 + 1)};
+            end else begin
+              k.l4_src = be16(f, l4);
+              k.l4_dst = be16(f, l4 + 2);
+            end
+          end
+        end
+      end
+    end
+    key_out = k;
+  endfunction
+
+  // ===========================================================================
+  // Stimulus, one entry a cycle
+  // ===========================================================================
+  typedef struct packed {
+    logic              rst_n;
+    logic              enable;
+    logic              valid;
+    logic [BEAT_W-1:0] data;
+    logic [KEEP_W-1:0] keep;
+    logic              last;
+    logic              user;
+  } cycle_t;
+
+  cycle_t stim[$];
+  logic stim_enable = 1'b1;
+
+  function automatic logic [BEAT_W-1:0] rand_beat();
+    logic [BEAT_W-1:0] value;
+    for (int i = 0; i < BEAT_W / 32; i++) begin
+      value[32*i+:32] = $urandom();
+    end
+    return value;
+  endfunction
+
+  function automatic cycle_t idle_cycle();
+    cycle_t item;
+    item.rst_n  = 1'b1;
+    item.enable = stim_enable;
+    item.valid  = 1'b0;
+    item.data   = rand_beat();
+    item.keep   = KEEP_W'({$urandom(), $urandom()});
+    item.last   = 1'($urandom());
+    item.user   = 1'($urandom());
+    return item;
+  endfunction
+
+  function automatic void push_idle(input int count);
+    for (int i = 0; i < count; i++) begin
+      stim.push_back(idle_cycle());
+    end
+  endfunction
+
+  // Bytes past tkeep and the data of idle cycles are random. first_gap idle
+  // cycles follow the first beat and up to gap idle cycles every later beat.
+  // Returns the cycle of the first beat.
+  function automatic int push_frame(input frame_t f, input bit user = 1'b0, input int first_gap = 0,
+                                    input int gap = 0, input bit noisy_user = 1'b0);
+    int beats;
+    int start;
+    int bytes;
+    start = stim.size();
+    beats = (f.size() + BEAT_BYTES - 1) / BEAT_BYTES;
+    for (int b = 0; b < beats; b++) begin
+      cycle_t item;
+      item       = idle_cycle();
+      item.valid = 1'b1;
+      item.last  = (b == beats - 1);
+      item.user  = item.last ? user : (noisy_user && 1'($urandom()));
+      bytes      = f.size() - b * BEAT_BYTES;
+      if (bytes > BEAT_BYTES) begin
+        bytes = BEAT_BYTES;
+      end
+      item.keep = '0;
+      for (int i = 0; i < bytes; i++) begin
+        item.keep[i]      = 1'b1;
+        item.data[8*i+:8] = f[b*BEAT_BYTES+i];
+      end
+      stim.push_back(item);
+      if (!item.last) begin
+        if (b == 0 && first_gap > 0) begin
+          push_idle(first_gap);
+        end else if (gap > 0) begin
+          push_idle($urandom_range(0, gap));
+        end
+      end
+    end
+    return start;
+  endfunction
+
+  function automatic void push_reset(input int count);
+    for (int i = 0; i < count; i++) begin
+      cycle_t item;
+      item       = idle_cycle();
+      item.rst_n = 1'b0;
+      stim.push_back(item);
+    end
+  endfunction
+
+  // reset over cycles already built, the frames keep streaming through it
+  function automatic void overlay_reset(input int at, input int count);
+    for (int i = at; i < at + count && i < stim.size(); i++) begin
+      stim[i].rst_n = 1'b0;
+    end
+  endfunction
+
+  function automatic void overlay_enable(input int at, input int count, input logic value);
+    for (int i = at; i < at + count && i < stim.size(); i++) begin
+      stim[i].enable = value;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Reference model
+  // ===========================================================================
+  typedef enum int {
+    M_RESYNC,
+    M_START,
+    M_WRITE,
+    M_SKIP
+  } model_state_e;
+
+  typedef struct {
+    inv_key_req_t req;
+    int           first_cycle;
+    int           second_cycle;
+    int           last_cycle;
+    int           len;
+    int           deepest;
+  } key_expect_t;
+
+  model_state_e              m_state;
+  int                        m_len;
+  logic          [SEQ_W-1:0] m_seq;
+  logic          [SEQ_W-1:0] m_frame_seq;
+  inv_in_drop_e              m_skip;
+
+  logic                      exp_beat_valid   [4];
+  inv_beat_t                 exp_beat         [4];
+  inv_port_cnt_t             exp_cnt          [4];
+  key_expect_t               key_expect       [$];
+
+  // totals from the model and from the design outputs
+  int unsigned               m_frames;
+  int unsigned               m_bytes;
+  int unsigned               m_drops          [5];
+  int unsigned               d_frames;
+  int unsigned               d_bytes;
+  int unsigned               d_drops          [5];
+  int unsigned               d_keys;
+  int unsigned               d_written;
+  int unsigned               d_marked;
+  int unsigned               d_max_key_lat;
+
+  // the same since the last reset, for the accounting identities
+  int unsigned               e_frames;
+  int unsigned               e_drops;
+  int unsigned               e_keys;
+  int unsigned               e_written;
+  int unsigned               e_marked;
+
+  // totals a sequence expects from its own frame list, -1 when not given
+  int                        want_frames = -1;
+  int                        want_keys = -1;
+  int                        want_drops       [5] = '{-1, -1, -1, -1, -1};
+
+  function automatic void expect_totals(input int frames, input int keys, input int runt,
+                                        input int mac_err, input int oversize, input int not_ready);
+    want_frames   = frames;
+    want_keys     = keys;
+    want_drops[1] = runt;
+    want_drops[2] = mac_err;
+    want_drops[3] = oversize;
+    want_drops[4] = not_ready;
+  endfunction
+
+  function automatic void model_flush();
+    for (int i = 0; i < 4; i++) begin
+      exp_beat_valid[i] = 1'b0;
+      exp_cnt[i]        = '0;
+    end
+    key_expect.delete();
+    e_frames    = 0;
+    e_drops     = 0;
+    e_keys      = 0;
+    e_written   = 0;
+    e_marked    = 0;
+    m_state     = M_RESYNC;
+    m_len       = 0;
+    m_seq       = '0;
+    m_frame_seq = '0;
+    m_skip      = DROP_NONE;
+  endfunction
+
+  function automatic void model_count(input int at, input inv_in_drop_e reason);
+    inv_port_cnt_t value;
+    int            bytes;
+    bytes                = (m_len > int'(LEN_LIMIT)) ? int'(LEN_LIMIT) : m_len;
+    value                = '0;
+    value.frame_in       = 1'b1;
+    value.bytes_in       = LEN_W'(bytes);
+    value.drop_runt      = (reason == DROP_RUNT);
+    value.drop_mac_err   = (reason == DROP_MAC_ERR);
+    value.drop_oversize  = (reason == DROP_OVERSIZE);
+    value.drop_not_ready = (reason == DROP_NOT_READY);
+    exp_cnt[(at+2)%4]    = value;
+  endfunction
+
+  function automatic void model_beat(input int at, input cycle_t item, input bit first,
+                                     input bit last, input logic [SEQ_W-1:0] seq,
+                                     input inv_in_drop_e drop);
+    inv_beat_t value;
+    value.data               = item.data;
+    value.keep               = item.keep;
+    value.first              = first;
+    value.last               = last;
+    value.seq                = seq;
+    value.drop               = drop;
+    exp_beat_valid[(at+2)%4] = 1'b1;
+    exp_beat[(at+2)%4]       = value;
+  endfunction
+
+  // the whole frame from its first beat on, as the stimulus will send it
+  function automatic void model_key(input int at, input logic [SEQ_W-1:0] seq);
+    key_expect_t entry;
+    frame_t      f;
+    bit          ended;
+    int          beats;
+    inv_key_t    parsed;
+    entry.first_cycle = at;
+    entry.second_cycle = -1;
+    entry.last_cycle = -1;
+    ended = 1'b0;
+    beats = 0;
+    for (int i = at; i < stim.size() && stim[i].rst_n && !ended; i++) begin
+      if (stim[i].valid) begin
+        beats++;
+        if (beats == 2) begin
+          entry.second_cycle = i;
+        end
+        for (int b = 0; b < int'(BEAT_BYTES); b++) begin
+          if (stim[i].keep[b]) begin
+            f.push_back(stim[i].data[8*b+:8]);
+          end
+        end
+        if (stim[i].last) begin
+          ended            = 1'b1;
+          entry.last_cycle = i;
+        end
+      end
+    end
+    ref_parse(f, ended, parsed, entry.deepest);
+    entry.len     = f.size();
+    entry.req     = '0;
+    entry.req.src = PORT;
+    entry.req.seq = seq;
+    entry.req.key = parsed;
+    key_expect.push_back(entry);
+  endfunction
+
+  // Frame handling rules, applied to the beat of one cycle. Drop reasons
+  // count in the order not-ready, oversize, MAC error, runt.
+  function automatic void model_cycle(input int at, input cycle_t item);
+    int bytes;
+    if (!item.rst_n) begin
+      model_flush();
+      return;
+    end
+    if (!item.valid) begin
+      return;
+    end
+    bytes = $countones(item.keep);
+    unique case (m_state)
+      M_RESYNC: begin
+        if (item.last) begin
+          m_state = M_START;
+        end
+      end
+      M_START: begin
+        m_len = bytes;
+        if (!item.enable) begin
+          if (item.last) begin
+            model_count(at, DROP_NOT_READY);
+          end else begin
+            m_state = M_SKIP;
+            m_skip  = DROP_NOT_READY;
+          end
+        end else if (item.last && item.user) begin
+          model_count(at, DROP_MAC_ERR);
+        end else if (item.last && m_len < int'(MIN_FRAME_BYTES)) begin
+          model_count(at, DROP_RUNT);
+        end else begin
+          model_beat(at, item, 1'b1, item.last, m_seq, DROP_NONE);
+          model_key(at, m_seq);
+          m_frame_seq = m_seq;
+          m_seq       = m_seq + 1'b1;
+          if (item.last) begin
+            model_count(at, DROP_NONE);
+          end else begin
+            m_state = M_WRITE;
+          end
+        end
+      end
+      M_WRITE: begin
+        m_len += bytes;
+        if (m_len > int'(MAX_FRAME_BYTES)) begin
+          model_beat(at, item, 1'b0, 1'b1, m_frame_seq, DROP_OVERSIZE);
+          if (item.last) begin
+            model_count(at, DROP_OVERSIZE);
+            m_state = M_START;
+          end else begin
+            m_state = M_SKIP;
+            m_skip  = DROP_OVERSIZE;
+          end
+        end else if (item.last) begin
+          model_beat(at, item, 1'b0, 1'b1, m_frame_seq, item.user ? DROP_MAC_ERR : DROP_NONE);
+          model_count(at, item.user ? DROP_MAC_ERR : DROP_NONE);
+          m_state = M_START;
+        end else begin
+          model_beat(at, item, 1'b0, 1'b0, m_frame_seq, DROP_NONE);
+        end
+      end
+      M_SKIP: begin
+        m_len += bytes;
+        if (item.last) begin
+          model_count(at, m_skip);
+          m_state = M_START;
+        end
+      end
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Output checks
+  // ===========================================================================
+  function automatic logic [BEAT_W-1:0] keep_mask(input logic [KEEP_W-1:0] keep);
+    logic [BEAT_W-1:0] mask;
+    for (int i = 0; i < KEEP_W; i++) begin
+      mask[8*i+:8] = {8{keep[i]}};
+    end
+    return mask;
+  endfunction
+
+  function automatic void check_outputs();
+    int        slot;
+    inv_beat_t want;
+    slot = cycle % 4;
+
+    check(beat_valid === exp_beat_valid[slot], $sformatf(
+          "beat_valid %0b, expected %0b", beat_valid, exp_beat_valid[slot]));
+    if (beat_valid === 1'b1 && exp_beat_valid[slot]) begin
+      want = exp_beat[slot];
+      check(beat.keep === want.keep, "beat keep");
+      check((beat.data & keep_mask(want.keep)) === (want.data & keep_mask(want.keep)), "beat data");
+      check(beat.first === want.first && beat.last === want.last, $sformatf(
+            "beat first/last %0b%0b, expected %0b%0b", beat.first, beat.last, want.first, want.last
+            ));
+      check(beat.seq === want.seq, $sformatf("beat seq %0d, expected %0d", beat.seq, want.seq));
+      check(beat.drop === want.drop, $sformatf(
+            "beat drop %s, expected %s", beat.drop.name(), want.drop.name()));
+    end
+    if (beat_valid === 1'b1) begin
+      d_written += beat.first;
+      d_marked += beat.last && (beat.drop != DROP_NONE);
+      e_written += beat.first;
+      e_marked += beat.last && (beat.drop != DROP_NONE);
+    end
+
+    check(cnt === exp_cnt[slot], $sformatf(
+          "cnt frame_in %0b bytes %0d drops %0b%0b%0b%0b, expected %0b %0d %0b%0b%0b%0b",
+          cnt.frame_in,
+          cnt.bytes_in,
+          cnt.drop_runt,
+          cnt.drop_mac_err,
+          cnt.drop_oversize,
+          cnt.drop_not_ready,
+          exp_cnt[slot].frame_in,
+          exp_cnt[slot].bytes_in,
+          exp_cnt[slot].drop_runt,
+          exp_cnt[slot].drop_mac_err,
+          exp_cnt[slot].drop_oversize,
+          exp_cnt[slot].drop_not_ready
+          ));
+    if (cnt.frame_in === 1'b1) begin
+      d_frames++;
+      e_frames++;
+      d_bytes += cnt.bytes_in;
+    end
+    e_drops += cnt.drop_runt + cnt.drop_mac_err + cnt.drop_oversize + cnt.drop_not_ready;
+    d_drops[int'(DROP_RUNT)] += cnt.drop_runt;
+    d_drops[int'(DROP_MAC_ERR)] += cnt.drop_mac_err;
+    d_drops[int'(DROP_OVERSIZE)] += cnt.drop_oversize;
+    d_drops[int'(DROP_NOT_READY)] += cnt.drop_not_ready;
+
+    if (exp_cnt[slot].frame_in) begin
+      m_frames++;
+      m_bytes += exp_cnt[slot].bytes_in;
+    end
+    m_drops[int'(DROP_RUNT)] += exp_cnt[slot].drop_runt;
+    m_drops[int'(DROP_MAC_ERR)] += exp_cnt[slot].drop_mac_err;
+    m_drops[int'(DROP_OVERSIZE)] += exp_cnt[slot].drop_oversize;
+    m_drops[int'(DROP_NOT_READY)] += exp_cnt[slot].drop_not_ready;
+    exp_beat_valid[slot] = 1'b0;
+    exp_cnt[slot]        = '0;
+
+    check(!$isunknown(key_valid), "key_valid known");
+    if (key_valid === 1'b1) begin
+      key_expect_t              entry;
+      int                       bound;
+      logic        [META_W-1:0] meta;
+      d_keys++;
+      e_keys++;
+      if (key_expect.size() == 0) begin
+        check(1'b0, "key without a frame");
+      end else begin
+        entry = key_expect.pop_front();
+        bound = entry.first_cycle + KEY_LAT_FIRST;
+        if (entry.deepest >= int'(BEAT_BYTES) && entry.second_cycle >= 0
+            && entry.second_cycle + int'(KEY_LAT_SECOND) > bound) begin
+          bound = entry.second_cycle + KEY_LAT_SECOND;
+        end
+        if (int'(cycle) - entry.first_cycle > int'(d_max_key_lat)) begin
+          d_max_key_lat = cycle - entry.first_cycle;
+        end
+        check(int'(cycle) <= bound, $sformatf(
+              "key of seq %0d at %0d cycles after its first beat, bound %0d",
+              entry.req.seq,
+              int'(cycle) - entry.first_cycle,
+              bound - entry.first_cycle
+              ));
+        // the length is given once the last beat has left on beat_o
+        meta = (entry.last_cycle >= 0 && entry.last_cycle + 2 <= int'(cycle))
+             ? META_W'(entry.len) : '0;
+        check(key.src === entry.req.src, "key src");
+        check(key.seq === entry.req.seq, $sformatf(
+              "key seq %0d, expected %0d", key.seq, entry.req.seq));
+        check(key.meta === meta, $sformatf("key meta %0d, expected %0d", key.meta, meta));
+        check(key.key === entry.req.key, $sformatf(
+              "key of seq %0d\n  got      %h\n  expected %h", key.seq, key.key, entry.req.key));
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Test sequences
+  // ===========================================================================
+  logic [7:0] protos[8] = '{8'd6, 8'd17, 8'd1, 8'd47, 8'd50, 8'd0, 8'd255, 8'd132};
+
+  function automatic int pick_len();
+    int lens[12] = '{60, 61, 63, 64, 65, 100, 127, 128, 129, 200, 1500, 9216};
+    if ($urandom_range(0, 3) == 0) begin
+      return $urandom_range(60, 600);
+    end
+    return lens[$urandom_range(0, 11)];
+  endfunction
+
+  // one frame of any kind, used by the mixed sequences
+  function automatic hdr_t random_hdr();
+    hdr_t h;
+    h = ip_hdr(protos[$urandom_range(0, 7)]);
+    h.tags = 2'($urandom_range(0, 3));
+    if ($urandom_range(0, 3) == 0) begin
+      h.ihl = 4'($urandom_range(5, 15));
+    end
+    if ($urandom_range(0, 7) == 0) begin
+      h.more_frags  = 1'($urandom());
+      h.frag_offset = ($urandom_range(0, 1) == 0) ? '0 : 13'($urandom());
+    end
+    if ($urandom_range(0, 15) == 0) begin
+      h.version = 4'($urandom());
+      h.ihl     = 4'($urandom());
+    end
+    if ($urandom_range(0, 5) == 0) begin
+      h.eth_type = ($urandom_range(0, 1) == 0) ? 16'h86DD : 16'($urandom());
+    end
+    return h;
+  endfunction
+
+  function automatic void seq_parse_basic();
+    logic [15:0] types[5] = '{16'h86DD, 16'h0806, 16'h88CC, 16'h8847, 16'h9100};
+    for (int i = 0; i < 200; i++) begin
+      hdr_t h;
+      if (i % 4 == 3) begin
+        h = other_hdr(types[$urandom_range(0, 4)]);
+      end else begin
+        h = ip_hdr(protos[i%8]);
+      end
+      void'(push_frame(build_frame(h, pick_len())));
+      push_idle($urandom_range(0, 3));
+    end
+  endfunction
+
+  function automatic void seq_vlan();
+    for (int tags = 1; tags <= 3; tags++) begin
+      for (int combo = 0; combo < 8; combo++) begin
+        for (int kind = 0; kind < 3; kind++) begin
+          hdr_t h;
+          h         = (kind == 2) ? other_hdr(16'h86DD) : ip_hdr((kind == 0) ? 8'd6 : 8'd17);
+          h.tags    = 2'(tags);
+          h.tpid[0] = combo[0] ? 16'h88A8 : 16'h8100;
+          h.tpid[1] = combo[1] ? 16'h88A8 : 16'h8100;
+          h.tpid[2] = combo[2] ? 16'h88A8 : 16'h8100;
+          void'(push_frame(build_frame(h, pick_len())));
+          push_idle($urandom_range(0, 2));
+        end
+      end
+    end
+    // a TPID that is not a tag, and a tag inside an untagged type
+    for (int i = 0; i < 8; i++) begin
+      hdr_t h;
+      h         = ip_hdr(8'd6);
+      h.tags    = 2'd1;
+      h.tpid[0] = (i < 4) ? 16'h9100 : 16'h8100;
+      h.tci[0]  = (i % 2 == 0) ? 16'h88A8 : 16'hFFFF;
+      void'(push_frame(build_frame(h, 80)));
+    end
+  endfunction
+
+  function automatic void seq_ip_options();
+    logic [7:0] l4_protos[3] = '{8'd6, 8'd17, 8'd1};
+    int         sizes    [3] = '{20, 8, 4};
+    for (int tags = 0; tags <= 2; tags++) begin
+      for (int ihl = 5; ihl <= 15; ihl++) begin
+        for (int p = 0; p < 3; p++) begin
+          hdr_t h;
+          int   need;
+          h      = ip_hdr(l4_protos[p]);
+          h.tags = 2'(tags);
+          h.ihl  = 4'(ihl);
+          need   = 14 + 4 * tags + 4 * ihl + sizes[p];
+          void'(push_frame(build_frame(h, (need < 60) ? 60 : need)));
+          if (need - 1 >= 60) begin
+            void'(push_frame(build_frame(h, need - 1)));
+          end
+          void'(push_frame(build_frame(h, need + $urandom_range(1, 300))));
+          push_idle($urandom_range(0, 1));
+        end
+      end
+    end
+  endfunction
+
+  function automatic void seq_fragments();
+    logic [ 7:0] l4_protos[4] = '{8'd6, 8'd17, 8'd1, 8'd47};
+    logic [12:0] offsets  [4] = '{13'd0, 13'd1, 13'd185, 13'h1FFF};
+    for (int tags = 0; tags <= 2; tags++) begin
+      for (int p = 0; p < 4; p++) begin
+        for (int mf = 0; mf <= 1; mf++) begin
+          for (int o = 0; o < 4; o++) begin
+            hdr_t h;
+            h             = ip_hdr(l4_protos[p]);
+            h.tags        = 2'(tags);
+            h.more_frags  = 1'(mf);
+            h.frag_offset = offsets[o];
+            h.ihl         = 4'($urandom_range(5, 15));
+            void'(push_frame(build_frame(h, $urandom_range(60, 200))));
+            push_idle($urandom_range(0, 1));
+          end
+        end
+      end
+    end
+  endfunction
+
+  function automatic void seq_truncated();
+    logic [7:0] l4_protos[3] = '{8'd6, 8'd17, 8'd1};
+    // options cut: two tags and IHL 15 end the header at byte 82
+    for (int len = 60; len <= 105; len++) begin
+      hdr_t h;
+      h      = ip_hdr(l4_protos[len%3]);
+      h.tags = 2'd2;
+      h.ihl  = 4'd15;
+      void'(push_frame(build_frame(h, len)));
+    end
+    // transport header cut at every length, one tag and IHL 10
+    for (int p = 0; p < 3; p++) begin
+      for (int len = 60; len <= 82; len++) begin
+        hdr_t h;
+        h      = ip_hdr(l4_protos[p]);
+        h.tags = 2'd1;
+        h.ihl  = 4'd10;
+        void'(push_frame(build_frame(h, len)));
+      end
+    end
+    // bad version or IHL
+    for (int i = 0; i < 32; i++) begin
+      hdr_t h;
+      h         = ip_hdr(8'd6);
+      h.tags    = 2'($urandom_range(0, 2));
+      h.version = (i < 16) ? 4'(i) : 4'd4;
+      h.ihl     = (i < 16) ? 4'd5 : 4'(i - 16);
+      void'(push_frame(build_frame(h, $urandom_range(60, 130))));
+    end
+  endfunction
+
+  function automatic void seq_runt_limits();
+    int lens[14] = '{1, 13, 14, 30, 59, 60, 61, 59, 63, 64, 65, 59, 59, 60};
+    for (int i = 0; i < 14; i++) begin
+      void'(push_frame(build_frame(ip_hdr(8'd6), lens[i])));
+      push_idle(i % 3);
+      void'(push_frame(raw_frame(lens[i])));
+    end
+    expect_totals(28, 12, 16, 0, 0, 0);
+  endfunction
+
+  function automatic void seq_mac_error();
+    int lens[11] = '{20, 59, 60, 64, 65, 128, 129, 300, 1514, 9216, 61};
+    for (int i = 0; i < 11; i++) begin
+      void'(push_frame(build_frame(ip_hdr(8'd17), lens[i]), 1'b1));
+      void'(push_frame(build_frame(ip_hdr(8'd6), pick_len())));
+      // tuser counts only with tlast
+      void'(push_frame(
+          build_frame(ip_hdr(8'd1), (lens[i] > 2000) ? 300 : lens[i] + 200), 1'b0, 0, 0, 1'b1
+      ));
+      push_idle(i % 2);
+    end
+    // the one-beat errored frames (20, 59, 60, 64, 61) leave no key
+    expect_totals(33, 28, 0, 11, 0, 0);
+  endfunction
+
+  function automatic void seq_oversize();
+    int lens[8] = '{9216, 9217, 9280, 9281, 20000, 9215, 9344, 9300};
+    for (int i = 0; i < 8; i++) begin
+      void'(push_frame(build_frame(ip_hdr(8'd6), lens[i])));
+      void'(push_frame(build_frame(ip_hdr(8'd17), 64)));
+      void'(push_frame(build_frame(ip_hdr(8'd6), 200)));
+    end
+    // oversize outranks a MAC error, jabbers back to back
+    void'(push_frame(build_frame(ip_hdr(8'd6), 9300), 1'b1));
+    void'(push_frame(build_frame(ip_hdr(8'd6), 9216), 1'b1));
+    void'(push_frame(build_frame(ip_hdr(8'd6), 20000)));
+    void'(push_frame(build_frame(ip_hdr(8'd6), 20000)));
+    void'(push_frame(build_frame(ip_hdr(8'd6), 60)));
+    expect_totals(29, 29, 0, 1, 9, 0);
+  endfunction
+
+  function automatic void seq_not_ready();
+    int lens[6] = '{60, 59, 200, 20000, 64, 129};
+    for (int i = 0; i < 6; i++) begin
+      int at;
+      stim_enable = 1'b0;
+      void'(push_frame(build_frame(ip_hdr(8'd6), lens[i]), 1'(i % 2)));
+      stim_enable = 1'b1;
+      void'(push_frame(build_frame(ip_hdr(8'd6), lens[i])));
+      // ready rising inside a refused frame, falling inside an accepted one
+      stim_enable = 1'b0;
+      at = push_frame(build_frame(ip_hdr(8'd17), 300));
+      overlay_enable(at + 1, 4, 1'b1);
+      stim_enable = 1'b1;
+      at = push_frame(build_frame(ip_hdr(8'd17), 300));
+      overlay_enable(at + 1, 4, 1'b0);
+      push_idle(i);
+    end
+    expect_totals(24, 11, 1, 0, 1, 12);
+  endfunction
+
+  function automatic void seq_reset_mid_frame();
+    int at;
+    // reset inside a frame that keeps streaming: its tail is discarded
+    void'(push_frame(build_frame(ip_hdr(8'd6), 150)));
+    at = push_frame(build_frame(ip_hdr(8'd6), 640));
+    overlay_reset(at + 3, 3);
+    void'(push_frame(build_frame(ip_hdr(8'd17), 100)));
+    void'(push_frame(build_frame(ip_hdr(8'd1), 60)));
+    push_idle(3);
+
+    // a frame in the first cycle after reset is taken as a tail
+    push_reset(2);
+    void'(push_frame(build_frame(ip_hdr(8'd6), 200)));
+    void'(push_frame(build_frame(ip_hdr(8'd6), 64)));
+    void'(push_frame(build_frame(ip_hdr(8'd17), 300)));
+    push_idle(2);
+
+    // one-cycle reset while a key is in flight
+    at = push_frame(build_frame(ip_hdr(8'd6), 64));
+    void'(push_frame(build_frame(ip_hdr(8'd6), 64)));
+    overlay_reset(at + 2, 1);
+    void'(push_frame(build_frame(ip_hdr(8'd6), 90)));
+    void'(push_frame(build_frame(ip_hdr(8'd6), 61)));
+
+    // reset on a tlast beat: the next frame is the resync tail
+    at = push_frame(build_frame(ip_hdr(8'd6), 128));
+    overlay_reset(at + 1, 1);
+    void'(push_frame(build_frame(ip_hdr(8'd6), 64)));
+    void'(push_frame(build_frame(ip_hdr(8'd17), 64)));
+
+    // reset during a not-ready frame and during an oversize tail
+    stim_enable = 1'b0;
+    at = push_frame(build_frame(ip_hdr(8'd6), 1000));
+    stim_enable = 1'b1;
+    overlay_reset(at + 5, 2);
+    void'(push_frame(build_frame(ip_hdr(8'd6), 70)));
+    at = push_frame(build_frame(ip_hdr(8'd6), 12000));
+    overlay_reset(at + 150, 4);
+    void'(push_frame(build_frame(ip_hdr(8'd6), 70)));
+    void'(push_frame(build_frame(ip_hdr(8'd6), 65)));
+  endfunction
+
+  function automatic void seq_back_to_back();
+    // one-beat frames on every cycle, a key every cycle
+    for (int i = 0; i < 300; i++) begin
+      void'(push_frame(build_frame(random_hdr(), $urandom_range(60, 64))));
+    end
+    for (int i = 0; i < 300; i++) begin
+      int len;
+      len = $urandom_range(56, 400);
+      void'(push_frame(build_frame(random_hdr(), len), ($urandom_range(0, 15) == 0)));
+    end
+  endfunction
+
+  function automatic void seq_gaps();
+    for (int i = 0; i < 400; i++) begin
+      hdr_t h;
+      h = random_hdr();
+      if (i % 2 == 0) begin
+        h.tags     = 2'd2;
+        h.ihl      = 4'($urandom_range(10, 15));
+        h.eth_type = 16'h0800;
+        h.version  = 4'd4;
+      end
+      void'(push_frame(
+          build_frame(h, $urandom_range(60, 400)), 1'b0, $urandom_range(0, 6), $urandom_range(0, 3)
+      ));
+      push_idle($urandom_range(0, 2));
+    end
+  endfunction
+
+  function automatic void seq_random(input int frames);
+    for (int i = 0; i < frames; i++) begin
+      int choice;
+      int len;
+      int at;
+      choice = $urandom_range(0, 99);
+      if (choice < 3) begin
+        len = $urandom_range(1, 59);
+      end else if (choice < 5) begin
+        len = $urandom_range(9000, 12000);
+      end else if (choice < 50) begin
+        len = $urandom_range(60, 70);
+      end else begin
+        len = pick_len();
+      end
+      stim_enable = ($urandom_range(0, 19) != 0);
+      at = push_frame(
+          build_frame(
+              random_hdr(), len
+          ),
+          ($urandom_range(
+              0, 19
+          ) == 0),
+          ($urandom_range(
+              0, 9
+          ) == 0) ? $urandom_range(
+              1, 4
+          ) : 0,
+          ($urandom_range(
+              0, 9
+          ) == 0) ? 2 : 0,
+          1'b1
+      );
+      if ($urandom_range(0, 99) == 0) begin
+        overlay_reset(at + $urandom_range(0, 3), $urandom_range(1, 3));
+      end
+      if ($urandom_range(0, 1) == 0) begin
+        push_idle($urandom_range(0, 3));
+      end
+    end
+    stim_enable = 1'b1;
+  endfunction
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+  string test_name;
+  int    seed;
+  int    stim_end;
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "random";
+    end
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+
+    checks        = 0;
+    errors        = 0;
+    cycle         = 0;
+    d_max_key_lat = 0;
+    model_flush();
+    for (int i = 0; i < 5; i++) begin
+      m_drops[i] = 0;
+      d_drops[i] = 0;
+    end
+
+    // reset, then a frame that resynchronizes the port
+    push_reset(4);
+    push_idle(2);
+    void'(push_frame(raw_frame(64)));
+    push_idle(1);
+
+    if (test_name == "parse_basic") begin
+      seq_parse_basic();
+    end else if (test_name == "vlan") begin
+      seq_vlan();
+    end else if (test_name == "ip_options") begin
+      seq_ip_options();
+    end else if (test_name == "fragments") begin
+      seq_fragments();
+    end else if (test_name == "truncated") begin
+      seq_truncated();
+    end else if (test_name == "runt_limits") begin
+      seq_runt_limits();
+    end else if (test_name == "mac_error") begin
+      seq_mac_error();
+    end else if (test_name == "oversize") begin
+      seq_oversize();
+    end else if (test_name == "not_ready") begin
+      seq_not_ready();
+    end else if (test_name == "reset_mid_frame") begin
+      seq_reset_mid_frame();
+    end else if (test_name == "back_to_back") begin
+      seq_back_to_back();
+    end else if (test_name == "gaps") begin
+      seq_gaps();
+    end else if (test_name.substr(0, 5) == "random") begin
+      seq_random(3000);
+    end else begin
+      $display("unknown test %s", test_name);
+      $display("TEST FAILED");
+      $fatal(1);
+    end
+    push_idle(DRAIN_CYCLES);
+    stim_end = stim.size();
+    $display("test %s seed %0d: %0d cycles of stimulus", test_name, seed, stim_end);
+  end
+
+  // Outputs of a cycle are checked at its falling edge, then the inputs of
+  // the same cycle are driven for the next rising edge.
+  always @(negedge clk) begin
+    cycle_t item;
+    if (stim.size() == 0) begin
+      item       = idle_cycle();
+      item.rst_n = 1'b0;
+    end else if (cycle < stim.size()) begin
+      item = stim[cycle];
+    end else begin
+      item = idle_cycle();
+    end
+    if (cycle > 0) begin
+      check_outputs();
+    end
+    rst_n    <= item.rst_n;
+    enable   <= item.enable;
+    rx_valid <= item.valid;
+    rx_data  <= item.data;
+    rx_keep  <= item.keep;
+    rx_last  <= item.last;
+    rx_user  <= item.user;
+    model_cycle(cycle, item);
+    cycle++;
+
+    if (stim.size() != 0 && cycle >= stim_end) begin
+      finish_test();
+    end
+    if (cycle > WATCHDOG) begin
+      $display("watchdog expired");
+      $display("TEST FAILED");
+      $fatal(1);
+    end
+  end
+
+  task automatic finish_test();
+    check(key_expect.size() == 0, $sformatf("%0d keys never came", key_expect.size()));
+    check(d_frames == m_frames, $sformatf("frames in %0d, model %0d", d_frames, m_frames));
+    check(d_bytes == m_bytes, $sformatf("bytes in %0d, model %0d", d_bytes, m_bytes));
+    for (int i = 1; i < 5; i++) begin
+      check(d_drops[i] == m_drops[i], $sformatf(
+            "drops of reason %0d: %0d, model %0d", i, d_drops[i], m_drops[i]));
+    end
+    check(e_keys == e_written, $sformatf("%0d keys for %0d frames written", e_keys, e_written));
+    if (want_frames >= 0) begin
+      check(int'(d_frames) == want_frames, $sformatf(
+            "frames in %0d, sequence expects %0d", d_frames, want_frames));
+      check(int'(d_keys) == want_keys, $sformatf("keys %0d, sequence expects %0d", d_keys, want_keys
+            ));
+      for (int i = 1; i < 5; i++) begin
+        check(int'(d_drops[i]) == want_drops[i], $sformatf(
+              "drops of reason %0d: %0d, sequence expects %0d", i, d_drops[i], want_drops[i]));
+      end
+    end
+    // every frame is an ingress drop or goes on to be classified
+    check(
+        e_frames == e_drops + e_written - e_marked, $sformatf(
+        "frames in %0d, drops %0d, written %0d, marked %0d", e_frames, e_drops, e_written, e_marked
+        ));
+    $display("frames %0d (runt %0d, mac error %0d, oversize %0d, not ready %0d)", d_frames,
+             d_drops[1], d_drops[2], d_drops[3], d_drops[4]);
+    $display("keys %0d, marked %0d, longest key latency %0d", d_keys, d_marked, d_max_key_lat);
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED checks=%0d", checks);
+      $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "%0d errors", errors);
+    end
+  endtask
+
+endmodule

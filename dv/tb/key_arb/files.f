@@ -1,0 +1,3 @@
+-F ../../../rtl/common/common.f
+-F ../../../rtl/packet/ingress.f
+tb_key_arb.sv
