@@ -26,8 +26,10 @@ lint:
 	  verilator --lint-only -Wall --top-module $$build \
 	    lint/verilator.vlt -F rtl/$$build.f; \
 	  echo "lint slang $$build"; \
-	  slang --top $$build -F rtl/$$build.f -Weverything \
-	    $$(grep -v '^#' lint/slang.waivers | cut -d' ' -f1); \
+	  out=$$(slang --top $$build -F rtl/$$build.f -Weverything \
+	    $$(grep -v '^#' lint/slang.waivers | cut -d' ' -f1) 2>&1) || { echo "$$out"; exit 1; }; \
+	  echo "$$out" | tail -1; \
+	  if echo "$$out" | grep -q "warning:"; then echo "$$out"; exit 1; fi; \
 	done
 
 # -----------------------------------------------------------------------------

@@ -17,3 +17,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/inv_pkg.sv" -match "*hash*"
 
 // Assertions disable on the asynchronous reset; that use is not logic.
 lint_off -rule SYNCASYNCNET
+
+// profile_mask reads every profile field but the seed, which only hashes.
+lint_off -rule UNUSEDSIGNAL -file "*/inv_pkg.sv" -match "*'profile'*"
+

@@ -23,7 +23,14 @@ module inv_ram_1r1w #(
 );
 
 `ifdef INV_ASAP7
-  if (DEPTH * WIDTH > FLOP_LIMIT) begin : g_macro
+  localparam bit MACROS_ON = 1'b1;
+`else
+  localparam bit MACROS_ON = 1'b0;
+`endif
+  localparam bit USE_MACRO = MACROS_ON && (DEPTH * WIDTH > FLOP_LIMIT);
+
+  if (USE_MACRO) begin : g_macro
+`ifdef INV_ASAP7
     inv_ram_1r1w_asap7 #(
       .DEPTH (DEPTH),
       .WIDTH (WIDTH)
@@ -36,10 +43,8 @@ module inv_ram_1r1w #(
       .raddr_i (raddr_i),
       .rdata_o (rdata_o)
     );
-  end else begin : g_flops
-`else
-  begin : g_flops
 `endif
+  end else begin : g_flops
     logic [WIDTH-1:0] mem_q [DEPTH];
     logic [WIDTH-1:0] rdata_q;
 

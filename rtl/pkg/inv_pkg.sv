@@ -398,7 +398,7 @@ package inv_pkg;
   // ===========================================================================
 
   function automatic int unsigned clog2_min1(input int unsigned value);
-    return (value <= 1) ? 1 : $clog2(value);
+    return (value <= 1) ? 1 : unsigned'($clog2(value));
   endfunction
 
   function automatic int unsigned rule_ids(input int unsigned num_banks,

@@ -324,6 +324,8 @@ module inv_fce_nic
   logic                                      scan_hit;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_edit
+    localparam logic [SRC_W-1:0] PORT_ID = SRC_W'(port);
+
     inv_edit #(
       .PORT (SRC_W'(port))
     ) u_edit (
@@ -332,7 +334,7 @@ module inv_fce_nic
       .cfg_i            (cfg),
       .beat_valid_i     (beat_valid[port]),
       .beat_i           (beat[port]),
-      .res_valid_i      (result_valid && (result.src == SRC_W'(port))),
+      .res_valid_i      (result_valid && (result.src == PORT_ID)),
       .res_i            (result),
       .m_axis_tvalid_o  (tx_tvalid[port]),
       .m_axis_tdata_o   (tx_tdata[port]),
