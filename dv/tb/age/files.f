@@ -1,0 +1,3 @@
+-F ../../../rtl/common/common.f
+-F ../../../rtl/ctrl/ctrl.f
+tb_age.sv

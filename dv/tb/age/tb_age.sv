@@ -1,0 +1,737 @@
+// =============================================================================
+// tb_age.sv : inv_age testbench, scanner, commands and expiry events
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_age
+  import inv_pkg::*;
+#(
+    // zero selects the small rule space of the na point
+    parameter int unsigned NUM_BANKS       = 0,
+    parameter int unsigned BANK_ENTRIES    = 1024,
+    parameter int unsigned TCAM_ENTRIES    = 64,
+    parameter int unsigned TCAM_SLICE_BITS = 8
+);
+
+  localparam int unsigned SMALL_RULE_IDS = 16;
+  localparam int unsigned RULE_IDS = (NUM_BANKS == 0) ? SMALL_RULE_IDS : rule_ids(
+      NUM_BANKS, BANK_ENTRIES, TCAM_ENTRIES
+  );
+  localparam longint unsigned MAX_CYCLES = 4_000_000;
+  localparam int unsigned IDLE_MAX = 65535;
+
+  // ===========================================================================
+  // Clock, reset, DUT
+  // ===========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = !clk;
+
+  logic                         ready;
+  logic         [         31:0] tick;
+  logic                         op_valid;
+  inv_rule_op_t                 op;
+  logic                         op_ready;
+  logic                         op_done;
+  logic                         scan_valid;
+  logic         [RULE_ID_W-1:0] scan_rule;
+  logic                         scan_ready;
+  logic                         scan_rsp_valid;
+  logic                         scan_hit;
+  logic                         evt_valid;
+  inv_evt_t                     evt;
+  logic                         evt_ready;
+
+  inv_age #(
+      .RULE_IDS(RULE_IDS)
+  ) u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .ready_o         (ready),
+      .tick_i          (tick),
+      .op_valid_i      (op_valid),
+      .op_i            (op),
+      .op_ready_o      (op_ready),
+      .op_done_o       (op_done),
+      .scan_valid_o    (scan_valid),
+      .scan_rule_o     (scan_rule),
+      .scan_ready_i    (scan_ready),
+      .scan_rsp_valid_i(scan_rsp_valid),
+      .scan_hit_i      (scan_hit),
+      .evt_valid_o     (evt_valid),
+      .evt_o           (evt),
+      .evt_ready_i     (evt_ready)
+  );
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  int unsigned     checks;
+  int unsigned     errors;
+  longint unsigned cycle;
+
+  function automatic void fail(input string msg);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, msg);
+    if (errors > 10) begin
+      $display("TEST FAILED");
+      $fatal(1, "too many errors");
+    end
+  endfunction
+
+  function automatic void check(input bit ok, input string msg);
+    checks++;
+    if (!ok) fail(msg);
+  endfunction
+
+  // ===========================================================================
+  // Reference model of the age entries, updated in visit order
+  // ===========================================================================
+
+  bit              m_active        [RULE_IDS];
+  bit              m_reported      [RULE_IDS];
+  int unsigned     m_timeout       [RULE_IDS];
+  int unsigned     m_idle          [RULE_IDS];
+  // the outcome of a command that met a visit of its rule is not known
+  bit              wild            [RULE_IDS];
+  bit              hit_bit         [RULE_IDS];
+  longint unsigned visit_until     [RULE_IDS];
+  int unsigned     visits_out      [RULE_IDS];
+  int unsigned     visit_count     [RULE_IDS];
+  int unsigned     expect_offer    [       $];
+  int unsigned     offers;
+  int unsigned     offers_taken;
+  int unsigned     offers_refused;
+  int unsigned     events_exact;
+  int unsigned     refuse_rule_left[int unsigned];
+
+  function automatic void model_reset();
+    for (int unsigned rule = 0; rule < RULE_IDS; rule++) begin
+      m_active[rule]    = 1'b0;
+      m_reported[rule]  = 1'b0;
+      m_timeout[rule]   = 0;
+      m_idle[rule]      = 0;
+      wild[rule]        = 1'b0;
+      hit_bit[rule]     = 1'b0;
+      visit_until[rule] = 0;
+      visits_out[rule]  = 0;
+      visit_count[rule] = 0;
+    end
+    expect_offer.delete();
+  endfunction
+
+  // one visit: hit clears the idle count, else it grows; an expiry is offered
+  function automatic void model_visit(input int unsigned rule, input bit hit);
+    visit_count[rule]++;
+    if (wild[rule]) return;
+    m_idle[rule] = hit ? 0 : (m_idle[rule] == IDLE_MAX) ? IDLE_MAX : m_idle[rule] + 1;
+    if (m_active[rule] && !m_reported[rule] && m_timeout[rule] != 0
+        && m_idle[rule] >= m_timeout[rule]) begin
+      expect_offer.push_back(rule);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Stats scan responder, answers in order after a random delay
+  // ===========================================================================
+
+  typedef struct {
+    int unsigned     rule;
+    longint unsigned due;
+  } scan_pend_t;
+
+  scan_pend_t      scan_pend          [$];
+  int unsigned     scan_ready_percent;
+  int unsigned     scan_delay_max;
+  int unsigned     evt_ready_percent;
+  int unsigned     scans_accepted;
+  longint unsigned pass_starts        [$];
+  longint unsigned pass_ends          [$];
+  bit              pass_active_prev;
+  int unsigned     last_rsp_rule;
+  longint unsigned last_rsp_cycle;
+  int unsigned     next_scan_rule;
+
+  function automatic void scan_drive();
+    scan_ready     = $urandom_range(99) < scan_ready_percent;
+    scan_rsp_valid = 1'b0;
+    scan_hit       = 1'bx;
+    if (scan_pend.size() != 0 && scan_pend[0].due <= cycle) begin
+      scan_rsp_valid = 1'b1;
+      scan_hit       = hit_bit[scan_pend[0].rule];
+    end
+  endfunction
+
+  function automatic void scan_sample();
+    if (scan_rsp_valid) begin
+      scan_pend_t entry;
+      entry = scan_pend.pop_front();
+      // the stats unit returns the hit bit and clears it
+      hit_bit[entry.rule] = 1'b0;
+      model_visit(entry.rule, scan_hit);
+      last_rsp_rule  = entry.rule;
+      last_rsp_cycle = cycle;
+      visits_out[entry.rule]--;
+      visit_until[entry.rule] = cycle + 32;
+    end
+    // Pass starts are taken from the pass flag inside the block, because
+    // the first request of a pass can wait for room behind the last pass.
+    if (u_dut.pass_active_q && !pass_active_prev) pass_starts.push_back(cycle);
+    pass_active_prev = u_dut.pass_active_q;
+    if (scan_valid && scan_ready) begin
+      longint unsigned due;
+      check(int'(scan_rule) == next_scan_rule, $sformatf(
+            "scan of rule %0d, expected %0d", scan_rule, next_scan_rule));
+      next_scan_rule = (next_scan_rule == RULE_IDS - 1) ? 0 : next_scan_rule + 1;
+      if (next_scan_rule == 0) pass_ends.push_back(cycle);
+      due = cycle + 1 + $urandom_range(scan_delay_max);
+      if (scan_pend.size() != 0 && scan_pend[$].due > due) due = scan_pend[$].due;
+      scan_pend.push_back('{rule: int'(scan_rule), due: due});
+      visits_out[scan_rule]++;
+      scans_accepted++;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Event sink: an offer is taken or refused in its cycle
+  // ===========================================================================
+
+  bit          deact_done [RULE_IDS];
+  int unsigned offer_visit[RULE_IDS];
+
+  function automatic void evt_drive();
+    evt_ready = $urandom_range(99) < evt_ready_percent;
+  endfunction
+
+  function automatic void evt_sample();
+    int unsigned rule;
+    if (!evt_valid) return;
+    rule = int'(evt.rule_id);
+    offers++;
+    offer_visit[rule] = visit_count[rule];
+    check(evt.kind == EVT_EXPIRY && evt.info == 32'h0, "event kind or info");
+    check(rule < RULE_IDS, "event rule in range");
+    check(!deact_done[rule], $sformatf("expiry of rule %0d after its deactivation", rule));
+    if (!wild[rule]) begin
+      if (expect_offer.size() == 0) begin
+        fail($sformatf("unexpected expiry offer for rule %0d", rule));
+      end else begin
+        int unsigned want;
+        want = expect_offer.pop_front();
+        check(want == rule, $sformatf("expiry offer for rule %0d, expected %0d", rule, want));
+        events_exact++;
+      end
+    end else begin
+      // offers of wild rules sit in the expected list only when they were
+      // predicted before the rule went wild
+      foreach (expect_offer[idx]) begin
+        if (expect_offer[idx] == rule) begin
+          expect_offer.delete(idx);
+          break;
+        end
+      end
+    end
+    if (evt_ready) begin
+      offers_taken++;
+      m_reported[rule] = 1'b1;
+    end else begin
+      offers_refused++;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Command ops, held until taken
+  // ===========================================================================
+
+  bit           op_pending;
+  bit           op_taken;
+  bit           op_race;
+  inv_rule_op_t op_cur;
+  int unsigned  ops_done;
+
+  function automatic void op_drive();
+    op_valid = op_pending && !op_taken;
+    op       = op_cur;
+  endfunction
+
+  // The op enters the age pipeline when it is taken, ahead of every visit
+  // answered later, so the model applies it then. A visit of the rule still
+  // in flight, or answered in the last 32 cycles, may come before or after.
+  function automatic void op_sample();
+    int unsigned rule;
+    rule = int'(op_cur.rule_id);
+    if (op_valid && op_ready) begin
+      op_taken = 1'b1;
+      op_race  = (visits_out[rule] != 0) || (cycle <= visit_until[rule]);
+      // any insert may make the rule active again
+      if (op_cur.kind == RULE_PREP) deact_done[rule] = 1'b0;
+      if (op_race) begin
+        wild[rule] = 1'b1;
+      end else begin
+        case (op_cur.kind)
+          RULE_PREP: begin
+            m_active[rule]   = 1'b1;
+            m_reported[rule] = 1'b0;
+            m_timeout[rule]  = int'(op_cur.timeout);
+            m_idle[rule]     = 0;
+            wild[rule]       = 1'b0;
+            deact_done[rule] = 1'b0;
+          end
+          RULE_TIMEOUT: begin
+            m_reported[rule] = 1'b0;
+            m_timeout[rule]  = int'(op_cur.timeout);
+            m_idle[rule]     = 0;
+          end
+          default: m_active[rule] = 1'b0;
+        endcase
+      end
+    end
+    if (op_done) begin
+      check(op_pending && op_taken, "op done without an op");
+      op_pending = 1'b0;
+      ops_done++;
+      // after a deactivation the rule is inactive for certain, whatever the
+      // order with a visit was, and raises nothing more
+      if (op_cur.kind == RULE_DEACTIVATE) begin
+        m_active[rule]   = 1'b0;
+        wild[rule]       = 1'b0;
+        deact_done[rule] = 1'b1;
+        for (int idx = expect_offer.size() - 1; idx >= 0; idx--) begin
+          if (expect_offer[idx] == rule) expect_offer.delete(idx);
+        end
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Cycle loop
+  // ===========================================================================
+
+  event        cycle_ev;
+  bit          release_reset;
+  int unsigned hit_percent;
+
+  always begin
+    @(negedge clk);
+    if (release_reset) begin
+      rst_n         = 1'b1;
+      release_reset = 1'b0;
+    end
+    scan_drive();
+    evt_drive();
+    op_drive();
+    #1;
+    if (rst_n) begin
+      // frames hit rules at random
+      if (hit_percent != 0 && $urandom_range(99) < hit_percent) begin
+        hit_bit[$urandom_range(RULE_IDS-1)] = 1'b1;
+      end
+      scan_sample();
+      evt_sample();
+      op_sample();
+      if (!ready) begin
+        check(!op_ready && !scan_valid && !evt_valid, "activity before the sweep ended");
+      end
+    end
+    cycle++;
+    if (cycle > MAX_CYCLES) begin
+      $display("TEST FAILED");
+      $fatal(1, "watchdog: %0d cycles", cycle);
+    end
+    ->cycle_ev;
+  end
+
+  task automatic step();
+    @(cycle_ev);
+  endtask
+
+  task automatic run_cycles(input longint unsigned count);
+    repeat (count) step();
+  endtask
+
+  task automatic rule_op(input inv_rule_op_e kind, input int unsigned rule,
+                         input int unsigned timeout);
+    while (op_pending) step();
+    op_cur.kind    = kind;
+    op_cur.rule_id = RULE_ID_W'(rule);
+    op_cur.timeout = TIMEOUT_W'(timeout);
+    op_taken       = 1'b0;
+    op_pending     = 1'b1;
+    while (op_pending) step();
+  endtask
+
+  // waits until the scanner stops and every visit has been answered
+  task automatic wait_passes_end();
+    while (scan_valid || scan_pend.size() != 0 || next_scan_rule != 0) step();
+    run_cycles(20);
+  endtask
+
+  task automatic wait_passes(input int unsigned count);
+    int unsigned target;
+    target = pass_ends.size() + count;
+    while (pass_ends.size() < target) step();
+  endtask
+
+  function automatic void final_checks();
+    check(expect_offer.size() == 0, $sformatf(
+          "%0d expected expiry offers never came", expect_offer.size()));
+  endfunction
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  // the sweep ends in time, and every row is inactive afterwards
+  task automatic test_init_sweep();
+    longint unsigned start;
+    start = cycle;
+    while (!ready) step();
+    check(cycle - start <= RULE_IDS + 64, $sformatf("sweep took %0d cycles", cycle - start));
+    $display("MEASURE sweep_cycles=%0d", cycle - start);
+    tick = 1;
+    scan_ready_percent = 100;
+    evt_ready_percent = 100;
+    wait_passes(2);
+    tick = 0;
+    wait_passes_end();
+    check(offers == 0, $sformatf("%0d expiry offers from rows that were never armed", offers));
+    check(scans_accepted == 2 * RULE_IDS, $sformatf("%0d scans", scans_accepted));
+    $display("MEASURE pass_cycles=%0d", pass_ends[1] - pass_ends[0]);
+    check(pass_ends[1] - pass_ends[0] >= RULE_IDS, "a pass faster than one visit a cycle");
+  endtask
+
+  // timeouts 0 to 5, no hits, then hits, reported once, re-armed
+  task automatic test_expiry_basic();
+    while (!ready) step();
+    scan_ready_percent = 70;
+    scan_delay_max     = 6;
+    evt_ready_percent  = 100;
+    for (int rule = 0; rule < 6; rule++) rule_op(RULE_PREP, rule, rule);
+    rule_op(RULE_PREP, 7, 3);
+    rule_op(RULE_PREP, 8, 3);
+    tick = 1;
+    // a hit on every pass keeps rule 8 idle-free
+    for (int pass = 0; pass < 8; pass++) begin
+      hit_bit[8] = 1'b1;
+      wait_passes(1);
+    end
+    tick = 0;
+    wait_passes_end();
+    for (int rule = 1; rule < 6; rule++)
+      check(m_reported[rule], $sformatf("rule %0d not reported", rule));
+    check(!m_reported[0] && !m_reported[8], "rule with timeout 0 or with hits reported");
+    // a new timeout re-arms, a deactivated rule stays silent
+    rule_op(RULE_TIMEOUT, 2, 4);
+    rule_op(RULE_DEACTIVATE, 7, 0);
+    rule_op(RULE_DEACTIVATE, 3, 0);
+    rule_op(RULE_PREP, 3, 1);
+    tick = 3;
+    wait_passes(6);
+    tick = 0;
+    wait_passes_end();
+    check(m_reported[2] && m_reported[3], "re-armed rules not reported again");
+    final_checks();
+    check(events_exact >= 8, $sformatf("only %0d exact events", events_exact));
+  endtask
+
+  // a full event queue refuses offers, which come again on the next pass
+  task automatic test_evt_backpressure();
+    while (!ready) step();
+    scan_ready_percent = 80;
+    scan_delay_max     = 8;
+    evt_ready_percent  = 20;
+    hit_percent        = 5;
+    for (int rule = 0; rule < RULE_IDS; rule++) rule_op(RULE_PREP, rule, $urandom_range(4));
+    tick = 1;
+    wait_passes(60);
+    evt_ready_percent = 100;
+    hit_percent       = 0;
+    wait_passes(8);
+    tick = 0;
+    wait_passes_end();
+    final_checks();
+    check(offers_refused > 20, $sformatf("only %0d refused offers", offers_refused));
+    for (int rule = 0; rule < RULE_IDS; rule++) begin
+      check(m_timeout[rule] == 0 || m_reported[rule], $sformatf("rule %0d never reported", rule));
+    end
+    $display("tb_age: %0d offers, %0d refused, %0d exact", offers, offers_refused, events_exact);
+  endtask
+
+  // commands at random times against back-to-back passes
+  task automatic test_cmd_race(input int unsigned count);
+    while (!ready) step();
+    scan_ready_percent = 60;
+    scan_delay_max     = 10;
+    evt_ready_percent  = 70;
+    hit_percent        = 10;
+    // passes take about a third of the time, so ops meet visits in part
+    tick               = 6 * SMALL_RULE_IDS;
+    for (int idx = 0; idx < count; idx++) begin
+      int unsigned roll;
+      int unsigned rule;
+      roll = $urandom_range(99);
+      rule = $urandom_range(RULE_IDS - 1);
+      run_cycles($urandom_range(60));
+      if (roll < 45) rule_op(RULE_PREP, rule, $urandom_range(6));
+      else if (roll < 70) rule_op(RULE_TIMEOUT, rule, $urandom_range(6));
+      else rule_op(RULE_DEACTIVATE, rule, 0);
+    end
+    hit_percent = 0;
+    wait_passes(4);
+    tick = 0;
+    wait_passes_end();
+    final_checks();
+    $display("tb_age: %0d ops, %0d offers, %0d exact", ops_done, offers, events_exact);
+    check(events_exact > 20, $sformatf("only %0d exact events", events_exact));
+  endtask
+
+  // ticks during a pass are skipped; passes start on the tick grid
+  task automatic test_tick_skip();
+    longint unsigned period;
+    while (!ready) step();
+    scan_ready_percent = 100;
+    scan_delay_max     = 1;
+    evt_ready_percent  = 100;
+    rule_op(RULE_PREP, 1, 2);
+    foreach (period_list[idx]) begin
+      period = period_list[idx];
+      pass_starts.delete();
+      pass_ends.delete();
+      tick = 32'(period);
+      wait_passes(6);
+      tick = 0;
+      wait_passes_end();
+      check(pass_starts.size() == 6, $sformatf("%0d pass starts", pass_starts.size()));
+      for (int pass = 1; pass < pass_starts.size(); pass++) begin
+        longint unsigned gap;
+        gap = pass_starts[pass] - pass_starts[pass-1];
+        check(gap % period == 0, $sformatf("pass start %0d off the tick grid", pass));
+        // the first tick after the previous pass sent its last request
+        check(
+            pass_starts[pass] > pass_ends[pass - 1]
+              && pass_starts[pass] - pass_ends[pass - 1] <= period + 1,
+            $sformatf(
+            "pass %0d started %0d cycles after the previous one ended",
+            pass,
+            pass_starts[pass] - pass_ends[pass-1]
+            ));
+      end
+      $display("MEASURE tick=%0d pass_gap=%0d", period, pass_starts[1] - pass_starts[0]);
+    end
+    // AGE_TICK = 0 lets the running pass finish and starts no other
+    tick = 5;
+    wait_passes(1);
+    tick = 0;
+    run_cycles(10);
+    begin
+      int unsigned ends;
+      ends = pass_ends.size();
+      run_cycles(20 * RULE_IDS);
+      check(pass_ends.size() <= ends + 1 && !scan_valid, "passes go on with AGE_TICK = 0");
+    end
+    final_checks();
+  endtask
+
+  // An op is issued right after a visit of its rule was answered, so the
+  // op and the visit meet in the pipeline. The outcome must be that of one
+  // of the two orders: the visit never writes back a row older than the op.
+  task automatic test_forward_race(input int unsigned rounds);
+    while (!ready) step();
+    scan_ready_percent = 30;
+    scan_delay_max     = 2;
+    evt_ready_percent  = 100;
+    for (int round = 0; round < rounds; round++) begin
+      int unsigned rule;
+      int unsigned kind;
+      int unsigned first;
+      rule = $urandom_range(RULE_IDS - 1);
+      kind = round % 3;
+      tick = 0;
+      wait_passes_end();
+      // set the rule up, away from any visit
+      case (kind)
+        0: rule_op(RULE_DEACTIVATE, rule, 0);
+        1: rule_op(RULE_PREP, rule, 3);
+        default: begin
+          rule_op(RULE_PREP, rule, 1);
+          tick = 1;
+          wait_passes(2);
+          tick = 0;
+          wait_passes_end();
+          check(m_reported[rule], "rule not reported before its re-arm");
+        end
+      endcase
+      offer_visit[rule] = 0;
+      tick = 1;
+      if (kind == 1) begin
+        // let the idle count reach 1 or 2 before the deactivation
+        while (visit_count[rule] == 0 || m_idle[rule] == 0) step();
+      end
+      while (!(last_rsp_rule == rule && last_rsp_cycle == cycle - 1)) step();
+      first = visit_count[rule];
+      case (kind)
+        0: rule_op(RULE_PREP, rule, 2);
+        1: rule_op(RULE_DEACTIVATE, rule, 0);
+        default: rule_op(RULE_TIMEOUT, rule, 2);
+      endcase
+      check(op_race, "op did not meet the visit");
+      while (visit_count[rule] < first + 4) step();
+      run_cycles(40);
+      if (kind == 1) begin
+        check(offer_visit[rule] == 0, $sformatf("rule %0d expired after its deactivation", rule));
+      end else begin
+        // the visit answered just before the op may count or not
+        check(offer_visit[rule] == first + 1 || offer_visit[rule] == first + 2, $sformatf(
+              "rule %0d (kind %0d) offered at visit %0d, op after visit %0d",
+              rule,
+              kind,
+              offer_visit[rule],
+              first
+              ));
+      end
+      tick = 0;
+      wait_passes_end();
+      rule_op(RULE_DEACTIVATE, rule, 0);
+    end
+    final_checks();
+  endtask
+
+  longint unsigned period_list[3] = '{3 * SMALL_RULE_IDS, SMALL_RULE_IDS / 2, 7};
+
+  // the idle count saturates at 65535 and keeps offering while refused
+  task automatic test_idle_saturate();
+    while (!ready) step();
+    scan_ready_percent = 100;
+    scan_delay_max     = 1;
+    evt_ready_percent  = 100;
+    rule_op(RULE_PREP, 4, IDLE_MAX);
+    rule_op(RULE_PREP, 5, 0);
+    tick = 1;
+    while (visit_count[4] < IDLE_MAX - 2) step();
+    check(offers == 0, "offer before the timeout");
+    // refuse the first two offers of rule 4
+    evt_ready_percent = 0;
+    while (visit_count[4] < IDLE_MAX + 1) step();
+    run_cycles(30);
+    check(offers == 2 && offers_taken == 0, $sformatf("%0d offers while refusing", offers));
+    evt_ready_percent = 100;
+    while (visit_count[4] < IDLE_MAX + 3) step();
+    tick = 0;
+    wait_passes_end();
+    check(offers == 3 && offers_taken == 1, $sformatf("%0d offers, %0d taken", offers, offers_taken
+          ));
+    check(m_idle[4] == IDLE_MAX, "model idle count");
+    final_checks();
+  endtask
+
+  // reset in the middle of passes and ops; the sweep runs again
+  task automatic test_reset_mid();
+    while (!ready) step();
+    scan_ready_percent = 70;
+    scan_delay_max     = 6;
+    evt_ready_percent  = 100;
+    for (int rule = 0; rule < RULE_IDS; rule++) rule_op(RULE_PREP, rule, 1 + (rule % 3));
+    tick = 1;
+    run_cycles(3 * RULE_IDS);
+    op_cur     = '{kind: RULE_PREP, rule_id: 18'd2, timeout: 16'd1};
+    op_taken   = 1'b0;
+    op_pending = 1'b1;
+    step();
+    rst_n = 1'b0;
+    repeat (3) begin
+      step();
+      check(!ready && !op_ready && !scan_valid && !evt_valid && !op_done, "activity in reset");
+    end
+    // the testbench side resets with the block
+    model_reset();
+    scan_pend.delete();
+    next_scan_rule = 0;
+    op_pending     = 1'b0;
+    foreach (deact_done[rule]) deact_done[rule] = 1'b0;
+    // an op offered in the first cycle after reset waits for the sweep
+    op_cur        = '{kind: RULE_PREP, rule_id: 18'd3, timeout: 16'd2};
+    op_taken      = 1'b0;
+    op_pending    = 1'b1;
+    release_reset = 1'b1;
+    begin
+      longint unsigned start;
+      start = cycle;
+      while (op_pending) step();
+      check(cycle - start >= RULE_IDS, "op taken before the sweep ended");
+    end
+    // every rule but 3 is inactive again, so only rule 3 expires
+    offers       = 0;
+    offers_taken = 0;
+    wait_passes(4);
+    tick = 0;
+    wait_passes_end();
+    check(offers == 1 && m_reported[3], $sformatf("%0d offers after reset", offers));
+    final_checks();
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+
+  initial begin
+    string test;
+    if (!$value$plusargs("test=%s", test)) test = "expiry_basic";
+    $display("tb_age: test %s, %0d rule IDs", test, RULE_IDS);
+
+    tick               = 0;
+    op_pending         = 1'b0;
+    op_taken           = 1'b0;
+    op_race            = 1'b0;
+    op_cur             = '0;
+    scan_ready_percent = 80;
+    scan_delay_max     = 6;
+    evt_ready_percent  = 100;
+    hit_percent        = 0;
+    offers             = 0;
+    offers_taken       = 0;
+    offers_refused     = 0;
+    events_exact       = 0;
+    scans_accepted     = 0;
+    ops_done           = 0;
+    pass_active_prev   = 1'b0;
+    next_scan_rule     = 0;
+    checks             = 0;
+    errors             = 0;
+    cycle              = 0;
+    release_reset      = 1'b0;
+    model_reset();
+    foreach (deact_done[rule]) deact_done[rule] = 1'b0;
+    foreach (offer_visit[rule]) offer_visit[rule] = 0;
+    last_rsp_rule  = RULE_IDS;
+    last_rsp_cycle = 0;
+
+    repeat (4) @(negedge clk);
+    release_reset = 1'b1;
+    step();
+
+    case (test)
+      "init_sweep":       test_init_sweep();
+      "expiry_basic":     test_expiry_basic();
+      "evt_backpressure": test_evt_backpressure();
+      "cmd_race":         test_cmd_race(400);
+      "tick_skip":        test_tick_skip();
+      "forward_race":     test_forward_race(30);
+      "idle_saturate":    test_idle_saturate();
+      "reset_mid":        test_reset_mid();
+      default:            fail($sformatf("unknown test %s", test));
+    endcase
+
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED checks=%0d", checks);
+      $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "%0d errors", errors);
+    end
+  end
+
+endmodule
