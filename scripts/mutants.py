@@ -131,19 +131,24 @@ def run_one(row, timeout):
         return ident, "line-gone"
     lines[index] = lines[index].replace(old, new, 1)
     target.write_text("\n".join(lines) + "\n")
-    tb, name, point = test.split("/")
     cmd = [sys.executable, str(work / "dv" / "run_tests.py"), "--build-root", str(work / "sim"),
-           "--jobs", "1", "--timeout", str(timeout), f"^{tb}/{name}/{point}$"]
+           "--jobs", "1", "--timeout", str(timeout), f"^({test})$"]
     result = subprocess.run(cmd, capture_output=True, text=True)
     text = result.stdout
+    (work / "run.log").write_text(text)
     if re.search(r"^build .*: FAILED", text, re.M):
         return ident, "build-error"
-    log = work / "sim" / f"{tb}_{point}" / f"{name}.log"
-    log_text = log.read_text() if log.exists() else ""
-    if "TIMEOUT" in log_text:
+    failing = re.findall(r"^FAIL\s+(\S+)", text, re.M)
+    caught = []
+    for full in failing:
+        tb, name, point = full.split("/")
+        log = work / "sim" / f"{tb}_{point}" / f"{name}.log"
+        if "TIMEOUT" not in (log.read_text() if log.exists() else "TIMEOUT"):
+            caught.append(full)
+    if caught:
+        return ident, "killed by " + caught[0]
+    if failing:
         return ident, "timeout"
-    if re.search(r"^FAIL ", text, re.M):
-        return ident, "killed"
     return ident, "survived"
 
 
@@ -169,10 +174,10 @@ def run(args):
     killed = failed = 0
     for row in rows:
         outcome = results[row[0]]
-        ok = outcome == "killed" or (outcome == "survived" and row[0] in waived)
+        ok = outcome.startswith("killed") or (outcome == "survived" and row[0] in waived)
         killed += ok
         failed += not ok
-        print(f"{row[0]} {outcome:12} {row[2]}:{row[3]} {row[7]}")
+        print(f"{row[0]} {row[2]}:{row[3]} {outcome}")
     print(f"{killed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
@@ -182,7 +187,7 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--unit", action="append", required=True,
-                             help="file prefix=tb/test/point, e.g. inv_stats=stats/random_mixed/na")
+                             help="file prefix=test regex, e.g. inv_stats=stats/(random_mixed|forward_b2b)/na")
     draw_parser.add_argument("--count", type=int, default=2, help="rows per unit")
     draw_parser.add_argument("--seed", type=int, default=1)
     run_parser = sub.add_parser("run")
