@@ -1,0 +1,132 @@
+# =============================================================================
+# Makefile : synthesis and layout through the OpenROAD flow
+# =============================================================================
+
+SHELL      := /bin/bash
+REPO_DIR   := $(abspath ..)
+BUILD_DIR  ?= $(REPO_DIR)/build/syn
+NUM_CORES  ?= $(shell nproc)
+
+export TMPDIR := /tmp
+
+ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+         DESIGN_CONFIG=$(CURDIR)/config.mk WORK_HOME=$(BUILD_DIR) \
+         NUM_CORES=$(NUM_CORES)
+
+# -----------------------------------------------------------------------------
+# Runs
+# -----------------------------------------------------------------------------
+# A run is design:file_list:point. Synthesis takes both variants at full
+# size, side by side. Layout takes the units below, one after the other,
+# each from its variant's file list.
+SYNTH_RUNS ?= inv_fce_nic:inv_fce_nic.f:default \
+              inv_fce_lookup:inv_fce_lookup.f:default
+PNR_RUNS   ?= inv_ingress:inv_fce_nic.f:default \
+              inv_stats:inv_fce_nic.f:min
+
+run_design = $(word 1,$(subst :, ,$(1)))
+run_point  = $(word 3,$(subst :, ,$(1)))
+run_rtl    = $(BUILD_DIR)/rtl/$(call run_design,$(1))/$(call run_point,$(1))
+run_args   = DESIGN_NAME=$(call run_design,$(1)) \
+             INV_LIST=$(word 2,$(subst :, ,$(1))) \
+             INV_POINT=$(call run_point,$(1)) \
+             INV_RTL_DIR=$(call run_rtl,$(1))
+
+# Copies keep their times, so an unchanged rtl/ does not restart synthesis.
+snapshot = mkdir -p $(call run_rtl,$(1)) && \
+           rsync -a --delete $(REPO_DIR)/rtl/ $(call run_rtl,$(1))/
+
+summary_of = $(BUILD_DIR)/reports/asap7/$(call run_design,$(1))/$(call run_point,$(1))/$(2)_summary.txt
+
+.PHONY: synth synth-one pnr pnr-one
+
+# -----------------------------------------------------------------------------
+# Synthesis, timed at the slow corner
+# -----------------------------------------------------------------------------
+synth:
+	@mkdir -p $(BUILD_DIR)
+	@status=0; pids=""; for run in $(SYNTH_RUNS); do \
+	  log=$(BUILD_DIR)/synth_$${run%%:*}_$${run##*:}.log; \
+	  echo "synth $$run, log $$log"; \
+	  $(MAKE) --no-print-directory synth-one RUN=$$run > $$log 2>&1 & pids="$$pids $$!"; \
+	done; \
+	for pid in $$pids; do wait $$pid || status=1; done; \
+	cat $(foreach run,$(SYNTH_RUNS),$(call summary_of,$(run),synth)) \
+	  > $(BUILD_DIR)/synth_summary.txt 2>/dev/null; \
+	echo "== $(BUILD_DIR)/synth_summary.txt"; cat $(BUILD_DIR)/synth_summary.txt; \
+	exit $$status
+
+synth-one:
+	rm -f $(call summary_of,$(RUN),synth)
+	$(call snapshot,$(RUN))
+	$(ORFS) $(call run_args,$(RUN)) synth
+	$(ORFS) $(call run_args,$(RUN)) REPORT_STAGE=synth \
+	  RUN_SCRIPT=$(CURDIR)/timing_report.tcl RUN_LOG_NAME_STEM=synth_report run
+
+# -----------------------------------------------------------------------------
+# Layout, signed off at both corners
+# -----------------------------------------------------------------------------
+pnr:
+	@mkdir -p $(BUILD_DIR)
+	@status=0; for run in $(PNR_RUNS); do \
+	  $(MAKE) --no-print-directory pnr-one RUN=$$run || status=1; \
+	done; \
+	cat $(foreach run,$(PNR_RUNS),$(call summary_of,$(run),final)) \
+	  > $(BUILD_DIR)/pnr_summary.txt 2>/dev/null; \
+	$(MAKE) --no-print-directory gls GLS_RUNS="$(PNR_RUNS)" \
+	  > $(BUILD_DIR)/gls.log 2>&1 || status=1; \
+	grep "^gls" $(BUILD_DIR)/gls.log >> $(BUILD_DIR)/pnr_summary.txt; \
+	echo "== $(BUILD_DIR)/pnr_summary.txt"; cat $(BUILD_DIR)/pnr_summary.txt; \
+	exit $$status
+
+pnr-one:
+	rm -f $(call summary_of,$(RUN),final)
+	$(call snapshot,$(RUN))
+	$(ORFS) $(call run_args,$(RUN)) finish
+	$(ORFS) $(call run_args,$(RUN)) REPORT_STAGE=final \
+	  RUN_SCRIPT=$(CURDIR)/timing_report.tcl RUN_LOG_NAME_STEM=final_report run
+
+# Interim figures of a layout still running: make report STAGE=grt
+STAGE ?= grt
+
+.PHONY: report report-one
+report:
+	@for run in $(PNR_RUNS); do \
+	  $(MAKE) --no-print-directory report-one RUN=$$run | tail -n 1; \
+	done
+
+report-one:
+	$(ORFS) $(call run_args,$(RUN)) REPORT_STAGE=$(STAGE) \
+	  RUN_SCRIPT=$(CURDIR)/timing_report.tcl RUN_LOG_NAME_STEM=$(STAGE)_report run
+
+# -----------------------------------------------------------------------------
+# Gate-level simulation from unknown state
+# -----------------------------------------------------------------------------
+# The synthesized and the routed netlist of each laid-out unit run the unit's
+# testbench in Icarus, with the platform's cell models and our macro models.
+CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+              $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GLS_RUNS   ?= $(PNR_RUNS)
+
+.PHONY: gls gls-one
+gls:
+	@status=0; for run in $(GLS_RUNS); do \
+	  $(MAKE) --no-print-directory gls-one RUN=$$run || status=1; \
+	done; exit $$status
+
+gls-one:
+	@design=$(call run_design,$(RUN)); point=$(call run_point,$(RUN)); \
+	results=$(BUILD_DIR)/results/asap7/$$design/$$point; \
+	bench=$(CURDIR)/gls/tb_gls_$${design#inv_}.sv; \
+	out=$(BUILD_DIR)/gls/$$design/$$point; mkdir -p $$out; \
+	test -f $$bench || { echo "gls $$design: no testbench"; exit 1; }; \
+	status=0; for netlist in 1_2_yosys.v 6_final.v; do \
+	  test -f $$results/$$netlist || { echo "gls $$design $$point $$netlist: missing"; status=1; continue; }; \
+	  iverilog -g2012 -o $$out/$${netlist%.v}.vvp -s tb_gls_$${design#inv_} \
+	    $(CELL_MODELS) $(wildcard $(CURDIR)/models/*.sv) \
+	    $$results/$$netlist $$bench > $$out/$${netlist%.v}.build.log 2>&1 || status=1; \
+	  vvp -n $$out/$${netlist%.v}.vvp > $$out/$${netlist%.v}.log 2>&1; \
+	  result=$$(grep -E "TEST (PASSED|FAILED)" $$out/$${netlist%.v}.log | tail -n 1); \
+	  echo "gls $$design $$point $$netlist: $${result:-no result}"; \
+	  case "$$result" in "TEST PASSED"*) ;; *) status=1 ;; esac; \
+	done; exit $$status

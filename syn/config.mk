@@ -1,0 +1,102 @@
+# =============================================================================
+# config.mk : OpenROAD flow configuration for ASAP7
+# =============================================================================
+
+SYN_DIR  := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+REPO_DIR := $(abspath $(SYN_DIR)/..)
+
+export TMPDIR = /tmp
+
+# -----------------------------------------------------------------------------
+# Design and parameter point
+# -----------------------------------------------------------------------------
+export PLATFORM    = asap7
+export DESIGN_NAME ?= inv_fce_lookup
+export INV_LIST    ?= inv_fce_lookup.f
+export INV_POINT   ?= default
+
+#                    NUM_BANKS  BANK_ENTRIES  TCAM_ENTRIES  TCAM_SLICE_BITS
+POINT_min           := 2        1024          64            8
+POINT_default       := 4        8192          512           8
+POINT_max           := 8        16384         2048          8
+POINT_slice4        := 4        8192          512           4
+
+POINT_VALUES := $(POINT_$(INV_POINT))
+ifeq ($(words $(POINT_VALUES)),0)
+  $(error unknown INV_POINT $(INV_POINT))
+endif
+
+NUM_BANKS       := $(word 1,$(POINT_VALUES))
+BANK_ENTRIES    := $(word 2,$(POINT_VALUES))
+TCAM_ENTRIES    := $(word 3,$(POINT_VALUES))
+TCAM_SLICE_BITS := $(word 4,$(POINT_VALUES))
+RULE_IDS        := $(shell echo $$(( $(NUM_BANKS) * $(BANK_ENTRIES) + $(TCAM_ENTRIES) )))
+
+# A unit top takes the subset of these it declares, the rest are ignored.
+export VERILOG_TOP_PARAMS = NUM_BANKS $(NUM_BANKS) BANK_ENTRIES $(BANK_ENTRIES) \
+                            TCAM_ENTRIES $(TCAM_ENTRIES) \
+                            TCAM_SLICE_BITS $(TCAM_SLICE_BITS) RULE_IDS $(RULE_IDS)
+
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+export FLOW_VARIANT    = $(INV_POINT)
+
+# -----------------------------------------------------------------------------
+# Sources
+# -----------------------------------------------------------------------------
+# A layout reads a snapshot of rtl/, so edits made during a run cannot
+# restart its synthesis.
+export INV_RTL_DIR ?= $(REPO_DIR)/rtl
+
+FLIST := python3 $(REPO_DIR)/scripts/flist.py --allow-missing $(INV_RTL_DIR)/$(INV_LIST)
+
+export SYNTH_HDL_FRONTEND    = slang
+export VERILOG_FILES        := $(shell $(FLIST) 2>/dev/null) \
+                               $(sort $(wildcard $(INV_RTL_DIR)/asap7/*.sv))
+export VERILOG_INCLUDE_DIRS := $(shell $(FLIST) --kind incdirs 2>/dev/null)
+export VERILOG_DEFINES       = -D INV_ASAP7
+export SDC_FILE              = $(SYN_DIR)/constraint.sdc
+
+# -----------------------------------------------------------------------------
+# Macros
+# -----------------------------------------------------------------------------
+MACROS := fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 \
+          fakeregfile_128x64 fakeregfile_64x64
+
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+export MACRO_PLACE_HALO    = 2 2
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_place.tcl
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+# Synthesis maps against the slow corner, and every timing step after it
+# checks setup and hold at both.
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+# No adder map, so Yosys keeps its own fast carry structures.
+export SYNTH_ARGS     = -noabc
+export ADDER_MAP_FILE =
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY    ?= 0.60
+
+# Recovery and removal checks are off until the reset tree is buffered.
+export PRE_FLOORPLAN_TCL            = $(SYN_DIR)/reset_untimed.tcl
+export PRE_MACRO_PLACE_TCL          = $(SYN_DIR)/reset_untimed.tcl
+export PRE_IO_PLACEMENT_TCL         = $(SYN_DIR)/reset_untimed.tcl
+export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(SYN_DIR)/reset_untimed.tcl
+export PRE_GLOBAL_PLACE_TCL         = $(SYN_DIR)/reset_untimed.tcl
