@@ -1,0 +1,4 @@
+-F ../../../rtl/common/common.f
+-F ../../../rtl/lookup/exact.f
+exact_path_model_pkg.sv
+tb_exact_path.sv

@@ -1,0 +1,1309 @@
+// =============================================================================
+// tb_exact_path.sv : inv_exact_path testbench, keys, commands and slots
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_exact_path
+  import inv_pkg::*;
+  import exact_path_model_pkg::*;
+#(
+    parameter int unsigned NUM_BANKS       = NUM_BANKS_DEF,
+    parameter int unsigned BANK_ENTRIES    = BANK_ENTRIES_DEF,
+    parameter int unsigned TCAM_ENTRIES    = TCAM_ENTRIES_DEF,
+    parameter int unsigned TCAM_SLICE_BITS = TCAM_SLICE_BITS_DEF
+);
+
+  localparam int unsigned RULE_IDS = rule_ids(NUM_BANKS, BANK_ENTRIES, TCAM_ENTRIES);
+  localparam int unsigned ROWS = bank_rows(BANK_ENTRIES);
+  localparam int unsigned ROW_BITS = $clog2(ROWS);
+  localparam int unsigned RING = 16;
+  localparam int unsigned HOT_ROWS = 4;
+  localparam int unsigned GONE_KEEP = 64;
+
+  // ===========================================================================
+  // Clock, reset, DUT
+  // ===========================================================================
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  localparam time CLK_PERIOD = 10ns;
+
+  always #(CLK_PERIOD / 2) clk = !clk;
+
+  logic                          ready;
+  logic                          key_valid;
+  inv_key_t                      key;
+  inv_bank_hit_t [NUM_BANKS-1:0] hit;
+  logic                          cmd_valid;
+  inv_cmd_t                      cmd;
+  logic                          cmd_done;
+  inv_status_e                   cmd_status;
+  logic          [    CNT_W-1:0] cmd_data;
+  logic                          slot_req;
+  logic                          slot_gnt;
+  logic                          slot_act;
+  logic          [RULE_ID_W-1:0] slot_rule;
+  logic                          slot_drain;
+  logic                          rule_op_valid;
+  inv_rule_op_t                  rule_op;
+  logic                          rule_op_done;
+
+  // slots only in keyless cycles, as inv_lookup grants them
+  assign slot_gnt = slot_req && !key_valid;
+
+  inv_exact_path #(
+      .NUM_BANKS   (NUM_BANKS),
+      .BANK_ENTRIES(BANK_ENTRIES),
+      .RULE_IDS    (RULE_IDS)
+  ) u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .ready_o        (ready),
+      .key_valid_i    (key_valid),
+      .key_i          (key),
+      .hit_o          (hit),
+      .cmd_valid_i    (cmd_valid),
+      .cmd_i          (cmd),
+      .cmd_done_o     (cmd_done),
+      .cmd_status_o   (cmd_status),
+      .cmd_data_o     (cmd_data),
+      .slot_req_o     (slot_req),
+      .slot_gnt_i     (slot_gnt),
+      .slot_act_o     (slot_act),
+      .slot_rule_o    (slot_rule),
+      .slot_drain_o   (slot_drain),
+      .rule_op_valid_o(rule_op_valid),
+      .rule_op_o      (rule_op),
+      .rule_op_done_i (rule_op_done)
+  );
+
+  // ===========================================================================
+  // Bookkeeping
+  // ===========================================================================
+  exact_model      model;
+  longint unsigned cycle;
+  longint unsigned max_cycles;
+  int unsigned     checks;
+  int unsigned     errors;
+  string           test_name;
+  string           test_base;
+
+  localparam string TEST_NAMES[8] = '{
+      "random_ops",
+      "insert_exists",
+      "insert_full",
+      "stash_full_kick_fail",
+      "table_fill",
+      "relocate_hit",
+      "reset_mid",
+      "kick_churn"
+  };
+
+  function automatic void check(input bit condition, input string text);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $display("ERROR @%0d: %s", cycle, text);
+    end
+  endfunction
+
+  // installed keys as given by the host, per bank
+  inv_key_t    live_keys [MAX_BANKS] [$];
+  inv_key_t    gone_keys [        $];
+  int unsigned next_rule;
+
+  function automatic inv_key_t random_key();
+    inv_key_t value;
+    for (int word = 0; word < KEY_W / 32; word++) begin
+      value[word*32+:32] = $urandom();
+    end
+    return value;
+  endfunction
+
+  // changes only the bits the bank's profile masks out
+  function automatic inv_key_t with_noise(input int bank, input inv_key_t value);
+    return value ^ (random_key() & ~profile_mask(model.profile[bank]));
+  endfunction
+
+  function automatic int find_live(input int bank, input inv_key_t value);
+    inv_key_t masked_value;
+    masked_value = model.masked(bank, value);
+    foreach (live_keys[bank][idx]) begin
+      if (model.masked(bank, live_keys[bank][idx]) == masked_value) begin
+        return idx;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic bit [RULE_ID_W-1:0] new_rule_id();
+    next_rule = (next_rule + 1) % RULE_IDS;
+    return RULE_ID_W'(next_rule);
+  endfunction
+
+  // ===========================================================================
+  // Key stream
+  // ===========================================================================
+  int unsigned key_load;
+  bit          fixed_mode;
+  inv_key_t    fixed_keys [$];
+  inv_key_t    sweep_keys [$];
+
+  function automatic inv_key_t pick_key();
+    int unsigned choice;
+    int          bank;
+    if (fixed_mode) begin
+      return fixed_keys[$urandom_range(fixed_keys.size()-1)];
+    end
+    choice = $urandom_range(99);
+    bank   = $urandom_range(NUM_BANKS - 1);
+    if ((choice < 60) && (live_keys[bank].size() != 0)) begin
+      return with_noise(bank, live_keys[bank][$urandom_range(live_keys[bank].size()-1)]);
+    end
+    if ((choice < 75) && (gone_keys.size() != 0)) begin
+      return gone_keys[$urandom_range(gone_keys.size()-1)];
+    end
+    return random_key();
+  endfunction
+
+  // ===========================================================================
+  // Command under way
+  // ===========================================================================
+  bit                          cur_active;
+  inv_cmd_t                    cur_cmd;
+  expect_t                     cur_expect;
+  inv_rule_op_t                op_log       [$];
+  longint unsigned             op_issue     [$];
+  longint unsigned             op_done      [$];
+  int unsigned                 act_slots;
+  int unsigned                 drain_slots;
+  int unsigned                 other_slots;
+  longint unsigned             commit_cycle;
+  bit                          done_seen;
+  inv_status_e                 done_status;
+  logic            [CNT_W-1:0] done_data;
+  longint unsigned             done_cycle;
+
+  // rule op responder
+  typedef enum int {
+    RESP_IDLE,
+    RESP_WAIT,
+    RESP_SENT
+  } resp_e;
+  resp_e                           resp_state;
+  int unsigned                     resp_delay;
+  int unsigned                     resp_max_delay;
+  inv_rule_op_t                    resp_op;
+
+  // ===========================================================================
+  // Per-cycle monitor, checker and driver
+  // ===========================================================================
+  inv_bank_hit_t   [NUM_BANKS-1:0] expect_ring    [RING];
+  longint unsigned                 armed_at;
+
+  function automatic void commit_slot();
+    int bank;
+    int idx;
+    bank = int'(cur_cmd.bank);
+    if (!cur_active) begin
+      fail_now("commit slot with no command");
+      return;
+    end
+    if (slot_act && slot_drain) begin
+      fail_now("slot with both action and drain");
+    end
+    commit_cycle = cycle;
+    if ($test$plusargs("trace")) begin
+      $display("commit @%0d %s bank %0d rule %0d", cycle, cur_cmd.opcode.name(), bank, slot_rule);
+    end
+    unique case (cur_cmd.opcode)
+      CMD_EXACT_INSERT: begin
+        check(slot_act && !slot_drain, "insert commit carries the action only");
+        check(slot_rule == cur_cmd.rule_id, $sformatf(
+              "insert commit rule %0d, expected %0d", slot_rule, cur_cmd.rule_id));
+        check((op_log.size() == 1) && (op_done.size() == 1) && (op_log[0].kind == RULE_PREP),
+              "insert commit after its RULE_PREP is done");
+        if (!model.rules[bank].exists(model.masked(bank, cur_cmd.key))) begin
+          model.insert(bank, cur_cmd.key, '{rule_id: cur_cmd.rule_id, prio: cur_cmd.prio});
+          live_keys[bank].push_back(cur_cmd.key);
+        end
+      end
+      CMD_EXACT_MODIFY: begin
+        check(slot_act && !slot_drain, "modify commit carries the action only");
+        check(slot_rule == cur_expect.stored.rule_id, "modify commit names the stored rule");
+        check((op_log.size() == 1) && (op_done.size() == 1) && (op_log[0].kind == RULE_TIMEOUT),
+              "modify commit after its RULE_TIMEOUT is done");
+        model.modify(bank, cur_cmd.key, cur_cmd.prio);
+      end
+      CMD_EXACT_DELETE: begin
+        check(slot_drain && !slot_act, "delete commit drains only");
+        check(op_log.size() == 0, "delete commit before RULE_DEACTIVATE");
+        idx = find_live(bank, cur_cmd.key);
+        if (idx >= 0) begin
+          gone_keys.push_back(live_keys[bank][idx]);
+          if (gone_keys.size() > GONE_KEEP) begin
+            void'(gone_keys.pop_front());
+          end
+          live_keys[bank].delete(idx);
+          model.remove(bank, cur_cmd.key);
+        end
+      end
+      default: fail_now("commit slot of a command without one");
+    endcase
+    if (slot_act) begin
+      act_slots++;
+    end
+    if (slot_drain) begin
+      drain_slots++;
+    end
+  endfunction
+
+  function automatic void fail_now(input string text);
+    errors++;
+    $display("ERROR @%0d: %s", cycle, text);
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key_valid    <= 1'b0;
+      key          <= '0;
+      cmd_valid    <= 1'b0;
+      rule_op_done <= 1'b0;
+      resp_state   <= RESP_IDLE;
+      armed_at     <= '1;
+    end else begin
+      cycle++;
+      if (cycle > max_cycles) begin
+        $display("ERROR: watchdog after %0d cycles", cycle);
+        $display("TEST FAILED");
+        $fatal(1, "watchdog");
+      end
+
+      // hits of the key that entered EXACT_LAT cycles ago
+      if ((armed_at != '1) && (cycle >= armed_at + EXACT_LAT)) begin
+        for (int bank = 0; bank < NUM_BANKS; bank++) begin
+          inv_bank_hit_t want;
+          want = expect_ring[(cycle-EXACT_LAT)%RING][bank];
+          checks++;
+          if (hit[bank] !== want) begin
+            fail_now($sformatf(
+                     "bank %0d hit %0b rule %0d prio %0d, expected %0b rule %0d prio %0d",
+                     bank,
+                     hit[bank].hit,
+                     hit[bank].rule_id,
+                     hit[bank].prio,
+                     want.hit,
+                     want.rule_id,
+                     want.prio
+                     ));
+          end
+        end
+      end
+
+      // expectation of this cycle's key against the rule set committed so far
+      if (ready && (armed_at == '1)) begin
+        armed_at <= cycle;
+      end
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        expect_ring[cycle%RING][bank] = key_valid ? model.lookup(bank, key) : '0;
+      end
+      if (key_valid) begin
+        check(ready, "key before ready");
+      end
+
+      // slots
+      if (slot_gnt) begin
+        if (slot_act || slot_drain) begin
+          commit_slot();
+        end else begin
+          other_slots++;
+        end
+      end
+
+      // rule ops: stats and age stand-in with a random delay
+      unique case (resp_state)
+        RESP_IDLE: begin
+          if (rule_op_valid) begin
+            if (!cur_active) begin
+              fail_now("rule op with no command");
+            end
+            op_log.push_back(rule_op);
+            op_issue.push_back(cycle);
+            resp_op    = rule_op;
+            resp_delay = $urandom_range(resp_max_delay);
+            resp_state <= RESP_WAIT;
+            if (resp_delay == 0) begin
+              rule_op_done <= 1'b1;
+              resp_state   <= RESP_SENT;
+            end
+          end
+        end
+        RESP_WAIT: begin
+          check(rule_op_valid && (rule_op == resp_op), "rule op held until done");
+          resp_delay--;
+          if (resp_delay == 0) begin
+            rule_op_done <= 1'b1;
+            resp_state   <= RESP_SENT;
+          end
+        end
+        default: begin
+          op_done.push_back(cycle);
+          rule_op_done <= 1'b0;
+          resp_state   <= RESP_IDLE;
+        end
+      endcase
+
+      // completion
+      if (cmd_done) begin
+        if (!cur_active || !cmd_valid) begin
+          fail_now("completion with no command");
+        end
+        done_seen   = 1'b1;
+        done_status = cmd_status;
+        done_data   = cmd_data;
+        done_cycle  = cycle;
+        cmd_valid <= 1'b0;
+      end
+
+      // next key
+      if (!ready) begin
+        key_valid <= 1'b0;
+      end else if (sweep_keys.size() != 0) begin
+        key_valid <= 1'b1;
+        key       <= sweep_keys.pop_front();
+      end else if ($urandom_range(99) < key_load) begin
+        key_valid <= 1'b1;
+        key       <= pick_key();
+      end else begin
+        key_valid <= 1'b0;
+        key       <= random_key();
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Lookup stage: bank 0 addresses both halves for a key exactly
+  // LOOKUP_STAGE cycles after the key
+  // ===========================================================================
+  logic            [LOOKUP_STAGE:0] stage_valid;
+  inv_key_t        [LOOKUP_STAGE:0] stage_key;
+  int unsigned                      stage_checks;
+  longint unsigned                  profile_cycle;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= '0;
+    end else begin
+      stage_valid <= {stage_valid[LOOKUP_STAGE-1:0], key_valid};
+      stage_key   <= {stage_key[LOOKUP_STAGE-1:0], key};
+      // a key that straddles a profile change is hashed with a mix of both
+      if (stage_valid[LOOKUP_STAGE-1] && (cycle > profile_cycle + LOOKUP_STAGE + 1)) begin
+        stage_checks++;
+        check(
+            u_dut.g_bank[0].u_exact.table_a_req && !u_dut.g_bank[0].u_exact.table_a_we
+              && u_dut.g_bank[0].u_exact.table_b_req && !u_dut.g_bank[0].u_exact.table_b_we
+              && (u_dut.g_bank[0].u_exact.table_a_addr
+                  == ROW_BITS'(model.row_a(
+            0, model.masked(0, stage_key[LOOKUP_STAGE-1])
+            ))) && (u_dut.g_bank[0].u_exact.table_b_addr == ROW_BITS'(model.row_b(
+            0, model.masked(0, stage_key[LOOKUP_STAGE-1])))),
+            "bank 0 reads the key's buckets at the lookup stage");
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Table write monitor
+  // ===========================================================================
+  int unsigned                 table_writes[NUM_BANKS];
+  int unsigned                 table_reads [NUM_BANKS];
+  int unsigned                 cmd_writes  [NUM_BANKS];
+  time                         cmd_start;
+  bit          [RULE_ID_W-1:0] watch_rule;
+  bit                          watch_on;
+  int unsigned                 watch_places[string];
+
+  always @(posedge clk) begin
+    if ($test$plusargs("trace") && u_dut.u_cuckoo.u_search.done_o) begin
+      $display("search @%0t found %0d len %0d half %0d buckets %p ways %p pair %0h", $time,
+               u_dut.u_cuckoo.u_search.found_o, u_dut.u_cuckoo.u_search.path_len_o,
+               u_dut.u_cuckoo.u_search.path_half_o, u_dut.u_cuckoo.u_search.path_bucket_o,
+               u_dut.u_cuckoo.u_search.path_way_o, u_dut.u_cuckoo.u_search.found_pair_q);
+    end
+  end
+
+  // shadow of every half table and stash, kept from the engine's writes
+  inv_bucket_t      shadow_a    [NUM_BANKS][         ROWS];
+  inv_bucket_t      shadow_b    [NUM_BANKS][         ROWS];
+  inv_exact_entry_t shadow_stash[NUM_BANKS][STASH_ENTRIES];
+
+  function automatic void clear_shadow();
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int row = 0; row < ROWS; row++) begin
+        shadow_a[bank][row] = '0;
+        shadow_b[bank][row] = '0;
+      end
+      for (int entry = 0; entry < STASH_ENTRIES; entry++) begin
+        shadow_stash[bank][entry] = '0;
+      end
+    end
+  endfunction
+
+  // every valid entry is a live rule in one of its own places, and every
+  // live rule has exactly one entry
+  function automatic void audit(input int bank);
+    int unsigned entries;
+    inv_exact_entry_t entry;
+    entries = 0;
+    for (int row = 0; row < ROWS; row++) begin
+      for (int way = 0; way < WAYS; way++) begin
+        for (int half = 0; half < 2; half++) begin
+          entry = half ? shadow_b[bank][row][way] : shadow_a[bank][row][way];
+          if (entry.valid) begin
+            entries++;
+            check(model.rules[bank].exists(entry.key
+                  ) && (model.rules[bank][entry.key] == rule_t'({entry.rule_id, entry.prio})) &&
+                      ((half ? model.row_b(
+                  bank, entry.key) : model.row_a(bank, entry.key)) == row), $sformatf(
+                  "audit: bank %0d half %0d row %0d way %0d holds rule %0d",
+                  bank,
+                  half,
+                  row,
+                  way,
+                  entry.rule_id
+                  ));
+          end
+        end
+      end
+    end
+    for (int idx = 0; idx < STASH_ENTRIES; idx++) begin
+      entry = shadow_stash[bank][idx];
+      if (entry.valid) begin
+        entries++;
+        check(model.rules[bank].exists(entry.key
+              ) && (model.rules[bank][entry.key] == rule_t'({entry.rule_id, entry.prio})),
+              $sformatf("audit: bank %0d stash %0d holds rule %0d", bank, idx, entry.rule_id));
+      end
+    end
+    check(entries == model.count(bank), $sformatf(
+          "audit: bank %0d holds %0d entries, expected %0d", bank, entries, model.count(bank)));
+  endfunction
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_watch
+    always @(posedge clk) begin
+      if (rst_n) begin
+        if (u_dut.acc_write_a[bank]) begin
+          shadow_a[bank][u_dut.acc_row_a] = u_dut.acc_wdata;
+        end
+        if (u_dut.acc_write_b[bank]) begin
+          shadow_b[bank][u_dut.acc_row_b] = u_dut.acc_wdata;
+        end
+        if (u_dut.stash_write[bank]) begin
+          shadow_stash[bank][u_dut.stash_idx] = u_dut.stash_wdata;
+        end
+        // a write lands three cycles after its grant
+        if (u_dut.acc_write_a[bank] || u_dut.acc_write_b[bank] || u_dut.stash_write[bank]) begin
+          table_writes[bank]++;
+          if ($time >= cmd_start + 3 * CLK_PERIOD) begin
+            cmd_writes[bank]++;
+          end
+        end
+        if (u_dut.acc_read[bank]) begin
+          table_reads[bank]++;
+        end
+        if ($test$plusargs("trace") && (u_dut.acc_write_a[bank] || u_dut.acc_write_b[bank])) begin
+          $display("write @%0t bank %0d half %0d row %0d rules %0d:%0d %0d:%0d %0d:%0d %0d:%0d",
+                   $time, bank, u_dut.acc_write_b[bank],
+                   u_dut.acc_write_b[bank] ? u_dut.acc_row_b : u_dut.acc_row_a,
+                   u_dut.acc_wdata[0].valid, u_dut.acc_wdata[0].rule_id, u_dut.acc_wdata[1].valid,
+                   u_dut.acc_wdata[1].rule_id, u_dut.acc_wdata[2].valid, u_dut.acc_wdata[2].rule_id,
+                   u_dut.acc_wdata[3].valid, u_dut.acc_wdata[3].rule_id);
+        end
+        if ($test$plusargs("trace") && u_dut.acc_read[bank]) begin
+          $display("read @%0t bank %0d rows %0d %0d", $time, bank, u_dut.acc_row_a,
+                   u_dut.acc_row_b);
+        end
+        if (watch_on && (u_dut.acc_write_a[bank] || u_dut.acc_write_b[bank])) begin
+          for (int way = 0; way < WAYS; way++) begin
+            if (u_dut.acc_wdata[way].valid && (u_dut.acc_wdata[way].rule_id == watch_rule)) begin
+              watch_places[$sformatf(
+                  "%0d/%0d/%0d/%0d",
+                  bank,
+                  u_dut.acc_write_b[bank],
+                  u_dut.acc_write_b[bank]?u_dut.acc_row_b : u_dut.acc_row_a,
+                  way
+              )] = 1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Commands
+  // ===========================================================================
+  function automatic inv_cmd_t make_cmd(input inv_opcode_e opcode, input int bank,
+                                        input inv_key_t value, input bit [RULE_ID_W-1:0] rule,
+                                        input bit [PRIO_W-1:0] prio);
+    inv_cmd_t command;
+    command = '0;
+    command.opcode = opcode;
+    command.tag = TAG_W'($urandom());
+    command.bank = BANK_W'(bank);
+    command.rule_id = rule;
+    command.prio = prio;
+    command.timeout = TIMEOUT_W'($urandom());
+    command.key = value;
+    command.mask = random_key();
+    command.action = inv_action_t'({
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom()
+    });
+    return command;
+  endfunction
+
+  int unsigned     status_count  [inv_status_e];
+  longint unsigned longest       [inv_status_e];
+  longint unsigned start_cycle;
+
+  // One process runs every command, so its checks exist once in the build.
+  inv_cmd_t        server_cmd;
+  int unsigned     audit_every;
+  int unsigned     audit_count;
+  bit              server_go;
+  bit              aborted;
+  inv_status_e     server_status;
+
+  task automatic run_cmd(input inv_cmd_t command, output inv_status_e status);
+    server_cmd = command;
+    server_go  = 1'b1;
+    wait (!server_go);
+    status = server_status;
+  endtask
+
+  initial begin : command_server
+    server_go = 1'b0;
+    forever begin
+      wait (server_go);
+      execute_cmd(server_cmd, server_status);
+      server_go = 1'b0;
+    end
+  end
+
+  task automatic execute_cmd(input inv_cmd_t command, output inv_status_e status);
+    int bank;
+    bit status_ok;
+    bank = int'(command.bank);
+    // after a reset the command goes out in the first ready cycle
+    if (!ready) begin
+      @(posedge ready);
+    end else begin
+      @(posedge clk);
+    end
+    aborted    = 1'b0;
+    cur_cmd    = command;
+    cur_expect = model.predict(command);
+    op_log.delete();
+    op_issue.delete();
+    op_done.delete();
+    act_slots   = 0;
+    drain_slots = 0;
+    other_slots = 0;
+    done_seen   = 1'b0;
+    cur_active  = 1'b1;
+    foreach (cmd_writes[idx]) begin
+      cmd_writes[idx] = 0;
+    end
+    cmd_start   = $time;
+    start_cycle = cycle;
+    cmd_valid <= 1'b1;
+    cmd       <= command;
+    wait (done_seen);
+    cur_active = 1'b0;
+    status     = done_status;
+    if (aborted) begin
+      return;
+    end
+    status_count[status]++;
+    if (done_cycle - start_cycle > longest[status]) begin
+      longest[status] = done_cycle - start_cycle;
+    end
+
+    // status
+    if ((cur_expect.status == ST_OK) && (command.opcode == CMD_EXACT_INSERT)) begin
+      status_ok = (status == ST_OK) || ((status == ST_FULL) && cur_expect.full_allowed);
+    end else begin
+      status_ok = (status == cur_expect.status);
+    end
+    check(status_ok, $sformatf(
+          "%s bank %0d: status %s, expected %s%s",
+          command.opcode.name(),
+          bank,
+          status.name(),
+          cur_expect.status.name(),
+          cur_expect.full_allowed ? " or FULL" : ""
+          ));
+    check(done_data == '0, "completion data is zero");
+
+    // side effects by outcome
+    if (status == ST_OK) begin
+      unique case (command.opcode)
+        CMD_EXACT_INSERT: begin
+          check((act_slots == 1) && (drain_slots == 0), "insert has one commit slot");
+          check(
+              (op_log.size() == 1) && (op_log[0].kind == RULE_PREP)
+                && (op_log[0].rule_id == command.rule_id)
+                && (op_log[0].timeout == command.timeout),
+              "insert issues RULE_PREP");
+        end
+        CMD_EXACT_MODIFY: begin
+          check((act_slots == 1) && (drain_slots == 0), "modify has one commit slot");
+          check(
+              (op_log.size() == 1) && (op_log[0].kind == RULE_TIMEOUT)
+                && (op_log[0].rule_id == cur_expect.stored.rule_id)
+                && (op_log[0].timeout == command.timeout),
+              "modify issues RULE_TIMEOUT");
+        end
+        CMD_EXACT_DELETE: begin
+          check((act_slots == 0) && (drain_slots == 1), "delete has one drain slot");
+          check(
+              (op_log.size() == 1) && (op_log[0].kind == RULE_DEACTIVATE)
+                && (op_log[0].rule_id == cur_expect.stored.rule_id)
+                && (op_issue[0] > commit_cycle),
+              "delete issues RULE_DEACTIVATE after its slot");
+          check((op_done.size() == 1) && (op_done[0] < done_cycle),
+                "delete completes after RULE_DEACTIVATE");
+        end
+        default: begin
+          check(
+              (act_slots == 0) && (drain_slots == 0) && (op_log.size() == 0) && (other_slots == 0),
+              "profile set uses no slot or rule op");
+          model.set_profile(bank, command.profile);
+          profile_cycle = cycle;
+        end
+      endcase
+    end else begin
+      check((act_slots == 0) && (drain_slots == 0) && (op_log.size() == 0), $sformatf(
+            "%s leaves tables and rules alone", status.name()));
+      if (bank < NUM_BANKS) begin
+        check(cmd_writes[bank] == 0, $sformatf("%s writes no table row", status.name()));
+      end
+    end
+    // table audit once the last write has landed
+    audit_count++;
+    if ((bank < NUM_BANKS) && (audit_count % audit_every == 0)) begin
+      repeat (3) @(posedge clk);
+      audit(bank);
+    end
+    if (errors != 0) begin
+      $display("TEST FAILED");
+      $fatal(1, "%s failed", command.opcode.name());
+    end
+  endtask
+
+  task automatic insert(input int bank, input inv_key_t value, input bit [PRIO_W-1:0] prio,
+                        output inv_status_e status);
+    run_cmd(make_cmd(CMD_EXACT_INSERT, bank, value, new_rule_id(), prio), status);
+  endtask
+
+  task automatic expect_insert(input int bank, input inv_key_t value, input inv_status_e want);
+    inv_status_e status;
+    insert(bank, value, PRIO_W'($urandom()), status);
+    check(status == want, $sformatf("insert status %s, expected %s", status.name(), want.name()));
+  endtask
+
+  task automatic delete_key(input int bank, input inv_key_t value, output inv_status_e status);
+    run_cmd(make_cmd(CMD_EXACT_DELETE, bank, value, '0, '0), status);
+  endtask
+
+  task automatic modify_key(input int bank, input inv_key_t value, input bit [PRIO_W-1:0] prio,
+                            output inv_status_e status);
+    run_cmd(make_cmd(CMD_EXACT_MODIFY, bank, value, RULE_ID_W'($urandom()), prio), status);
+  endtask
+
+  task automatic set_profile(input int bank, input inv_profile_t prof, output inv_status_e status);
+    inv_cmd_t command;
+    command         = make_cmd(CMD_PROFILE_SET, bank, random_key(), '0, '0);
+    command.profile = prof;
+    run_cmd(command, status);
+  endtask
+
+  // ===========================================================================
+  // Profiles and chosen keys
+  // ===========================================================================
+  function automatic inv_profile_t random_profile(input bit with_l4);
+    inv_profile_t prof;
+    prof.field_en              = NUM_FIELDS'($urandom());
+    prof.src_prefix            = 6'($urandom_range(32));
+    prof.dst_prefix            = 6'($urandom_range(32));
+    prof.seed                  = $urandom();
+    prof.field_en[FLD_ETH_SRC] = 1'b1;
+    if (with_l4) begin
+      prof.field_en[FLD_L4_SRC] = 1'b1;
+      prof.field_en[FLD_L4_DST] = 1'b1;
+    end
+    return prof;
+  endfunction
+
+  function automatic inv_profile_t full_profile();
+    inv_profile_t prof;
+    prof.field_en   = '1;
+    prof.src_prefix = 6'd32;
+    prof.dst_prefix = 6'd32;
+    prof.seed       = $urandom();
+    return prof;
+  endfunction
+
+  // a fresh key of the bank hashing to rows (row_a, row_b)
+  function automatic inv_key_t key_at(input int bank, input int unsigned row_a,
+                                      input int unsigned row_b);
+    bit [31:0] target;
+    inv_key_t value;
+    target               = $urandom();
+    target[ROW_BITS-1:0] = ROW_BITS'(row_a);
+    target[16+:ROW_BITS] = ROW_BITS'(row_b);
+    value                = model.key_with_hash(bank, random_key(), target);
+    if ((model.row_a(bank, value) != row_a) || (model.row_b(bank, value) != row_b)) begin
+      $fatal(1, "key_at: hash solve failed");
+    end
+    return value;
+  endfunction
+
+  function automatic int unsigned random_row();
+    return $urandom_range(ROWS - 1);
+  endfunction
+
+  // ===========================================================================
+  // Sequencing helpers
+  // ===========================================================================
+  task automatic idle(input int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic sweep_live();
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      foreach (live_keys[bank][idx]) begin
+        sweep_keys.push_back(with_noise(bank, live_keys[bank][idx]));
+      end
+    end
+    while (sweep_keys.size() != 0) begin
+      @(posedge clk);
+    end
+    idle(EXACT_LAT + 2);
+  endtask
+
+  task automatic reset_dut();
+    #3;
+    $display("reset at cycle %0d", cycle);
+    rst_n = 1'b0;
+    if (cur_active) begin
+      aborted   = 1'b1;
+      done_seen = 1'b1;
+    end
+    idle(3);
+    model.reset();
+    clear_shadow();
+    for (int bank = 0; bank < MAX_BANKS; bank++) begin
+      live_keys[bank].delete();
+    end
+    gone_keys.delete();
+    sweep_keys.delete();
+    #1;
+    rst_n = 1'b1;
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+  int unsigned hot_row_a;
+  int unsigned hot_row_b;
+  bit          stop_ops;
+
+  task automatic random_setup();
+    inv_status_e status;
+    inv_cmd_t    command;
+    int          bank;
+
+    // every bank gets a profile, bank 0 with the ports for chosen keys
+    for (bank = 0; bank < NUM_BANKS; bank++) begin
+      set_profile(bank, random_profile(bank == 0), status);
+    end
+    hot_row_a = random_row();
+    hot_row_b = random_row();
+
+    // argument checks
+    command = make_cmd(CMD_PROFILE_SET, 0, random_key(), '0, '0);
+    command.profile = random_profile(1'b1);
+    command.profile.src_prefix = 6'd33;
+    run_cmd(command, status);
+    run_cmd(make_cmd(CMD_EXACT_INSERT, 0, random_key(), RULE_ID_W'(RULE_IDS), '0), status);
+    run_cmd(make_cmd(CMD_NOP, 0, random_key(), '0, '0), status);
+    if (NUM_BANKS < MAX_BANKS) begin
+      run_cmd(make_cmd(CMD_EXACT_INSERT, NUM_BANKS, random_key(), '0, '0), status);
+      run_cmd(make_cmd(CMD_EXACT_DELETE, MAX_BANKS - 1, random_key(), '0, '0), status);
+    end
+  endtask
+
+  task automatic random_loop(input int unsigned ops);
+    inv_status_e status;
+    inv_cmd_t    command;
+    inv_key_t    value;
+    int          bank;
+    int unsigned choice;
+
+    for (int unsigned op = 0; (op < ops) && !stop_ops; op++) begin
+      choice = $urandom_range(99);
+      bank   = $urandom_range(NUM_BANKS - 1);
+      if (choice < 30) begin
+        insert(bank, random_key(), PRIO_W'($urandom()), status);
+      end else if (choice < 50) begin
+        // chosen keys crowd a few rows of bank 0, so kicks and the stash are used
+        value = key_at(
+            0,
+            (hot_row_a + $urandom_range(
+                HOT_ROWS - 1
+            )) % ROWS,
+            (hot_row_b + $urandom_range(
+                HOT_ROWS - 1)) % ROWS
+        );
+        insert(0, value, PRIO_W'($urandom()), status);
+      end else if (choice < 55) begin
+        if (live_keys[bank].size() != 0) begin
+          value = with_noise(bank, live_keys[bank][$urandom_range(live_keys[bank].size()-1)]);
+          insert(bank, value, PRIO_W'($urandom()), status);
+        end
+      end else if (choice < 72) begin
+        if ((live_keys[bank].size() != 0) && ($urandom_range(9) < 8)) begin
+          value = with_noise(bank, live_keys[bank][$urandom_range(live_keys[bank].size()-1)]);
+        end else begin
+          value = random_key();
+        end
+        delete_key(bank, value, status);
+      end else if (choice < 88) begin
+        if ((live_keys[bank].size() != 0) && ($urandom_range(9) < 8)) begin
+          value = with_noise(bank, live_keys[bank][$urandom_range(live_keys[bank].size()-1)]);
+        end else begin
+          value = random_key();
+        end
+        modify_key(bank, value, PRIO_W'($urandom()), status);
+      end else if (choice < 92) begin
+        set_profile(bank, random_profile(bank == 0), status);
+      end else if (choice < 94) begin
+        // empty a bank, then give it a new profile
+        bank = 1 + $urandom_range(NUM_BANKS - 2);
+        while (live_keys[bank].size() != 0) begin
+          delete_key(bank, live_keys[bank][0], status);
+        end
+        set_profile(bank, random_profile(1'b0), status);
+      end else if (choice < 97) begin
+        command = make_cmd(CMD_EXACT_INSERT, bank, random_key(), '0, PRIO_W'($urandom()));
+        command.rule_id = RULE_ID_W'(RULE_IDS + $urandom_range(100));
+        run_cmd(command, status);
+      end else begin
+        command =
+            make_cmd(inv_opcode_e'($urandom_range(15)), bank, random_key(), new_rule_id(), '0);
+        if (command.opcode inside {CMD_EXACT_INSERT, CMD_EXACT_DELETE, CMD_EXACT_MODIFY,
+                                   CMD_PROFILE_SET}) begin
+          command.opcode = CMD_NOP;
+        end
+        run_cmd(command, status);
+      end
+    end
+  endtask
+
+  function automatic int unsigned ops_arg();
+    int unsigned ops;
+    if (!$value$plusargs("ops=%d", ops)) begin
+      ops = 2000;
+    end
+    return ops;
+  endfunction
+
+  task automatic test_random_ops();
+    random_setup();
+    random_loop(ops_arg());
+    sweep_live();
+  endtask
+
+  // inserts and deletes churn a few crowded rows, so most inserts search
+  task automatic test_kick_churn();
+    inv_status_e status;
+    int unsigned ops;
+    int unsigned rows;
+    ops       = ops_arg();
+    hot_row_a = random_row();
+    hot_row_b = random_row();
+    set_profile(0, full_profile(), status);
+    for (int unsigned op = 0; op < ops; op++) begin
+      rows = 2 + (op / 256) % 4;
+      if ((live_keys[0].size() != 0) && ($urandom_range(99) < 40)) begin
+        delete_key(0, live_keys[0][$urandom_range(live_keys[0].size()-1)], status);
+      end else begin
+        insert(0, key_at(
+               0,
+               (hot_row_a + $urandom_range(
+                   rows - 1
+               )) % ROWS,
+               (hot_row_b + $urandom_range(
+                   rows - 1)) % ROWS
+               ), PRIO_W'($urandom()), status);
+      end
+    end
+    sweep_live();
+  endtask
+
+  // reset at a random point under keys and commands, then start over
+  task automatic test_reset_mid();
+    int unsigned ops;
+    bit          loop_done;
+    ops = ops_arg();
+    for (int round = 0; round < 3; round++) begin
+      stop_ops  = 1'b0;
+      loop_done = 1'b0;
+      fork
+        begin
+          random_setup();
+          random_loop(ops);
+          loop_done = 1'b1;
+        end
+        begin
+          idle($urandom_range(500, 500 + 20 * ops));
+          wait (cur_active || loop_done);
+          stop_ops = 1'b1;
+          reset_dut();
+          check(!ready, "not ready in the sweep after reset");
+        end
+      join
+      random_setup();
+      random_loop(ops / 4);
+      sweep_live();
+    end
+  endtask
+
+  task automatic test_insert_exists();
+    inv_status_e status;
+    inv_key_t    first;
+    inv_key_t    crowd [$];
+    inv_profile_t prof;
+    int unsigned row_a;
+    int unsigned row_b;
+
+    set_profile(0, full_profile(), status);
+    prof                       = random_profile(1'b0);
+    prof.field_en              = '0;
+    prof.field_en[FLD_ETH_SRC] = 1'b1;
+    prof.field_en[FLD_IP_SRC]  = 1'b1;
+    prof.src_prefix            = 6'd24;
+    set_profile(1, prof, status);
+
+    // same key again, also with other bits outside the mask
+    first = random_key();
+    expect_insert(0, first, ST_OK);
+    idle(40);
+    expect_insert(0, first, ST_EXISTS);
+    expect_insert(1, first, ST_OK);
+    expect_insert(1, with_noise(1, first), ST_EXISTS);
+    expect_insert(0, with_noise(0, first), ST_EXISTS);
+    idle(40);
+
+    // nine keys on one bucket pair: eight in the table, one in the stash
+    row_a = random_row();
+    row_b = random_row();
+    for (int idx = 0; idx < 9; idx++) begin
+      crowd.push_back(key_at(0, row_a, row_b));
+      expect_insert(0, crowd[idx], ST_OK);
+    end
+    foreach (crowd[idx]) begin
+      expect_insert(0, crowd[idx], ST_EXISTS);
+    end
+
+    // modify and delete every one of them, then insert again
+    foreach (crowd[idx]) begin
+      modify_key(0, crowd[idx], PRIO_W'($urandom()), status);
+      check(status == ST_OK, "modify of a crowded key");
+    end
+    idle(40);
+    foreach (crowd[idx]) begin
+      delete_key(0, crowd[idx], status);
+      check(status == ST_OK, "delete of a crowded key");
+      delete_key(0, crowd[idx], status);
+      check(status == ST_NOT_FOUND, "second delete finds nothing");
+      modify_key(0, crowd[idx], '0, status);
+      check(status == ST_NOT_FOUND, "modify after delete finds nothing");
+    end
+    foreach (crowd[idx]) begin
+      expect_insert(0, crowd[idx], ST_OK);
+    end
+    sweep_live();
+  endtask
+
+  task automatic test_insert_full();
+    inv_status_e status;
+    inv_key_t    crowd [$];
+    int unsigned row_a;
+    int unsigned row_b;
+
+    set_profile(0, full_profile(), status);
+    row_a = random_row();
+    row_b = random_row();
+
+    // eight in the buckets, eight in the stash, then nothing
+    for (int idx = 0; idx < 2 * WAYS + STASH_ENTRIES + 2; idx++) begin
+      crowd.push_back(key_at(0, row_a, row_b));
+    end
+    for (int idx = 0; idx < 2 * WAYS + STASH_ENTRIES; idx++) begin
+      expect_insert(0, crowd[idx], ST_OK);
+    end
+    expect_insert(0, crowd[16], ST_FULL);
+    expect_insert(0, crowd[17], ST_FULL);
+    sweep_live();
+
+    // a freed place takes the next key
+    delete_key(0, crowd[3], status);
+    check(status == ST_OK, "delete in a full pair");
+    expect_insert(0, crowd[16], ST_OK);
+    expect_insert(0, crowd[17], ST_FULL);
+    delete_key(0, crowd[12], status);
+    check(status == ST_OK, "delete in a full stash");
+    expect_insert(0, crowd[17], ST_OK);
+    expect_insert(0, crowd[3], ST_FULL);
+    sweep_live();
+  endtask
+
+  task automatic test_stash_full_kick_fail();
+    inv_status_e status;
+    inv_key_t    value;
+    int unsigned rows_a [2];
+    int unsigned rows_b [2];
+    int unsigned reads_before;
+
+    set_profile(0, full_profile(), status);
+    rows_a[0] = random_row();
+    rows_a[1] = (rows_a[0] + 1 + $urandom_range(ROWS - 2)) % ROWS;
+    rows_b[0] = random_row();
+    rows_b[1] = (rows_b[0] + 1 + $urandom_range(ROWS - 2)) % ROWS;
+
+    // four buckets closed under moves: four keys of every pair fill them
+    for (int round = 0; round < WAYS; round++) begin
+      for (int pair = 0; pair < 4; pair++) begin
+        expect_insert(0, key_at(0, rows_a[pair/2], rows_b[pair%2]), ST_OK);
+      end
+    end
+
+    // more keys of the closed buckets go to the stash
+    for (int idx = 0; idx < STASH_ENTRIES; idx++) begin
+      expect_insert(0, key_at(0, rows_a[$urandom_range(1)], rows_b[$urandom_range(1)]), ST_OK);
+    end
+
+    // the search walks all four levels and finds no path
+    for (int idx = 0; idx < 3; idx++) begin
+      reads_before = table_reads[0];
+      value        = key_at(0, rows_a[idx%2], rows_b[idx/2]);
+      expect_insert(0, value, ST_FULL);
+      check(table_reads[0] - reads_before >= 2 * WAYS + 2, $sformatf(
+            "kick search read %0d pairs", table_reads[0] - reads_before));
+    end
+    sweep_live();
+  endtask
+
+  task automatic test_table_fill();
+    inv_status_e status;
+    bit          filled    [NUM_BANKS];
+    int unsigned left;
+    int          bank;
+    int unsigned occupancy;
+
+    key_load = 33;
+    for (bank = 0; bank < NUM_BANKS; bank++) begin
+      set_profile(bank, random_profile(1'b0), status);
+      filled[bank] = 1'b0;
+    end
+    left = NUM_BANKS;
+    while (left != 0) begin
+      bank = $urandom_range(NUM_BANKS - 1);
+      if (filled[bank]) begin
+        continue;
+      end
+      insert(bank, random_key(), PRIO_W'($urandom()), status);
+      if (status == ST_FULL) begin
+        occupancy = model.count(bank);
+        $display("bank %0d: first FULL at %0d of %0d entries (%0d.%0d%%)", bank, occupancy,
+                 BANK_ENTRIES, occupancy * 100 / BANK_ENTRIES,
+                 (occupancy * 1000 / BANK_ENTRIES) % 10);
+        check(occupancy * 10 >= BANK_ENTRIES * 9, $sformatf(
+              "bank %0d reaches 90%% before its first FULL", bank));
+        filled[bank] = 1'b1;
+        left--;
+      end
+    end
+    sweep_live();
+  endtask
+
+  // a row of one half that is not in the list yet
+  function automatic int unsigned fresh_row(ref int unsigned taken[$]);
+    int unsigned row;
+    do begin
+      row = random_row();
+    end while (row inside {taken});
+    taken.push_back(row);
+    return row;
+  endfunction
+
+  task automatic test_relocate_hit();
+    inv_status_e status;
+    inv_key_t    target;
+    int unsigned used_a [$];
+    int unsigned used_b [$];
+    int unsigned row_a;
+    int unsigned row_b;
+    int unsigned row_c;
+    int unsigned row_f;
+    int unsigned row_g;
+
+    set_profile(0, full_profile(), status);
+
+    // one move: eight keys of pair (a, b) push the key of pair (a, c) to c
+    row_a      = fresh_row(used_a);
+    row_b      = fresh_row(used_b);
+    row_c      = fresh_row(used_b);
+    target     = key_at(0, row_a, row_c);
+    watch_rule = RULE_ID_W'((next_rule + 1) % RULE_IDS);
+    watch_on   = 1'b1;
+    watch_places.delete();
+    expect_insert(0, target, ST_OK);
+    fixed_keys.push_back(target);
+    fixed_mode = 1'b1;
+    idle(20);
+    for (int idx = 0; idx < 2 * WAYS; idx++) begin
+      expect_insert(0, key_at(0, row_a, row_b), ST_OK);
+    end
+    idle(20);
+    check(watch_places.num() >= 2, $sformatf(
+          "one-move target written at %0d places", watch_places.num()));
+
+    // three moves: f is filled from pair (f, g), then c from pair (f, c), then
+    // a and b, so the last key's path runs a, c, f, g
+    row_a      = fresh_row(used_a);
+    row_f      = fresh_row(used_a);
+    row_b      = fresh_row(used_b);
+    row_c      = fresh_row(used_b);
+    row_g      = fresh_row(used_b);
+    target     = key_at(0, row_a, row_c);
+    watch_rule = RULE_ID_W'((next_rule + 1) % RULE_IDS);
+    watch_places.delete();
+    expect_insert(0, target, ST_OK);
+    fixed_keys.push_back(target);
+    for (int idx = 0; idx < WAYS; idx++) begin
+      expect_insert(0, key_at(0, row_f, row_g), ST_OK);
+    end
+    for (int idx = 0; idx < WAYS; idx++) begin
+      expect_insert(0, key_at(0, row_f, row_c), ST_OK);
+    end
+    for (int idx = 0; idx < 2 * WAYS; idx++) begin
+      expect_insert(0, key_at(0, row_a, row_b), ST_OK);
+    end
+    idle(20);
+    check(watch_places.num() >= 2, $sformatf(
+          "three-move target written at %0d places", watch_places.num()));
+    watch_on   = 1'b0;
+    fixed_mode = 1'b0;
+    sweep_live();
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+  initial begin
+    int unsigned seed;
+    model          = new(NUM_BANKS, BANK_ENTRIES, TCAM_ENTRIES);
+    cycle          = 0;
+    checks         = 0;
+    errors         = 0;
+    next_rule      = 0;
+    key_load       = 66;
+    fixed_mode     = 1'b0;
+    cur_active     = 1'b0;
+    watch_on       = 1'b0;
+    resp_max_delay = 6;
+    audit_count    = 0;
+    stage_checks   = 0;
+    profile_cycle  = 0;
+    if (!$value$plusargs("audit=%d", audit_every)) begin
+      audit_every = (BANK_ENTRIES <= 2048) ? 1 : 64;
+    end
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "random_ops";
+    end
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    if (!$value$plusargs("cycles=%d", max_cycles)) begin
+      max_cycles = 2000000;
+    end
+    void'($urandom(seed));
+    next_rule = $urandom_range(RULE_IDS - 1);
+    foreach (table_writes[bank]) begin
+      table_writes[bank] = 0;
+      table_reads[bank]  = 0;
+    end
+
+    stop_ops = 1'b0;
+    aborted  = 1'b0;
+    reset_dut();
+    wait (ready);
+    @(posedge clk);
+
+    // a test name may carry a suffix, as in random_ops_seed2
+    test_base = "";
+    foreach (TEST_NAMES[idx]) begin
+      if ((test_name.len() >= TEST_NAMES[idx].len()) && (test_name.substr(
+              0, TEST_NAMES[idx].len() - 1
+          ) == TEST_NAMES[idx])) begin
+        test_base = TEST_NAMES[idx];
+      end
+    end
+    unique case (test_base)
+      "random_ops":           test_random_ops();
+      "insert_exists":        test_insert_exists();
+      "insert_full":          test_insert_full();
+      "stash_full_kick_fail": test_stash_full_kick_fail();
+      "table_fill":           test_table_fill();
+      "relocate_hit":         test_relocate_hit();
+      "reset_mid":            test_reset_mid();
+      "kick_churn":           test_kick_churn();
+      default: begin
+        $display("unknown test %s", test_name);
+        errors++;
+      end
+    endcase
+
+    idle(EXACT_LAT + 4);
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      audit(bank);
+    end
+    foreach (status_count[status]) begin
+      $display("status %s: %0d, longest %0d cycles", status.name(), status_count[status],
+               longest[status]);
+    end
+    $display("cycles %0d, lookup stage %0d checked on %0d keys, hits checked at %0d cycles", cycle,
+             LOOKUP_STAGE, stage_checks, EXACT_LAT);
+    if (errors == 0) begin
+      $display("TEST PASSED checks=%0d", checks);
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "%0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,6 @@
+inv_profile.sv
+inv_exact.sv
+inv_cuckoo_search.sv
+inv_cuckoo_slots.sv
+inv_cuckoo.sv
+inv_exact_path.sv
