@@ -308,7 +308,6 @@ module inv_fce_nic
   logic          [NUM_PORTS-1:0][BEAT_W-1:0] exc_beat_data;
   logic          [NUM_PORTS-1:0][KEEP_W-1:0] exc_beat_keep;
   logic          [NUM_PORTS-1:0]             exc_beat_last;
-  logic          [NUM_PORTS-1:0]             exc_room;
   logic          [NUM_PORTS-1:0]             exc_sent;
   logic          [NUM_PORTS-1:0]             exc_refused;
 
@@ -349,7 +348,6 @@ module inv_fce_nic
       .exc_beat_data_o  (exc_beat_data[port]),
       .exc_beat_keep_o  (exc_beat_keep[port]),
       .exc_beat_last_o  (exc_beat_last[port]),
-      .exc_room_i       (exc_room[port]),
       .fop_valid_o      (fop_valid[port]),
       .fop_o            (fop[port]),
       .fop_full_i       (fop_full[port]),
@@ -367,7 +365,6 @@ module inv_fce_nic
     .beat_data_i     (exc_beat_data),
     .beat_keep_i     (exc_beat_keep),
     .beat_last_i     (exc_beat_last),
-    .room_o          (exc_room),
     .m_axis_tvalid_o (m_axis_exc_tvalid_o),
     .m_axis_tdata_o  (m_axis_exc_tdata_o),
     .m_axis_tkeep_o  (m_axis_exc_tkeep_o),

@@ -1,0 +1,1580 @@
+// =============================================================================
+// tb_edit.sv : inv_edit unit testbench
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_edit;
+
+  import inv_pkg::*;
+
+  localparam logic [SRC_W-1:0] PORT = 1'b1;
+
+  // a result arriving this many cycles after the first beat reaches inv_edit
+  // meets the deadline
+  localparam int DEADLINE = int'(RESULT_DEADLINE) - int'(INGRESS_BEAT_LAT);
+  // a result this late misses any head time that allows a 48-cycle latency
+  localparam int SURE_LATE = 47;
+  // frames whose beats arrive within this span are cut through
+  localparam int CT_SPAN = 16;
+  localparam int MAX_LATENCY = 48;
+  localparam int WATCHDOG = 400000;
+
+  typedef byte unsigned bytes_t[$];
+
+  // ===========================================================================
+  // Random numbers
+  // ===========================================================================
+  bit [31:0] rng_state = 32'h2545_F491;
+
+  function automatic bit [31:0] rnd();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  function automatic int below(int limit);
+    return int'(rnd() % 32'(limit));
+  endfunction
+
+  function automatic int range(int low, int high);
+    return low + below(high - low + 1);
+  endfunction
+
+  function automatic bit chance(int percent);
+    return below(100) < percent;
+  endfunction
+
+  // ===========================================================================
+  // Byte helpers and checksums
+  // ===========================================================================
+  function automatic int get16(bytes_t data, int offset);
+    return (int'(data[offset]) << 8) | int'(data[offset+1]);
+  endfunction
+
+  function automatic void put16(ref bytes_t data, input int offset, input bit [15:0] value);
+    data[offset]   = value[15:8];
+    data[offset+1] = value[7:0];
+  endfunction
+
+  function automatic void put32(ref bytes_t data, input int offset, input bit [31:0] value);
+    put16(data, offset, value[31:16]);
+    put16(data, offset + 2, value[15:0]);
+  endfunction
+
+  function automatic void push16(ref bytes_t data, input bit [15:0] value);
+    data.push_back(value[15:8]);
+    data.push_back(value[7:0]);
+  endfunction
+
+  function automatic void push32(ref bytes_t data, input bit [31:0] value);
+    push16(data, value[31:16]);
+    push16(data, value[15:0]);
+  endfunction
+
+  function automatic bit [31:0] add_bytes(bytes_t data, int start, int count, bit [31:0] sum);
+    for (int index = 0; index < count; index += 2) begin
+      sum += {data[start+index], (index + 1 < count) ? data[start+index+1] : 8'h00};
+    end
+    return sum;
+  endfunction
+
+  function automatic bit [15:0] fold(bit [31:0] sum);
+    while (sum[31:16] != 0) begin
+      sum = {16'h0, sum[15:0]} + {16'h0, sum[31:16]};
+    end
+    return sum[15:0];
+  endfunction
+
+  // checksum of an IPv4 header, its checksum field taken as zero
+  function automatic bit [15:0] ip_checksum(bytes_t data, int offset, int length);
+    bytes_t header;
+    for (int index = 0; index < length; index++) begin
+      header.push_back(data[offset+index]);
+    end
+    header[10] = 0;
+    header[11] = 0;
+    return ~fold(add_bytes(header, 0, length, 0));
+  endfunction
+
+  // TCP or UDP checksum of a whole segment, its checksum field taken as zero
+  function automatic bit [15:0] l4_checksum(bytes_t segment, bit [31:0] src, bit [31:0] dst,
+                                            bit [7:0] proto);
+    bytes_t copy;
+    bit [31:0] sum;
+    int check_at;
+    bit [15:0] result;
+    copy = segment;
+    check_at = (proto == 8'd6) ? 16 : 6;
+    copy[check_at] = 0;
+    copy[check_at+1] = 0;
+    sum = {16'h0, src[31:16]} + {16'h0, src[15:0]} + {16'h0, dst[31:16]} + {16'h0, dst[15:0]}
+        + {24'h0, proto} + 32'(copy.size());
+    result = ~fold(add_bytes(copy, 0, copy.size(), sum));
+    if ((proto == 8'd17) && (result == 0)) begin
+      result = 16'hFFFF;
+    end
+    return result;
+  endfunction
+
+  function automatic bit is_tag(int ether_type);
+    return (ether_type == 'h8100) || (ether_type == 'h88A8);
+  endfunction
+
+  // ===========================================================================
+  // Parser of the specification, section 3.2
+  // ===========================================================================
+  typedef struct {
+    int tags;
+    int ether_type;
+    int ip_at;
+    bit ipv4;
+    bit malformed;
+    int ihl;
+    int l4_at;
+    int proto;
+    int fragment_offset;
+    bit more_fragments;
+    int ttl;
+    int total_length;
+  } parse_t;
+
+  function automatic parse_t parse(bytes_t data);
+    parse_t result;
+    int     length;
+    length = data.size();
+    result = '{default: 0};
+    result.ether_type = get16(data, 12);
+    if (is_tag(result.ether_type)) begin
+      result.tags       = 1;
+      result.ether_type = get16(data, 16);
+      if (is_tag(result.ether_type)) begin
+        result.tags       = 2;
+        result.ether_type = get16(data, 20);
+      end
+    end
+    result.ip_at = 14 + 4 * result.tags;
+    result.ipv4  = (result.ether_type == 'h0800);
+    if (result.ipv4) begin
+      result.ihl = data[result.ip_at] & 15;
+      if (((data[result.ip_at] >> 4) != 4) || (result.ihl < 5)
+          || (result.ip_at + 4 * result.ihl > length)) begin
+        result.malformed = 1;
+      end else begin
+        result.total_length    = get16(data, result.ip_at + 2);
+        result.fragment_offset = get16(data, result.ip_at + 6) & 'h1FFF;
+        result.more_fragments  = data[result.ip_at+6][5];
+        result.ttl             = data[result.ip_at+8];
+        result.proto           = data[result.ip_at+9];
+        result.l4_at           = result.ip_at + 4 * result.ihl;
+        if (result.fragment_offset == 0) begin
+          if (((result.proto == 6) && (result.l4_at + 20 > length))
+              || ((result.proto == 17) && (result.l4_at + 8 > length))
+              || ((result.proto == 1) && (result.l4_at + 4 > length))) begin
+            result.malformed = 1;
+          end
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  // ===========================================================================
+  // Frames
+  // ===========================================================================
+  class Frame;
+    int unsigned                     id;
+    bit              [    SEQ_W-1:0] seq;
+    bytes_t                          data;
+    bytes_t                          segment;
+    int                              t0;
+    int                              last_cycle;
+    bit                              drop_mark;
+    bit                              has_result;
+    int                              res_cycle;
+    bit                              on_time;
+    bit                              hit;
+    bit              [RULE_ID_W-1:0] rule_id;
+    inv_action_t                     action;
+    inv_key_t                        key;
+    bit                              may_late;
+    bit                              may_full;
+    bit                              measure;
+    // model
+    bit                              forward;
+    bytes_t                          expect_out;
+    bit              [  QUEUE_W-1:0] tdest;
+    bit              [  TUSER_W-1:0] tuser;
+    bit                              record;
+    inv_exc_reason_e                 reason;
+    bit                              drop_action;
+    bit                              drop_ttl;
+    bit                              drop_miss;
+    // expected frame written by scapy, when the case comes from a file
+    bytes_t                          scapy_out;
+    // observed
+    bit                              classified;
+  endclass
+
+  typedef struct {
+    int tags;
+    bit ipv4;
+    int version;
+    int ihl;
+    int proto;
+    int fragment;
+    int ttl;
+    bit udp_zero;
+    int payload;
+    bit short_l4;
+    int length;
+  } shape_t;
+
+  Frame frames[$];
+
+  // build a frame and, for a first fragment, its whole L4 segment
+  function automatic void build(Frame frame, shape_t shape);
+    bytes_t        data;
+    bytes_t        segment;
+    bytes_t        header;
+    int            ip_at;
+    int            carried;
+    bit     [31:0] src;
+    bit     [31:0] dst;
+
+    for (int index = 0; index < 12; index++) begin
+      data.push_back(8'(rnd()));
+    end
+    for (int tag = 0; tag < shape.tags; tag++) begin
+      push16(data, chance(50) ? 16'h8100 : 16'h88A8);
+      push16(data, 16'(rnd()));
+    end
+
+    if (!shape.ipv4) begin
+      push16(data, chance(50) ? 16'h86DD : 16'h0806);
+      while (data.size() < shape.length) begin
+        data.push_back(8'(rnd()));
+      end
+      frame.data = data;
+      return;
+    end
+
+    push16(data, 16'h0800);
+    ip_at = data.size();
+    src   = rnd();
+    dst   = rnd();
+
+    // L4 segment
+    case (shape.proto)
+      6: begin
+        push16(segment, 16'(rnd()));
+        push16(segment, 16'(rnd()));
+        push32(segment, rnd());
+        push32(segment, rnd());
+        segment.push_back(8'h50);
+        segment.push_back(8'h18);
+        push16(segment, 16'(rnd()));
+        push16(segment, 16'h0);
+        push16(segment, 16'h0);
+      end
+      17: begin
+        push16(segment, 16'(rnd()));
+        push16(segment, 16'(rnd()));
+        push16(segment, 16'h0);
+        push16(segment, 16'h0);
+      end
+      1: begin
+        segment.push_back(8'd8);
+        segment.push_back(8'd0);
+        push16(segment, 16'h0);
+        push32(segment, rnd());
+      end
+      default: begin
+      end
+    endcase
+    for (int index = 0; index < shape.payload; index++) begin
+      segment.push_back(8'(rnd()));
+    end
+    if (shape.proto == 17) begin
+      put16(segment, 4, 16'(segment.size()));
+    end
+    if ((shape.proto == 6) || ((shape.proto == 17) && !shape.udp_zero)) begin
+      put16(segment, (shape.proto == 6) ? 16 : 6, l4_checksum(segment, src, dst, 8'(shape.proto)));
+    end else if (shape.proto == 1) begin
+      put16(segment, 2, ~fold(add_bytes(segment, 0, segment.size(), 0)));
+    end
+
+    // part carried by this frame
+    if (shape.fragment == 1) begin
+      carried = ((segment.size() / 2) / 8) * 8;
+      if (carried < 24) begin
+        carried = 24;
+      end
+    end else begin
+      carried = segment.size();
+    end
+
+    header.push_back(8'((shape.version << 4) | shape.ihl));
+    header.push_back(8'(rnd()));
+    push16(header, 16'(4 * shape.ihl + carried));
+    push16(header, 16'(rnd()));
+    case (shape.fragment)
+      0: push16(header, chance(50) ? 16'h4000 : 16'h0000);
+      1: push16(header, 16'h2000);
+      default: push16(header, {2'b00, 1'(rnd()), 13'(range(1, 1000))});
+    endcase
+    header.push_back(8'(shape.ttl));
+    header.push_back(8'(shape.proto));
+    push16(header, 16'h0);
+    push32(header, src);
+    push32(header, dst);
+    while (header.size() < 4 * shape.ihl) begin
+      header.push_back(8'(rnd()));
+    end
+    if ((shape.version == 4) && (shape.ihl >= 5)) begin
+      put16(header, 10, ip_checksum(header, 0, 4 * shape.ihl));
+    end
+
+    foreach (header[index]) begin
+      data.push_back(header[index]);
+    end
+    if (shape.fragment == 2) begin
+      for (int index = 0; index < carried; index++) begin
+        data.push_back(8'(rnd()));
+      end
+    end else begin
+      for (int index = 0; index < carried; index++) begin
+        data.push_back(segment[index]);
+      end
+    end
+    if (shape.fragment == 1) begin
+      frame.segment = segment;
+    end
+    while (data.size() < 60) begin
+      data.push_back(8'h00);
+    end
+    if (shape.short_l4) begin
+      while (data.size() > 60) begin
+        void'(data.pop_back());
+      end
+    end
+    frame.data = data;
+  endfunction
+
+  // a random shape of about the given length
+  function automatic shape_t random_shape(int length);
+    shape_t shape;
+    int     overhead;
+    int     pick;
+    shape.tags     = below(100) < 50 ? 0 : (below(100) < 60 ? 1 : 2);
+    shape.ipv4     = chance(88);
+    shape.version  = chance(97) ? 4 : 6;
+    shape.ihl      = chance(70) ? 5 : range(6, 15);
+    pick           = below(100);
+    shape.proto    = pick < 42 ? 6 : (pick < 84 ? 17 : (pick < 92 ? 1 : 47));
+    pick           = below(100);
+    shape.fragment = pick < 86 ? 0 : (pick < 94 ? 1 : 2);
+    shape.ttl      = range(2, 255);
+    shape.udp_zero = chance(20);
+    shape.short_l4 = 0;
+    shape.length   = length;
+    overhead       = 14 + 4 * shape.tags + 4 * shape.ihl + 20;
+    shape.payload  = (length > overhead) ? length - overhead : 0;
+    if (shape.fragment == 1) begin
+      shape.payload = shape.payload * 2 + 32;
+    end
+    if (chance(4)) begin
+      // a frame cut inside its TCP or UDP header
+      shape.tags     = 0;
+      shape.version  = 4;
+      shape.ihl      = range(10, 15);
+      shape.proto    = chance(50) ? 6 : 17;
+      shape.fragment = 0;
+      shape.payload  = 0;
+      shape.short_l4 = 1;
+    end
+    return shape;
+  endfunction
+
+  function automatic inv_action_t random_action();
+    inv_action_t action;
+    int          pick;
+    action = inv_action_t'(ACTION_W'({rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd()}));
+    pick = below(100);
+    action.kind = pick < 72 ? ACT_FORWARD : (pick < 88 ? ACT_TO_HOST : ACT_DROP);
+    return action;
+  endfunction
+
+  // ===========================================================================
+  // Model of the editor, sections 5.2 to 5.4 and 6.5
+  // ===========================================================================
+  logic               cfg_miss_to_queue;
+  logic [QUEUE_W-1:0] cfg_miss_queue;
+
+  function automatic bytes_t edit_frame(Frame frame);
+    bytes_t             out;
+    parse_t             info;
+    inv_action_t        action;
+    int                 ip_at;
+    bit                 ip_changed;
+    bit                 l4_changed;
+    bit          [31:0] src;
+    bit          [31:0] dst;
+    int                 check_at;
+    bytes_t             segment;
+
+    out    = frame.data;
+    info   = parse(frame.data);
+    action = frame.action;
+    ip_at  = info.ip_at;
+
+    if (action.set_eth_dst) begin
+      for (int index = 0; index < 6; index++) begin
+        out[index] = action.eth_dst[47-8*index-:8];
+      end
+    end
+    if (action.set_eth_src) begin
+      for (int index = 0; index < 6; index++) begin
+        out[6+index] = action.eth_src[47-8*index-:8];
+      end
+    end
+
+    if (info.ipv4 && !info.malformed) begin
+      ip_changed = action.set_dscp || action.dec_ttl || action.set_ip_src || action.set_ip_dst;
+      if (action.set_dscp) begin
+        out[ip_at+1] = {action.dscp, out[ip_at+1][1:0]};
+      end
+      if (action.dec_ttl) begin
+        out[ip_at+8] = out[ip_at+8] - 1;
+      end
+      if (action.set_ip_src) begin
+        put32(out, ip_at + 12, action.ip_src);
+      end
+      if (action.set_ip_dst) begin
+        put32(out, ip_at + 16, action.ip_dst);
+      end
+      if (ip_changed) begin
+        put16(out, ip_at + 10, ip_checksum(out, ip_at, 4 * info.ihl));
+      end
+
+      if (((info.proto == 6) || (info.proto == 17)) && (info.fragment_offset == 0)) begin
+        l4_changed = action.set_ip_src || action.set_ip_dst || action.set_l4_src || action.set_l4_dst;
+        if (action.set_l4_src) begin
+          put16(out, info.l4_at, action.l4_src);
+        end
+        if (action.set_l4_dst) begin
+          put16(out, info.l4_at + 2, action.l4_dst);
+        end
+        check_at = info.l4_at + ((info.proto == 6) ? 16 : 6);
+        if (l4_changed && !((info.proto == 17) && (get16(frame.data, check_at) == 0))) begin
+          if (frame.segment.size() != 0) begin
+            segment = frame.segment;
+          end else begin
+            segment = {};
+            for (int index = info.l4_at; index < ip_at + info.total_length; index++) begin
+              segment.push_back(out[index]);
+            end
+          end
+          put16(segment, 0, 16'(get16(out, info.l4_at)));
+          put16(segment, 2, 16'(get16(out, info.l4_at + 2)));
+          src = {out[ip_at+12], out[ip_at+13], out[ip_at+14], out[ip_at+15]};
+          dst = {out[ip_at+16], out[ip_at+17], out[ip_at+18], out[ip_at+19]};
+          put16(out, check_at, l4_checksum(segment, src, dst, 8'(info.proto)));
+        end
+      end
+    end
+
+    case (action.vlan_op)
+      VLAN_SET: begin
+        if (info.tags != 0) begin
+          put16(out, 14, action.vlan_tci);
+        end
+      end
+      VLAN_PUSH: begin
+        out.insert(12, action.vlan_tci[7:0]);
+        out.insert(12, action.vlan_tci[15:8]);
+        out.insert(12, 8'h00);
+        out.insert(12, 8'h81);
+      end
+      VLAN_POP: begin
+        if (info.tags != 0) begin
+          for (int index = 0; index < 4; index++) begin
+            out.delete(12);
+          end
+        end
+      end
+      default: begin
+      end
+    endcase
+    return out;
+  endfunction
+
+  // fate of a classified frame
+  function automatic void model(Frame frame);
+    parse_t info;
+    info              = parse(frame.data);
+    frame.forward     = 0;
+    frame.record      = 0;
+    frame.drop_action = 0;
+    frame.drop_ttl    = 0;
+    frame.drop_miss   = 0;
+    if (!frame.hit) begin
+      frame.record     = 1;
+      frame.reason     = EXC_MISS;
+      frame.forward    = cfg_miss_to_queue;
+      frame.drop_miss  = !cfg_miss_to_queue;
+      frame.expect_out = frame.data;
+      frame.tdest      = cfg_miss_queue;
+      frame.tuser      = '0;
+    end else if ((frame.action.kind != ACT_FORWARD) && (frame.action.kind != ACT_TO_HOST)) begin
+      frame.drop_action = 1;
+    end else if (frame.action.dec_ttl && info.ipv4 && !info.malformed && (info.ttl <= 1)) begin
+      frame.drop_ttl = 1;
+      frame.record   = 1;
+      frame.reason   = EXC_TTL;
+    end else begin
+      frame.forward    = 1;
+      frame.expect_out = edit_frame(frame);
+      frame.tdest      = frame.action.queue;
+      frame.tuser      = {1'b1, frame.rule_id};
+      if (frame.action.kind == ACT_TO_HOST) begin
+        frame.record = 1;
+        frame.reason = EXC_TO_HOST;
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+  logic                        clk = 1'b0;
+  logic                        rst_n;
+  int                          cyc;
+  inv_cfg_t                    cfg;
+  logic                        beat_valid;
+  inv_beat_t                   beat;
+  logic                        res_valid;
+  inv_result_t                 res;
+  logic                        tx_valid;
+  logic          [ BEAT_W-1:0] tx_data;
+  logic          [ KEEP_W-1:0] tx_keep;
+  logic                        tx_last;
+  logic          [QUEUE_W-1:0] tx_dest;
+  logic          [TUSER_W-1:0] tx_user;
+  logic                        tx_ready;
+  logic                        exc_hdr_valid;
+  inv_exc_hdr_t                exc_hdr;
+  logic                        exc_beat_valid;
+  logic          [ BEAT_W-1:0] exc_beat_data;
+  logic          [ KEEP_W-1:0] exc_beat_keep;
+  logic                        exc_beat_last;
+  logic                        fop_valid;
+  inv_fop_t                    fop;
+  logic                        fop_full;
+  inv_port_cnt_t               cnt;
+
+  always #1 clk = ~clk;
+
+  inv_edit #(
+      .PORT(PORT)
+  ) u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .cfg_i           (cfg),
+      .beat_valid_i    (beat_valid),
+      .beat_i          (beat),
+      .res_valid_i     (res_valid),
+      .res_i           (res),
+      .m_axis_tvalid_o (tx_valid),
+      .m_axis_tdata_o  (tx_data),
+      .m_axis_tkeep_o  (tx_keep),
+      .m_axis_tlast_o  (tx_last),
+      .m_axis_tdest_o  (tx_dest),
+      .m_axis_tuser_o  (tx_user),
+      .m_axis_tready_i (tx_ready),
+      .exc_hdr_valid_o (exc_hdr_valid),
+      .exc_hdr_o       (exc_hdr),
+      .exc_beat_valid_o(exc_beat_valid),
+      .exc_beat_data_o (exc_beat_data),
+      .exc_beat_keep_o (exc_beat_keep),
+      .exc_beat_last_o (exc_beat_last),
+      .fop_valid_o     (fop_valid),
+      .fop_o           (fop),
+      .fop_full_i      (fop_full),
+      .cnt_o           (cnt)
+  );
+
+  always_comb begin
+    cfg                      = '0;
+    cfg.miss_to_queue[PORT]  = cfg_miss_to_queue;
+    cfg.miss_queue[PORT]     = cfg_miss_queue;
+    cfg.miss_to_queue[~PORT] = !cfg_miss_to_queue;
+    cfg.miss_queue[~PORT]    = ~cfg_miss_queue;
+  end
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+  int unsigned checks;
+  int unsigned errors;
+
+  function automatic void check(bit condition, string what);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $display("ERROR cycle %0d: %s", cyc, what);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Stimulus schedule
+  // ===========================================================================
+  Frame beat_frame[int];
+  int beat_index[int];
+  Frame res_frame[int];
+  int last_res_cycle;
+  int last_beat_cycle;
+  int next_id;
+  real line_time;
+
+  typedef enum int {
+    RES_ON_TIME,
+    RES_LATE,
+    RES_MISSING
+  } res_mode_e;
+
+  // place a frame's beats and result; returns the first free cycle after it
+  function automatic void place(Frame frame, int t0, int gap_percent, res_mode_e mode, int res_low,
+                                int res_high, int gap_max = 6);
+    int beats;
+    int cycle;
+    int wanted;
+    frame.id  = next_id;
+    frame.seq = SEQ_W'(next_id);
+    next_id++;
+    frame.t0 = t0;
+    beats    = (frame.data.size() + KEEP_W - 1) / KEEP_W;
+    cycle    = t0;
+    for (int index = 0; index < beats; index++) begin
+      if (beat_frame.exists(cycle)) begin
+        $fatal(1, "two beats placed in cycle %0d", cycle);
+      end
+      beat_frame[cycle] = frame;
+      beat_index[cycle] = index;
+      frame.last_cycle  = cycle;
+      cycle++;
+      if ((index + 1 < beats) && chance(gap_percent)) begin
+        cycle += range(1, gap_max);
+      end
+    end
+    last_beat_cycle  = frame.last_cycle;
+
+    frame.has_result = (mode != RES_MISSING);
+    if (frame.has_result) begin
+      wanted = (mode == RES_LATE) ? t0 + range(SURE_LATE, SURE_LATE + 30) :
+          t0 + range(res_low, res_high);
+      if (wanted <= last_res_cycle) begin
+        wanted = last_res_cycle + 1;
+      end
+      if ((wanted > t0 + DEADLINE) && (wanted < t0 + SURE_LATE)) begin
+        wanted = t0 + SURE_LATE;
+      end
+      frame.res_cycle = wanted;
+      frame.on_time   = (wanted <= t0 + DEADLINE);
+      res_frame[wanted] = frame;
+      last_res_cycle    = wanted;
+    end
+    frames.push_back(frame);
+  endfunction
+
+  // next first-beat cycle at line rate after a frame starting at t0
+  function automatic int line_rate_next(Frame frame);
+    line_time = ((line_time > real'(frame.t0)) ? line_time : real'(frame.t0))
+              + real'(frame.data.size() + 24) * 0.036;
+    return ($ceil(
+        line_time
+    ) > real'(frame.last_cycle + 1)) ? int'($ceil(
+        line_time
+    )) : frame.last_cycle + 1;
+  endfunction
+
+  function automatic Frame new_frame(int length, bit hit_only);
+    Frame frame;
+    frame = new();
+    build(frame, random_shape(length));
+    frame.hit = hit_only ? 1'b1 : chance(85);
+    frame.rule_id = frame.hit ? RULE_ID_W'(rnd()) : '0;
+    frame.action = frame.hit ? random_action() : '0;
+    frame.key = inv_key_t'({rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd()});
+    frame.key.flags.header_malformed = parse(frame.data).malformed;
+    return frame;
+  endfunction
+
+  // ===========================================================================
+  // Drivers
+  // ===========================================================================
+  int sink_percent;
+  int stall_from;
+  int stall_to;
+  int fop_full_percent;
+  int fop_window_period;
+  int fop_window_length;
+
+  always @(negedge clk) begin
+    Frame frame;
+    int   index;
+    int   length;
+    beat_valid <= 1'b0;
+    beat       <= '0;
+    res_valid  <= 1'b0;
+    res        <= '0;
+    if (rst_n && beat_frame.exists(cyc)) begin
+      frame  = beat_frame[cyc];
+      index  = beat_index[cyc];
+      length = frame.data.size();
+      beat_valid <= 1'b1;
+      for (int lane = 0; lane < KEEP_W; lane++) begin
+        if (index * KEEP_W + lane < length) begin
+          beat.data[8*lane+:8] <= frame.data[index*KEEP_W+lane];
+          beat.keep[lane]      <= 1'b1;
+        end else begin
+          beat.data[8*lane+:8] <= 8'(rnd());
+        end
+      end
+      beat.first <= (index == 0);
+      beat.last <= ((index + 1) * KEEP_W >= length);
+      beat.seq <= frame.seq;
+      beat.drop <= (((index + 1) * KEEP_W >= length) && frame.drop_mark) ? DROP_MAC_ERR : DROP_NONE;
+    end
+    if (rst_n && res_frame.exists(cyc)) begin
+      frame = res_frame[cyc];
+      res_valid   <= 1'b1;
+      res.src     <= PORT;
+      res.seq     <= frame.seq;
+      res.meta    <= rnd();
+      res.hit     <= frame.hit;
+      res.rule_id <= frame.rule_id;
+      res.prio    <= frame.hit ? 16'(rnd()) : '0;
+      res.action  <= frame.action;
+      res.key     <= frame.key;
+    end
+    tx_ready <= ((cyc < stall_from) || (cyc >= stall_to)) && chance(sink_percent);
+    fop_full <= chance(
+        fop_full_percent
+    ) || ((fop_window_period != 0) && ((cyc % fop_window_period) < fop_window_length));
+  end
+
+  // ===========================================================================
+  // Monitors
+  // ===========================================================================
+  typedef struct {
+    bytes_t           data;
+    bit [QUEUE_W-1:0] tdest;
+    bit [TUSER_W-1:0] tuser;
+    int               first_cycle;
+  } tx_frame_t;
+
+  typedef struct {
+    inv_exc_hdr_t hdr;
+    bytes_t       data;
+    int           beats;
+    bit           keep_ok;
+  } record_t;
+
+  tx_frame_t tx_frames      [$];
+  tx_frame_t tx_current;
+  bit        tx_open;
+  inv_fop_t  fops           [$];
+  record_t   records        [$];
+  record_t   record_current;
+  bit        record_open;
+  typedef struct {
+    int hit;
+    int miss;
+    int drop_late;
+    int drop_output_full;
+    int drop_action;
+    int drop_ttl;
+    int drop_miss;
+  } totals_t;
+
+  totals_t totals;
+  int      last_activity;
+
+  function automatic bit keep_contiguous(logic [KEEP_W-1:0] keep);
+    bit seen_zero;
+    seen_zero = 0;
+    for (int lane = 0; lane < KEEP_W; lane++) begin
+      if (!keep[lane]) begin
+        seen_zero = 1;
+      end else if (seen_zero) begin
+        return 0;
+      end
+    end
+    return keep[0];
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      check(!tx_valid && !fop_valid && !exc_hdr_valid && !exc_beat_valid,
+            "output valid during reset");
+    end
+    if (rst_n) begin
+      // tx
+      if (tx_valid && tx_ready) begin
+        last_activity = cyc;
+        if (!tx_open) begin
+          tx_current.data.delete();
+          tx_current.tdest       = tx_dest;
+          tx_current.tuser       = tx_user;
+          tx_current.first_cycle = cyc;
+          tx_open                = 1;
+        end
+        check(keep_contiguous(tx_keep) && (tx_last || (tx_keep == '1)), "tx keep not contiguous");
+        check((tx_dest == tx_current.tdest) && (tx_user == tx_current.tuser),
+              "tx tdest or tuser changed inside a frame");
+        for (int lane = 0; lane < KEEP_W; lane++) begin
+          if (tx_keep[lane]) begin
+            tx_current.data.push_back(tx_data[8*lane+:8]);
+          end
+        end
+        if (tx_last) begin
+          tx_frames.push_back(tx_current);
+          tx_open = 0;
+        end
+      end
+
+      // frame ops
+      if (fop_valid) begin
+        last_activity = cyc;
+        check(!fop_full, "frame op sent while the op FIFO is full");
+        fops.push_back(fop);
+      end
+
+      // exception records
+      if (exc_hdr_valid) begin
+        last_activity = cyc;
+        check(!record_open, "record header inside a record");
+        record_current.hdr = exc_hdr;
+        record_current.data.delete();
+        record_current.beats   = 0;
+        record_current.keep_ok = 1;
+        record_open            = 1;
+      end
+      if (exc_beat_valid) begin
+        check(record_open, "record beat without header");
+        record_current.beats++;
+        if (!keep_contiguous(exc_beat_keep) || (!exc_beat_last && (exc_beat_keep != '1))) begin
+          record_current.keep_ok = 0;
+        end
+        for (int lane = 0; lane < KEEP_W; lane++) begin
+          if (exc_beat_keep[lane]) begin
+            record_current.data.push_back(exc_beat_data[8*lane+:8]);
+          end
+        end
+        if (exc_beat_last) begin
+          records.push_back(record_current);
+          record_open = 0;
+        end
+      end
+
+      // counters
+      totals.hit += int'(cnt.hit);
+      totals.miss += int'(cnt.miss);
+      totals.drop_late += int'(cnt.drop_late);
+      totals.drop_output_full += int'(cnt.drop_output_full);
+      totals.drop_action += int'(cnt.drop_action);
+      totals.drop_ttl += int'(cnt.drop_ttl);
+      totals.drop_miss += int'(cnt.drop_miss);
+      check(
+          (cnt.frame_in == 0) && (cnt.exc_sent == 0) && (cnt.exc_refused == 0)
+            && (cnt.drop_runt == 0) && (cnt.drop_mac_err == 0),
+          "ingress or exception counter from inv_edit");
+      if (cyc > WATCHDOG) begin
+        $display("TEST FAILED");
+        $fatal(1, "watchdog at cycle %0d", cyc);
+      end
+    end
+    cyc <= cyc + 1;
+  end
+
+  // ===========================================================================
+  // Scoreboard
+  // ===========================================================================
+  function automatic string describe(Frame frame);
+    return $sformatf("frame %0d (seq %0d, %0d bytes, t0 %0d)", frame.id, frame.seq,
+                     frame.data.size(), frame.t0);
+  endfunction
+
+  function automatic bit same_bytes(bytes_t left, bytes_t right);
+    if (left.size() != right.size()) begin
+      return 0;
+    end
+    foreach (left[index]) begin
+      if (left[index] != right[index]) begin
+        return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  function automatic void first_difference(bytes_t got, bytes_t want);
+    int limit;
+    limit = (got.size() < want.size()) ? got.size() : want.size();
+    for (int index = 0; index < limit; index++) begin
+      if (got[index] != want[index]) begin
+        $display("  first difference at byte %0d: got %02x want %02x (lengths %0d and %0d)", index,
+                 got[index], want[index], got.size(), want.size());
+        return;
+      end
+    end
+    $display("  lengths differ: got %0d want %0d", got.size(), want.size());
+  endfunction
+
+  int latencies[$];
+  int dump;
+
+  task automatic score();
+    int   fop_index;
+    int   tx_index;
+    int   record_index;
+    int   want_hit;
+    int   want_miss;
+    int   want_late;
+    int   want_action;
+    int   want_ttl;
+    int   want_miss_drop;
+    int   want_full;
+    Frame frame;
+
+    // completions, one per result in sequence order
+    fop_index = 0;
+    foreach (frames[index]) begin
+      frame = frames[index];
+      frame.classified = 0;
+      if (!frame.has_result) begin
+        continue;
+      end
+      if (fop_index >= fops.size()) begin
+        check(0, {"no frame op for ", describe(frame)});
+        continue;
+      end
+      if (fops[fop_index].kind == FOP_DISCARD) begin
+        check(frame.drop_mark || !frame.on_time || frame.may_late, {
+              "frame op DISCARD for a frame that must be classified: ", describe(frame)});
+      end else begin
+        frame.classified = 1;
+        check(!frame.drop_mark && frame.on_time, {
+              "classified a dropped or late frame: ", describe(frame)});
+        check(fops[fop_index].kind == (frame.hit ? FOP_HIT : FOP_MISS), {
+              "frame op kind of ", describe(frame)});
+        check(fops[fop_index].rule_id == frame.rule_id, {"frame op rule of ", describe(frame)});
+        check(32'(fops[fop_index].bytes) == frame.data.size(), {
+              "frame op bytes of ", describe(frame)});
+      end
+      fop_index++;
+    end
+    check(fop_index == fops.size(), $sformatf(
+          "%0d frame ops for %0d results", fops.size(), fop_index));
+
+    // tx frames in order, output-full drops only where allowed
+    tx_index  = 0;
+    want_full = 0;
+    foreach (frames[index]) begin
+      frame = frames[index];
+      if (!frame.classified) begin
+        continue;
+      end
+      model(frame);
+      if (!frame.forward) begin
+        continue;
+      end
+      if (frame.scapy_out.size() != 0) begin
+        check(same_bytes(frame.expect_out, frame.scapy_out), {
+              "model and scapy disagree on ", describe(frame)});
+        frame.expect_out = frame.scapy_out;
+      end
+      if ((tx_index < tx_frames.size()) && same_bytes(
+              tx_frames[tx_index].data, frame.expect_out
+          )) begin
+        check(tx_frames[tx_index].tdest == frame.tdest, {"tdest of ", describe(frame)});
+        check(tx_frames[tx_index].tuser == frame.tuser, {"tuser of ", describe(frame)});
+        if (dump != 0) begin
+          $fwrite(dump, "frame ");
+          foreach (tx_frames[tx_index].data[byte_index]) begin
+            $fwrite(dump, "%02x", tx_frames[tx_index].data[byte_index]);
+          end
+          $fwrite(dump, "\n");
+        end
+        if (frame.measure) begin
+          latencies.push_back(
+              tx_frames[tx_index].first_cycle - (frame.t0 - int'(INGRESS_BEAT_LAT)));
+        end
+        tx_index++;
+      end else if (frame.may_full) begin
+        want_full++;
+      end else begin
+        check(0, {"tx frame differs from the model for ", describe(frame)});
+        if (tx_index < tx_frames.size()) begin
+          first_difference(tx_frames[tx_index].data, frame.expect_out);
+          tx_index++;
+        end
+      end
+    end
+    check(tx_index == tx_frames.size(), $sformatf(
+          "%0d tx frames, %0d expected", tx_frames.size(), tx_index));
+
+    // exception records of classified frames, in order
+    record_index = 0;
+    foreach (frames[index]) begin
+      frame = frames[index];
+      if (!frame.classified || !frame.record) begin
+        continue;
+      end
+      if (record_index >= records.size()) begin
+        check(0, {"missing exception record for ", describe(frame)});
+        continue;
+      end
+      begin
+        record_t record;
+        bytes_t  head;
+        record = records[record_index];
+        for (
+            int byte_index = 0; (byte_index < 128) && (byte_index < frame.data.size()); byte_index++
+        ) begin
+          head.push_back(frame.data[byte_index]);
+        end
+        check(record.hdr.reason == frame.reason, {"record reason of ", describe(frame)});
+        check(record.hdr.port == PORT, {"record port of ", describe(frame)});
+        check(record.hdr.seq == frame.seq, {"record seq of ", describe(frame)});
+        check(record.hdr.hit == frame.hit, {"record hit of ", describe(frame)});
+        check(record.hdr.rule_id == (frame.hit ? frame.rule_id : '0), {
+              "record rule of ", describe(frame)});
+        check(32'(record.hdr.length) == frame.data.size(), {"record length of ", describe(frame)});
+        check(record.hdr.key == frame.key, {"record key of ", describe(frame)});
+        check(same_bytes(record.data, head), {"record bytes of ", describe(frame)});
+        check(record.beats == ((head.size() > 64) ? 2 : 1), {"record beats of ", describe(frame)});
+        check(record.keep_ok, {"record keep of ", describe(frame)});
+      end
+      record_index++;
+    end
+    check(record_index == records.size(), $sformatf(
+          "%0d records, %0d expected", records.size(), record_index));
+
+    // counters
+    want_hit       = 0;
+    want_miss      = 0;
+    want_late      = 0;
+    want_action    = 0;
+    want_ttl       = 0;
+    want_miss_drop = 0;
+    foreach (frames[index]) begin
+      frame = frames[index];
+      if (frame.classified) begin
+        want_hit += frame.hit;
+        want_miss += !frame.hit;
+        want_action += frame.drop_action;
+        want_ttl += frame.drop_ttl;
+        want_miss_drop += frame.drop_miss;
+      end else if (!frame.drop_mark) begin
+        want_late++;
+      end
+    end
+    check(totals.hit == want_hit, $sformatf("hits %0d, want %0d", totals.hit, want_hit));
+    check(totals.miss == want_miss, $sformatf("misses %0d, want %0d", totals.miss, want_miss));
+    check(totals.drop_late == want_late, $sformatf(
+          "late drops %0d, want %0d", totals.drop_late, want_late));
+    check(totals.drop_action == want_action, $sformatf(
+          "action drops %0d, want %0d", totals.drop_action, want_action));
+    check(totals.drop_ttl == want_ttl, $sformatf(
+          "TTL drops %0d, want %0d", totals.drop_ttl, want_ttl));
+    check(totals.drop_miss == want_miss_drop, $sformatf(
+          "miss drops %0d, want %0d", totals.drop_miss, want_miss_drop));
+    check(totals.drop_output_full == want_full, $sformatf(
+          "output-full drops %0d, want %0d", totals.drop_output_full, want_full));
+    $display(
+        "frames %0d: hits %0d misses %0d late %0d output-full %0d action %0d ttl %0d miss-drop %0d records %0d",
+        frames.size(), want_hit, want_miss, want_late, want_full, want_action, want_ttl,
+        want_miss_drop, records.size());
+  endtask
+
+  // ===========================================================================
+  // Traffic
+  // ===========================================================================
+
+  // line-rate traffic of frames with lengths in [low, high]
+  task automatic line_rate_traffic(int count, int low, int high, int gap_percent, int drop_percent,
+                                   bit may_late, bit may_full, bit measure, int gap_max = 6);
+    int   t0;
+    Frame frame;
+    t0 = (last_beat_cycle > cyc + 40) ? last_beat_cycle + 1 : cyc + 40;
+    for (int index = 0; index < count; index++) begin
+      frame           = new_frame(range(low, high), 0);
+      frame.drop_mark = chance(drop_percent);
+      frame.may_late  = may_late;
+      frame.may_full  = may_full;
+      place(frame, t0, gap_percent, RES_ON_TIME, 16, DEADLINE, gap_max);
+      frame.measure = measure && (frame.last_cycle - frame.t0 <= CT_SPAN) && !frame.drop_mark;
+      t0 = line_rate_next(frame);
+    end
+  endtask
+
+  task automatic wait_idle(int quiet);
+    int end_cycle;
+    end_cycle = (last_res_cycle > last_beat_cycle) ? last_res_cycle : last_beat_cycle;
+    while ((cyc < end_cycle + 10) || (cyc < last_activity + quiet)) begin
+      @(negedge clk);
+    end
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+  string test_name;
+
+  task automatic test_line_rate();
+    line_rate_traffic(600, 60, 1400, 0, 0, 0, 0, 1);
+    wait_idle(500);
+  endtask
+
+  task automatic test_store_forward();
+    // long frames, some with a MAC error on the last beat, mixed with short ones
+    line_rate_traffic(40, 60, 400, 0, 10, 0, 0, 0);
+    line_rate_traffic(60, 1800, 9216, 10, 30, 0, 0, 0);
+    line_rate_traffic(40, 60, 1200, 30, 25, 0, 0, 0);
+    // short frames whose beats are far apart
+    line_rate_traffic(40, 65, 260, 60, 25, 0, 0, 0, 40);
+    wait_idle(3000);
+  endtask
+
+  task automatic test_late();
+    int t0;
+    Frame frame;
+    res_mode_e mode;
+    line_rate_traffic(30, 60, 300, 0, 0, 0, 0, 0);
+    // bursts of short frames beyond line rate, with late and missing results
+    t0 = last_beat_cycle + 20;
+    for (int burst = 0; burst < 30; burst++) begin
+      for (int index = 0; index < range(2, 10); index++) begin
+        frame = new_frame(range(60, 200), 0);
+        frame.drop_mark = chance(5);
+        frame.may_late = 1;
+        case (below(
+            10
+        ))
+          0, 1: mode = RES_LATE;
+          2: mode = RES_MISSING;
+          default: mode = RES_ON_TIME;
+        endcase
+        place(frame, t0, 0, mode, 18, DEADLINE);
+        t0 = frame.last_cycle + 1;
+      end
+      t0 += range(30, 120);
+      line_time = real'(t0);
+    end
+    line_rate_traffic(30, 60, 300, 0, 0, 0, 0, 0);
+    wait_idle(1000);
+  endtask
+
+  task automatic test_output_full();
+    sink_percent = 100;
+    stall_from   = cyc + 200;
+    stall_to     = cyc + 9000;
+    line_rate_traffic(150, 60, 9216, 5, 10, 0, 1, 0);
+    line_rate_traffic(200, 60, 600, 0, 5, 0, 1, 0);
+    wait_idle(3000);
+  endtask
+
+  task automatic test_jumbo();
+    Frame frame;
+    int   t0;
+    t0 = cyc + 40;
+    for (int index = 0; index < 12; index++) begin
+      shape_t shape;
+      frame = new();
+      shape = '{
+          tags: below(3),
+          ipv4: 1,
+          version: 4,
+          ihl: 5,
+          proto: 17,
+          fragment: 0,
+          ttl: 64,
+          udp_zero: 0,
+          payload: 0,
+          short_l4: 0,
+          length: 9216
+      };
+      shape.payload = 9216 - 14 - 4 * shape.tags - 20 - 8;
+      build(frame, shape);
+      frame.hit                        = 1;
+      frame.rule_id                    = RULE_ID_W'(rnd());
+      frame.action                     = random_action();
+      frame.action.kind                = ACT_FORWARD;
+      frame.action.vlan_op             = VLAN_PUSH;
+      frame.action.set_ip_src          = 0;
+      frame.action.set_ip_dst          = 0;
+      frame.action.set_l4_src          = 0;
+      frame.action.set_l4_dst          = 0;
+      frame.key                        = '0;
+      frame.key.flags.header_malformed = parse(frame.data).malformed;
+      place(frame, t0, 0, RES_ON_TIME, 20, DEADLINE);
+      t0 = line_rate_next(frame);
+    end
+    wait_idle(2000);
+    check(totals.drop_output_full == 0, "jumbo frames dropped as output-full");
+  endtask
+
+  task automatic test_miss_policy();
+    cfg_miss_to_queue = 1'b1;
+    for (int phase = 0; phase < 4; phase++) begin
+      Frame frame;
+      int   t0;
+      t0 = cyc + 40;
+      for (int index = 0; index < 80; index++) begin
+        frame         = new_frame(range(60, 500), 0);
+        frame.hit     = chance(30);
+        frame.rule_id = frame.hit ? RULE_ID_W'(rnd()) : '0;
+        frame.action  = frame.hit ? random_action() : '0;
+        place(frame, t0, 0, RES_ON_TIME, 16, DEADLINE);
+        t0 = line_rate_next(frame);
+      end
+      wait_idle(300);
+      score();
+      frames.delete();
+      tx_frames.delete();
+      fops.delete();
+      records.delete();
+      totals = '{default: 0};
+      cfg_miss_to_queue = !cfg_miss_to_queue;
+      cfg_miss_queue    = 8'(rnd());
+    end
+  endtask
+
+  task automatic test_action_ttl();
+    Frame frame;
+    int   t0;
+    t0 = cyc + 40;
+    for (int index = 0; index < 300; index++) begin
+      shape_t shape;
+      frame = new();
+      shape = random_shape(range(60, 300));
+      shape.ttl = range(0, 3);
+      build(frame, shape);
+      frame.hit = 1;
+      frame.rule_id = RULE_ID_W'(rnd());
+      frame.action = random_action();
+      frame.action.dec_ttl = chance(80);
+      frame.key = inv_key_t'({rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd()});
+      frame.key.flags.header_malformed = parse(frame.data).malformed;
+      place(frame, t0, 0, RES_ON_TIME, 16, DEADLINE);
+      t0 = line_rate_next(frame);
+    end
+    wait_idle(500);
+  endtask
+
+  task automatic test_push_burst();
+    Frame frame;
+    int   t0;
+    line_rate_traffic(20, 60, 300, 0, 0, 0, 0, 0);
+    t0 = last_beat_cycle + 60;
+    for (int burst = 0; burst < 24; burst++) begin
+      for (int index = 0; index < 8; index++) begin
+        do begin
+          frame = new_frame(60, 1);
+        end while (frame.data.size() > KEEP_W);
+        frame.action.kind = ACT_FORWARD;
+        frame.action.vlan_op = (burst % 3 == 0) ? VLAN_PUSH : inv_vlan_op_e'(below(4));
+        frame.may_late = 1;
+        // every fourth burst misses, so each frame raises a record
+        if (burst % 4 == 1) begin
+          frame.hit     = 0;
+          frame.rule_id = '0;
+          frame.action  = '0;
+        end
+        place(frame, t0, 0, RES_ON_TIME, 20, 20);
+        t0++;
+      end
+      t0 += range(20, 100);
+      line_time = real'(t0);
+    end
+    line_rate_traffic(20, 60, 300, 0, 0, 0, 0, 0);
+    wait_idle(500);
+  endtask
+
+  task automatic test_fop_full();
+    // the op FIFO stays full for 40 cycles of every 150
+    fop_window_period = 150;
+    fop_window_length = 40;
+    fop_full_percent  = 30;
+    line_rate_traffic(400, 60, 120, 0, 5, 1, 0, 0);
+    wait_idle(1000);
+  endtask
+
+  // reset in mid traffic, then traffic checked from a clean start
+  task automatic test_reset_mid();
+    line_rate_traffic(200, 60, 3000, 5, 5, 0, 0, 0);
+    repeat (range(2000, 4000)) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    beat_frame.delete();
+    beat_index.delete();
+    res_frame.delete();
+    frames.delete();
+    repeat (4) @(posedge clk);
+    tx_frames.delete();
+    fops.delete();
+    records.delete();
+    tx_open     = 0;
+    record_open = 0;
+    totals      = '{default: 0};
+    @(negedge clk);
+    rst_n           = 1'b1;
+    last_res_cycle  = cyc;
+    last_beat_cycle = cyc;
+    line_time       = real'(cyc);
+    line_rate_traffic(300, 60, 1500, 0, 5, 0, 0, 1);
+    wait_idle(1000);
+  endtask
+
+  // directed header shapes for the rewrites and checksums
+  task automatic test_checksum();
+    Frame frame;
+    int   t0;
+    t0 = cyc + 40;
+    for (int index = 0; index < 600; index++) begin
+      shape_t shape;
+      int     kind;
+      kind           = below(6);
+      shape          = random_shape(range(60, 300));
+      shape.version  = 4;
+      shape.ipv4     = 1;
+      shape.short_l4 = 0;
+      shape.fragment = 0;
+      shape.udp_zero = 0;
+      case (kind)
+        0: shape.proto = 17;
+        1: begin
+          shape.tags  = 2;
+          shape.ihl   = range(12, 15);
+          shape.proto = chance(50) ? 6 : 17;
+        end
+        2: begin
+          shape.proto    = 17;
+          shape.udp_zero = 1;
+        end
+        3: begin
+          shape.proto    = chance(50) ? 6 : 17;
+          shape.fragment = 1;
+          shape.payload  = range(40, 300);
+        end
+        4: shape.fragment = 2;
+        default: shape.proto = 1;
+      endcase
+      frame = new();
+      build(frame, shape);
+      frame.hit               = 1;
+      frame.rule_id           = RULE_ID_W'(rnd());
+      frame.action            = random_action();
+      frame.action.kind       = ACT_FORWARD;
+      frame.action.set_ip_src = chance(70);
+      frame.action.set_ip_dst = chance(70);
+      frame.action.set_l4_src = chance(70);
+      frame.action.set_l4_dst = chance(70);
+      frame.action.set_dscp   = chance(50);
+      frame.action.dec_ttl    = chance(50);
+      if (kind == 0) begin
+        // choose the new source port so that the computed UDP checksum is 0
+        parse_t info;
+        bytes_t segment;
+        bit [31:0] sum;
+        bit [31:0] src;
+        bit [31:0] dst;
+        info = parse(frame.data);
+        for (int at = info.l4_at; at < info.ip_at + info.total_length; at++) begin
+          segment.push_back(frame.data[at]);
+        end
+        src = frame.action.set_ip_src ? frame.action.ip_src
+                                      : {frame.data[info.ip_at+12], frame.data[info.ip_at+13],
+                                         frame.data[info.ip_at+14], frame.data[info.ip_at+15]};
+        dst = frame.action.set_ip_dst ? frame.action.ip_dst
+                                      : {frame.data[info.ip_at+16], frame.data[info.ip_at+17],
+                                         frame.data[info.ip_at+18], frame.data[info.ip_at+19]};
+        if (frame.action.set_l4_dst) begin
+          put16(segment, 2, frame.action.l4_dst);
+        end
+        put16(segment, 0, 16'h0);
+        put16(segment, 6, 16'h0);
+        sum = {16'h0, src[31:16]} + {16'h0, src[15:0]} + {16'h0, dst[31:16]} + {16'h0, dst[15:0]}
+            + 32'd17 + 32'(segment.size());
+        frame.action.set_l4_src = 1;
+        frame.action.l4_src = ~fold(add_bytes(segment, 0, segment.size(), sum));
+      end
+      frame.key = inv_key_t'({rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd()});
+      frame.key.flags.header_malformed = parse(frame.data).malformed;
+      place(frame, t0, 0, RES_ON_TIME, 16, DEADLINE);
+      t0 = line_rate_next(frame);
+    end
+    wait_idle(500);
+  endtask
+
+  // cases written by the scapy script; delivered frames go to a dump for tshark
+  function automatic bytes_t hex_bytes(string text);
+    bytes_t data;
+    for (int index = 0; index + 1 < text.len(); index += 2) begin
+      data.push_back(8'(text.substr(index, index + 1).atohex()));
+    end
+    return data;
+  endfunction
+
+  function automatic string folder_of(string path);
+    for (int index = path.len() - 1; index >= 0; index--) begin
+      if (path[index] == "/") begin
+        return path.substr(0, index);
+      end
+    end
+    return "./";
+  endfunction
+
+  task automatic test_scapy();
+    string path;
+    string line;
+    string input_hex;
+    string action_hex;
+    string expect_hex;
+    int    handle;
+    int    t0;
+    Frame  frame;
+    path = {folder_of(`__FILE__), "../../tests/cases/edit_rewrite.txt"};
+    void'($value$plusargs("cases=%s", path));
+    handle = $fopen(path, "r");
+    if (handle == 0) begin
+      $display("TEST FAILED");
+      $fatal(1, "cannot open %s", path);
+    end
+    dump = $fopen("edit_rewrite_out.txt", "w");
+    t0   = cyc + 40;
+    while ($fgets(
+        line, handle
+    ) != 0) begin
+      logic [235:0] action_word;
+      if ($sscanf(line, "case %s %s %s", input_hex, action_hex, expect_hex) != 3) begin
+        continue;
+      end
+      action_word = '0;
+      for (int index = 0; index < action_hex.len(); index++) begin
+        action_word = {action_word[231:0], 4'(action_hex.substr(index, index).atohex())};
+      end
+      frame = new();
+      frame.data = hex_bytes(input_hex);
+      frame.scapy_out = hex_bytes(expect_hex);
+      frame.hit = 1;
+      frame.rule_id = RULE_ID_W'(rnd());
+      frame.action = inv_action_t'(action_word[ACTION_W-1:0]);
+      frame.key = inv_key_t'({rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd()});
+      frame.key.flags.header_malformed = parse(frame.data).malformed;
+      place(frame, t0, 0, RES_ON_TIME, 16, DEADLINE);
+      t0 = line_rate_next(frame);
+    end
+    $fclose(handle);
+    check(frames.size() >= 100, $sformatf("only %0d scapy cases read from %s", frames.size(), path
+          ));
+    wait_idle(500);
+  endtask
+
+  task automatic test_random();
+    sink_percent     = 35;
+    fop_full_percent = 10;
+    line_rate_traffic(800, 60, 3000, 5, 5, 1, 1, 0);
+    wait_idle(2000);
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+  initial begin
+    int seed;
+    // +case names the scenario when one scenario runs under several test names
+    if (!$value$plusargs("case=%s", test_name) && !$value$plusargs("test=%s", test_name)) begin
+      test_name = "line_rate";
+    end
+    if ($value$plusargs("seed=%d", seed)) begin
+      rng_state = 32'(seed) | 32'h1;
+    end
+    checks            = 0;
+    errors            = 0;
+    cyc               = 0;
+    rst_n             = 1'b0;
+    sink_percent      = 100;
+    stall_from        = 0;
+    stall_to          = 0;
+    fop_full_percent  = 0;
+    fop_window_period = 0;
+    fop_window_length = 0;
+    cfg_miss_to_queue = 1'b1;
+    cfg_miss_queue    = 8'h5A;
+    last_res_cycle    = 0;
+    last_beat_cycle   = 0;
+    last_activity     = 0;
+    next_id           = 0;
+    line_time         = 0.0;
+    totals            = '{default: 0};
+    dump              = 0;
+    tx_open           = 0;
+    record_open       = 0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+
+    case (test_name)
+      "line_rate":     test_line_rate();
+      "store_forward": test_store_forward();
+      "late":          test_late();
+      "output_full":   test_output_full();
+      "jumbo":         test_jumbo();
+      "miss_policy":   test_miss_policy();
+      "action_ttl":    test_action_ttl();
+      "push_burst":    test_push_burst();
+      "fop_full":      test_fop_full();
+      "checksum":      test_checksum();
+      "scapy":         test_scapy();
+      "reset_mid":     test_reset_mid();
+      "random":        test_random();
+      default:         $fatal(1, "unknown test %s", test_name);
+    endcase
+    if (test_name != "miss_policy") begin
+      score();
+    end
+    if (dump != 0) begin
+      $fclose(dump);
+    end
+
+    if (latencies.size() != 0) begin
+      int low;
+      int high;
+      low  = latencies[0];
+      high = latencies[0];
+      foreach (latencies[index]) begin
+        low  = (latencies[index] < low) ? latencies[index] : low;
+        high = (latencies[index] > high) ? latencies[index] : high;
+      end
+      check(low == high, $sformatf("latency varies from %0d to %0d cycles", low, high));
+      check(high <= MAX_LATENCY, $sformatf("latency %0d cycles above %0d", high, MAX_LATENCY));
+      $display("latency first rx beat to first tx beat: %0d cycles over %0d cut-through frames",
+               high, latencies.size());
+    end
+    if (test_name == "line_rate") begin
+      check(latencies.size() > 100, "too few latency samples");
+    end
+
+    if (errors == 0) begin
+      $display("TEST PASSED checks=%0d", checks);
+      $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "%0d of %0d checks failed", errors, checks);
+    end
+  end
+
+endmodule

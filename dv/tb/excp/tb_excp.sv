@@ -1,0 +1,592 @@
+// =============================================================================
+// tb_excp.sv : inv_excp unit testbench
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_excp;
+
+  import inv_pkg::*;
+
+  localparam int PORTS = int'(NUM_PORTS);
+  localparam int RECORDS = 8;
+  localparam int WATCHDOG = 200000;
+
+  // ===========================================================================
+  // Random numbers
+  // ===========================================================================
+  bit [31:0] rng_state = 32'h1B87_3593;
+
+  function automatic bit [31:0] rnd();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  function automatic int below(int limit);
+    return int'(rnd() % 32'(limit));
+  endfunction
+
+  function automatic int range(int low, int high);
+    return low + below(high - low + 1);
+  endfunction
+
+  function automatic bit chance(int percent);
+    return below(100) < percent;
+  endfunction
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+  logic                                  clk = 1'b0;
+  logic                                  rst_n;
+  int                                    cyc;
+  inv_cfg_t                              cfg;
+  logic         [ PORTS-1:0]             hdr_valid;
+  inv_exc_hdr_t [ PORTS-1:0]             hdr;
+  logic         [ PORTS-1:0]             beat_valid;
+  logic         [ PORTS-1:0][BEAT_W-1:0] beat_data;
+  logic         [ PORTS-1:0][KEEP_W-1:0] beat_keep;
+  logic         [ PORTS-1:0]             beat_last;
+  logic                                  exc_valid;
+  logic         [BEAT_W-1:0]             exc_data;
+  logic         [KEEP_W-1:0]             exc_keep;
+  logic                                  exc_last;
+  logic                                  exc_ready;
+  logic         [ PORTS-1:0]             sent;
+  logic         [ PORTS-1:0]             refused;
+
+  always #1 clk = ~clk;
+
+  inv_excp u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .cfg_i          (cfg),
+      .hdr_valid_i    (hdr_valid),
+      .hdr_i          (hdr),
+      .beat_valid_i   (beat_valid),
+      .beat_data_i    (beat_data),
+      .beat_keep_i    (beat_keep),
+      .beat_last_i    (beat_last),
+      .m_axis_tvalid_o(exc_valid),
+      .m_axis_tdata_o (exc_data),
+      .m_axis_tkeep_o (exc_keep),
+      .m_axis_tlast_o (exc_last),
+      .m_axis_tready_i(exc_ready),
+      .sent_o         (sent),
+      .refused_o      (refused)
+  );
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+  int unsigned checks;
+  int unsigned errors;
+
+  function automatic void check(bit condition, string what);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $display("ERROR cycle %0d: %s", cyc, what);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Records
+  // ===========================================================================
+  typedef struct {
+    inv_exc_hdr_t      hdr;
+    int                beats;
+    logic [BEAT_W-1:0] data[2];
+    logic [KEEP_W-1:0] keep[2];
+  } record_t;
+
+  function automatic record_t new_record(int port, bit short_only);
+    record_t record;
+    int      bytes;
+    record.hdr = inv_exc_hdr_t'({
+      rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd()
+    });
+    record.hdr.port = SRC_W'(port);
+    bytes = short_only ? range(60, 64) : range(60, 128);
+    record.beats = (bytes > 64) ? 2 : 1;
+    for (int index = 0; index < 2; index++) begin
+      for (int word = 0; word < BEAT_W / 32; word++) begin
+        record.data[index][32*word+:32] = rnd();
+      end
+      record.keep[index] = '1;
+    end
+    record.keep[record.beats-1] = KEEP_W'((65'd1 << (bytes - 64 * (record.beats - 1))) - 1);
+    return record;
+  endfunction
+
+  // ===========================================================================
+  // Drivers
+  // ===========================================================================
+  // Each port offers a header, then its beats one a cycle, the first beat in
+  // the header's cycle or later, as inv_edit does.
+  typedef struct {
+    record_t record;
+    int      start;
+    int      first_beat;
+  } offer_t;
+
+  offer_t  offers       [PORTS] [$];
+  record_t current      [PORTS];
+  int      beat_next    [PORTS];
+  int      beat_at      [PORTS];
+  bit      busy         [PORTS];
+  int      sink_percent;
+  int      stall_until;
+
+  // queue a record offer on a port no earlier than the given cycle
+  function automatic void offer(int port, int start, int delay = 0, bit short_only = 0);
+    offer_t item;
+    item.record     = new_record(port, short_only);
+    item.start      = start;
+    item.first_beat = delay;
+    offers[port].push_back(item);
+  endfunction
+
+  always @(negedge clk) begin
+    for (int port = 0; port < PORTS; port++) begin
+      hdr_valid[port]  <= 1'b0;
+      beat_valid[port] <= 1'b0;
+      beat_last[port]  <= 1'b0;
+      if (rst_n && busy[port] && (cyc >= beat_at[port])) begin
+        beat_valid[port] <= 1'b1;
+        beat_data[port]  <= current[port].data[beat_next[port]];
+        beat_keep[port]  <= current[port].keep[beat_next[port]];
+        beat_last[port]  <= (beat_next[port] + 1 == current[port].beats);
+        if (beat_next[port] + 1 == current[port].beats) begin
+          busy[port] = 0;
+        end else begin
+          beat_next[port]++;
+          beat_at[port] = cyc + 1;
+        end
+      end else if (rst_n && !busy[port] && (offers[port].size() != 0) && (offers[port][0].start <= cyc)) begin
+        offer_t item;
+        item = offers[port].pop_front();
+        current[port] = item.record;
+        hdr_valid[port] <= 1'b1;
+        hdr[port]       <= item.record.hdr;
+        beat_next[port] = 0;
+        beat_at[port]   = cyc + item.first_beat;
+        busy[port]      = 1;
+        if (item.first_beat == 0) begin
+          beat_valid[port] <= 1'b1;
+          beat_data[port]  <= item.record.data[0];
+          beat_keep[port]  <= item.record.keep[0];
+          beat_last[port]  <= (item.record.beats == 1);
+          if (item.record.beats == 1) begin
+            busy[port] = 0;
+          end else begin
+            beat_next[port] = 1;
+            beat_at[port]   = cyc + 1;
+          end
+        end
+      end
+    end
+    exc_ready <= (cyc >= stall_until) && chance(sink_percent);
+  end
+
+  // ===========================================================================
+  // Monitors
+  // ===========================================================================
+  record_t              expected      [PORTS] [$];
+  record_t              last_offer    [PORTS];
+  bit                   offered_q     [PORTS];
+  int                   n_sent        [PORTS];
+  int                   n_refused     [PORTS];
+  int                   n_offered     [PORTS];
+  int                   n_received    [PORTS];
+  // stream state
+  bit                   in_record;
+  int                   record_port;
+  int                   record_beat;
+  record_t              record_want;
+  bit                   hold_valid;
+  logic    [BEAT_W-1:0] hold_data;
+  int                   last_activity;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      check(!exc_valid, "exc valid during reset");
+    end else begin
+      // admission outcome of the previous cycle's header
+      for (int port = 0; port < PORTS; port++) begin
+        if (offered_q[port]) begin
+          check(sent[port] ^ refused[port], $sformatf(
+                "port %0d: header neither sent nor refused", port));
+          if (sent[port]) begin
+            expected[port].push_back(last_offer[port]);
+            n_sent[port]++;
+          end
+          n_refused[port] += int'(refused[port]);
+        end else begin
+          check(!sent[port] && !refused[port], $sformatf("port %0d: count without a header", port));
+        end
+        offered_q[port] = hdr_valid[port];
+        if (hdr_valid[port]) begin
+          last_offer[port] = current[port];
+          last_offer[port].hdr = hdr[port];
+          n_offered[port]++;
+          last_activity = cyc;
+        end
+      end
+
+      // the stream holds a beat until it is taken
+      if (hold_valid) begin
+        check(exc_valid && (exc_data == hold_data), "exc beat changed before it was taken");
+      end
+      hold_valid = exc_valid && !exc_ready;
+      hold_data  = exc_data;
+
+      if (exc_valid && exc_ready) begin
+        last_activity = cyc;
+        if (!in_record) begin
+          inv_exc_hdr_t got;
+          got = inv_exc_hdr_t'(exc_data[$bits(inv_exc_hdr_t)-1:0]);
+          check(exc_keep == '1, "header beat keep");
+          check(exc_data[BEAT_W-1:$bits(inv_exc_hdr_t)] == '0, "header beat upper bits");
+          check(!exc_last, "header beat marked last");
+          record_port = int'(got.port);
+          if (expected[record_port].size() == 0) begin
+            check(0, $sformatf("record from port %0d that was not accepted", record_port));
+          end else begin
+            record_want = expected[record_port].pop_front();
+            check(got == record_want.hdr, $sformatf(
+                  "port %0d: header differs or out of order", record_port));
+          end
+          in_record   = 1;
+          record_beat = 0;
+        end else begin
+          check(exc_data == record_want.data[record_beat], $sformatf(
+                "port %0d: record data beat %0d", record_port, record_beat));
+          check(exc_keep == record_want.keep[record_beat], $sformatf(
+                "port %0d: record keep beat %0d", record_port, record_beat));
+          check(exc_last == (record_beat + 1 == record_want.beats), $sformatf(
+                "port %0d: tlast of beat %0d", record_port, record_beat));
+          record_beat++;
+          if (exc_last) begin
+            in_record = 0;
+            n_received[record_port]++;
+          end
+        end
+      end
+      if (cyc > WATCHDOG) begin
+        $display("TEST FAILED");
+        $fatal(1, "watchdog at cycle %0d", cyc);
+      end
+    end
+    cyc <= cyc + 1;
+  end
+
+  task automatic wait_idle(int quiet);
+    while ((offers[0].size() != 0) || (offers[1].size() != 0) || busy[0] || busy[1]
+           || (expected[0].size() != 0) || (expected[1].size() != 0) || (cyc < stall_until)
+           || (cyc < last_activity + quiet)) begin
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic clear_counts();
+    for (int port = 0; port < PORTS; port++) begin
+      n_sent[port]     = 0;
+      n_refused[port]  = 0;
+      n_offered[port]  = 0;
+      n_received[port] = 0;
+    end
+  endtask
+
+  function automatic void set_bucket(int port, int period, int burst);
+    cfg.token_period[port] = 16'(period);
+    cfg.token_burst[port]  = 4'(burst);
+  endfunction
+
+  // every accepted record has arrived
+  function automatic void check_drained();
+    for (int port = 0; port < PORTS; port++) begin
+      check(expected[port].size() == 0, $sformatf(
+            "port %0d: %0d accepted records never sent", port, expected[port].size()));
+      check(n_sent[port] + n_refused[port] == n_offered[port], $sformatf(
+            "port %0d: sent plus refused", port));
+    end
+  endfunction
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+  string test_name;
+
+  // a full bucket takes exactly burst records in a short burst
+  task automatic test_tokens();
+    for (int round = 0; round < 6; round++) begin
+      int burst;
+      burst = (round == 5) ? 12 : range(0, 8);
+      // the period alternates so that every round is a configuration write
+      set_bucket(0, 5000 + round % 2, burst);
+      set_bucket(1, 5000, 8);
+      repeat (3) @(posedge clk);
+      clear_counts();
+      for (int index = 0; index < 10; index++) begin
+        offer(0, cyc + 2 + 3 * index);
+      end
+      wait_idle(50);
+      check_drained();
+      check(n_sent[0] == ((burst > 8) ? 8 : burst), $sformatf(
+            "burst %0d: %0d records sent", burst, n_sent[0]));
+      check(n_refused[0] == 10 - ((burst > 8) ? 8 : burst), $sformatf(
+            "burst %0d: %0d refused", burst, n_refused[0]));
+    end
+
+    // refill: a record one period after the bucket was emptied finds a token
+    set_bucket(0, 40, 2);
+    repeat (3) @(posedge clk);
+    clear_counts();
+    offer(0, cyc + 2);
+    offer(0, cyc + 3);
+    offer(0, cyc + 4);
+    wait_idle(5);
+    check((n_sent[0] == 2) && (n_refused[0] == 1), "bucket of 2 takes two of three");
+    clear_counts();
+    for (int index = 0; index < 8; index++) begin
+      offer(0, cyc + 40 * (index + 1));
+    end
+    wait_idle(5);
+    check(n_sent[0] == 8, $sformatf("one record a period: %0d of 8 sent", n_sent[0]));
+
+    // sustained rate: two offers a period take about one token a period
+    clear_counts();
+    for (int index = 0; index < 60; index++) begin
+      offer(0, cyc + 2 + 20 * index);
+    end
+    wait_idle(50);
+    check((n_sent[0] >= 30) && (n_sent[0] <= 33), $sformatf(
+          "rate: %0d of 60 sent at two offers a period", n_sent[0]));
+
+    // long run at an offer every cycle: one token every period
+    set_bucket(0, 10, 1);
+    repeat (3) @(posedge clk);
+    clear_counts();
+    for (int index = 0; index < 2000; index++) begin
+      offer(0, cyc + 2 + index, 0, 1);
+    end
+    wait_idle(50);
+    check((n_sent[0] >= 200) && (n_sent[0] <= 202), $sformatf(
+          "rate: %0d of 2000 sent in 2000 cycles at period 10", n_sent[0]));
+
+    // period 0 acts as 1
+    set_bucket(0, 0, 1);
+    repeat (3) @(posedge clk);
+    clear_counts();
+    for (int index = 0; index < 20; index++) begin
+      offer(0, cyc + 2 + 3 * index);
+    end
+    wait_idle(50);
+    check(n_sent[0] == 20, $sformatf("period 0: %0d of 20 sent", n_sent[0]));
+    check_drained();
+  endtask
+
+  // with the sink stalled only 8 records are held
+  task automatic test_room();
+    set_bucket(0, 2, 8);
+    set_bucket(1, 2, 8);
+    repeat (3) @(posedge clk);
+    clear_counts();
+    stall_until = cyc + 1000;
+    for (int index = 0; index < 20; index++) begin
+      offer(0, cyc + 10 + 10 * index, index % 2);
+      offer(1, cyc + 15 + 10 * index);
+    end
+    repeat (400) @(posedge clk);
+    for (int port = 0; port < PORTS; port++) begin
+      check(n_sent[port] == RECORDS, $sformatf(
+            "port %0d: %0d held with the sink stalled", port, n_sent[port]));
+      check(n_refused[port] == 20 - RECORDS, $sformatf(
+            "port %0d: %0d refused for room", port, n_refused[port]));
+    end
+    wait_idle(100);
+    check_drained();
+    for (int port = 0; port < PORTS; port++) begin
+      check(n_received[port] == RECORDS, $sformatf(
+            "port %0d: %0d records after the stall", port, n_received[port]));
+    end
+  endtask
+
+  // both ports raise records in the same cycle
+  task automatic test_same_cycle();
+    set_bucket(0, 16, 8);
+    set_bucket(1, 16, 8);
+    repeat (3) @(posedge clk);
+    clear_counts();
+    for (int index = 0; index < 40; index++) begin
+      int start;
+      start = cyc + 5 + 40 * index;
+      offer(0, start, below(2));
+      offer(1, start, below(2));
+    end
+    wait_idle(100);
+    check_drained();
+    check((n_sent[0] == 40) && (n_sent[1] == 40), "same-cycle records not all sent");
+    check((n_received[0] == 40) && (n_received[1] == 40), "same-cycle records not all received");
+  endtask
+
+  // two-record bursts on both ports, three cycles apart, buckets full
+  task automatic test_exc_burst();
+    set_bucket(0, 6, 8);
+    set_bucket(1, 6, 8);
+    repeat (3) @(posedge clk);
+    clear_counts();
+    for (int index = 0; index < 50; index++) begin
+      int start;
+      start = cyc + 5 + 14 * index;
+      offer(0, start);
+      offer(0, start + 3);
+      offer(1, start);
+      offer(1, start + 3);
+    end
+    wait_idle(100);
+    check_drained();
+    check((n_refused[0] == 0) && (n_refused[1] == 0), "burst records refused");
+    check((n_received[0] == 100) && (n_received[1] == 100), "burst records lost");
+  endtask
+
+  // a change of the bucket configuration refills it
+  task automatic test_refill();
+    set_bucket(0, 3000, 3);
+    repeat (3) @(posedge clk);
+    clear_counts();
+    for (int index = 0; index < 5; index++) begin
+      offer(0, cyc + 2 + 3 * index);
+    end
+    wait_idle(20);
+    check(n_sent[0] == 3, "bucket of 3 before the write");
+    set_bucket(0, 3001, 3);
+    repeat (3) @(posedge clk);
+    clear_counts();
+    for (int index = 0; index < 5; index++) begin
+      offer(0, cyc + 2 + 3 * index);
+    end
+    wait_idle(20);
+    check(n_sent[0] == 3, "bucket not refilled by a configuration write");
+    check_drained();
+  endtask
+
+  // reset in mid traffic: buckets full again and records whole afterwards
+  task automatic test_reset_mid();
+    // the reset values of TOKEN_CFG, so only the reset refills the buckets
+    sink_percent = 50;
+    set_bucket(0, 16, 8);
+    set_bucket(1, 16, 8);
+    for (int port = 0; port < PORTS; port++) begin
+      int start;
+      start = cyc + 2;
+      for (int index = 0; index < 100; index++) begin
+        start += range(1, 8);
+        offer(port, start, below(2));
+      end
+    end
+    repeat (range(150, 300)) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    for (int port = 0; port < PORTS; port++) begin
+      offers[port].delete();
+      expected[port].delete();
+      busy[port]      = 0;
+      offered_q[port] = 0;
+    end
+    in_record  = 0;
+    hold_valid = 0;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    clear_counts();
+    sink_percent = 100;
+    for (int index = 0; index < 10; index++) begin
+      offer(0, cyc + 1 + index, 0, 1);
+      offer(1, cyc + 1 + index, 0, 1);
+    end
+    wait_idle(100);
+    check_drained();
+    check((n_sent[0] == 8) && (n_sent[1] == 8), "bucket not full after reset");
+    check((n_received[0] == 8) && (n_received[1] == 8), "records lost after reset");
+  endtask
+
+  // random offers with a random sink: every accepted record arrives whole
+  task automatic test_random();
+    sink_percent = 60;
+    for (int phase = 0; phase < 6; phase++) begin
+      set_bucket(0, range(0, 40), range(0, 10));
+      set_bucket(1, range(0, 40), range(0, 10));
+      for (int port = 0; port < PORTS; port++) begin
+        int start;
+        start = cyc + 2;
+        for (int index = 0; index < 100; index++) begin
+          start += range(1, 30);
+          offer(port, start, below(3));
+        end
+      end
+      wait_idle(200);
+      check_drained();
+    end
+    $display("random: port 0 sent %0d refused %0d, port 1 sent %0d refused %0d", n_sent[0],
+             n_refused[0], n_sent[1], n_refused[1]);
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+  initial begin
+    int seed;
+    // +case names the scenario when one scenario runs under several test names
+    if (!$value$plusargs("case=%s", test_name) && !$value$plusargs("test=%s", test_name)) begin
+      test_name = "tokens";
+    end
+    if ($value$plusargs("seed=%d", seed)) begin
+      rng_state = 32'(seed) | 32'h1;
+    end
+    checks        = 0;
+    errors        = 0;
+    cyc           = 0;
+    rst_n         = 1'b0;
+    cfg           = '0;
+    sink_percent  = 100;
+    stall_until   = 0;
+    last_activity = 0;
+    in_record     = 0;
+    hold_valid    = 0;
+    for (int port = 0; port < PORTS; port++) begin
+      busy[port]      = 0;
+      offered_q[port] = 0;
+      set_bucket(port, 16, 8);
+    end
+    clear_counts();
+    hdr_valid  = '0;
+    beat_valid = '0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+
+    case (test_name)
+      "tokens":     test_tokens();
+      "room":       test_room();
+      "same_cycle": test_same_cycle();
+      "exc_burst":  test_exc_burst();
+      "refill":     test_refill();
+      "random":     test_random();
+      "reset_mid":  test_reset_mid();
+      default:      $fatal(1, "unknown test %s", test_name);
+    endcase
+
+    if (errors == 0) begin
+      $display("TEST PASSED checks=%0d", checks);
+      $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "%0d of %0d checks failed", errors, checks);
+    end
+  end
+
+endmodule

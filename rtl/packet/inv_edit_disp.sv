@@ -1,0 +1,399 @@
+// =============================================================================
+// inv_edit_disp.sv : frame disposition at the delay-line head
+// =============================================================================
+
+`include "inv_assert.svh"
+
+module inv_edit_disp
+  import inv_pkg::*;
+  import inv_edit_pkg::*;
+(
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            miss_to_queue_i,
+    input  logic          [    QUEUE_W-1:0] miss_queue_i,
+    // results of this port; source, metadata and priority are not used
+    input  logic                            res_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  inv_result_t                     res_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // delay-line head
+    input  logic                            due_i,
+    input  logic          [      SEQ_W-1:0] start_seq_i,
+    input  header_info_t                    start_info_i,
+    input  logic                            end_valid_i,
+    input  frame_end_t                      end_i,
+    output logic                            end_pop_o,
+    // room downstream
+    input  logic                            room_plain_i,
+    input  logic                            room_push_i,
+    input  logic          [OUT_LEVEL_W-1:0] out_free_i,
+    // admitted frame, and where the current frame's beats go
+    output logic                            frame_valid_o,
+    output frame_edit_t                     frame_o,
+    output logic                            pass_o,
+    output logic                            capture_o,
+    // exception records
+    output logic                            record_valid_o,
+    output record_head_t                    record_o,
+    output logic                            record_ready_o,
+    output logic          [      LEN_W-1:0] record_length_o,
+    output logic                            resolve_valid_o,
+    output logic                            resolve_send_o,
+    output logic          [      LEN_W-1:0] resolve_length_o,
+    // frame ops
+    output logic                            fop_valid_o,
+    output inv_fop_t                        fop_o,
+    input  logic                            fop_full_i,
+    output inv_port_cnt_t                   cnt_o
+);
+
+  // ===========================================================================
+  // Result FIFO
+  // ===========================================================================
+  result_word_t                              res_word;
+  result_word_t                              head;
+  logic                                      head_valid;
+  logic                                      res_full;
+  logic                                      res_pop;
+  logic         [$clog2(RESULT_DEPTH + 3):0] res_count;
+
+  assign res_word.seq     = res_i.seq;
+  assign res_word.hit     = res_i.hit;
+  assign res_word.rule_id = res_i.rule_id;
+  assign res_word.action  = res_i.action;
+  assign res_word.key     = res_i.key;
+
+  inv_fifo #(
+      .DEPTH(RESULT_DEPTH),
+      .WIDTH($bits(result_word_t))
+  ) u_results (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (res_valid_i),
+      .wdata_i(res_word),
+      .full_o (res_full),
+      .pop_i  (res_pop),
+      .valid_o(head_valid),
+      .rdata_o(head),
+      .count_o(res_count)
+  );
+
+  // ===========================================================================
+  // Frame-op queue
+  // ===========================================================================
+  localparam int unsigned FOP_CNT_W = $clog2(FOP_DEPTH + 3) + 1;
+
+  logic                     fop_push;
+  inv_fop_t                 fop_word;
+  logic                     fop_queue_full;
+  logic                     fop_queue_valid;
+  logic     [FOP_CNT_W-1:0] fop_count;
+  logic                     fop_send;
+
+  assign fop_send    = fop_queue_valid && !fop_full_i;
+  assign fop_valid_o = fop_send;
+
+  inv_fifo #(
+      .DEPTH(FOP_DEPTH),
+      .WIDTH($bits(inv_fop_t))
+  ) u_fops (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (fop_push),
+      .wdata_i(fop_word),
+      .full_o (fop_queue_full),
+      .pop_i  (fop_send),
+      .valid_o(fop_queue_valid),
+      .rdata_o(fop_o),
+      .count_o(fop_count)
+  );
+
+  // ===========================================================================
+  // Classification of the frame at the head
+  // ===========================================================================
+  logic            [    SEQ_W-1:0] expect_q;
+  logic                            expect_valid_q;
+  logic                            seq_match;
+  logic                            stale;
+  logic                            cut_through;
+  logic                            in_drop;
+  logic                            push_op;
+  logic                            fop_room;
+  logic                            late;
+  logic                            classify;
+  logic                            ip_ok;
+  logic                            to_host;
+  logic                            forward;
+  logic                            drop_miss;
+  logic                            drop_action;
+  logic                            drop_ttl;
+  logic            [  BEATS_W-1:0] need;
+  logic                            fits;
+  logic                            admit;
+  logic                            out_full;
+  logic                            has_record;
+  inv_exc_reason_e                 reason;
+  logic            [RULE_ID_W-1:0] rule_id;
+
+  assign seq_match   = head_valid && (head.seq == start_seq_i);
+  assign stale       = head_valid && expect_valid_q && seq_older(head.seq, expect_q);
+  assign cut_through = end_valid_i;
+  assign in_drop     = cut_through && end_i.drop;
+  assign push_op     = head.hit && (head.action.vlan_op == VLAN_PUSH);
+  assign fop_room    = !fop_queue_full;
+  assign late        = !seq_match || !fop_room || !(push_op ? room_push_i : room_plain_i);
+  assign classify    = due_i && !in_drop && !late;
+  assign ip_ok       = start_info_i.ipv4 && !head.key.flags.header_malformed;
+  assign to_host     = (head.action.kind == ACT_TO_HOST);
+
+  // Kind 3 is reserved and handled as DROP, so an unknown action never
+  // delivers a frame.
+  always_comb begin
+    drop_miss   = 1'b0;
+    drop_action = 1'b0;
+    drop_ttl    = 1'b0;
+    forward     = 1'b0;
+    if (!head.hit) begin
+      drop_miss = !miss_to_queue_i;
+      forward   = miss_to_queue_i;
+    end else if ((head.action.kind != ACT_FORWARD) && !to_host) begin
+      drop_action = 1'b1;
+    end else if (head.action.dec_ttl && ip_ok && start_info_i.ttl_low) begin
+      drop_ttl = 1'b1;
+    end else begin
+      forward = 1'b1;
+    end
+  end
+
+  assign need       = cut_through ? end_i.beats + BEATS_W'(push_op) : BEATS_W'(SF_RESERVE);
+  assign fits       = (OUT_LEVEL_W'(need) <= out_free_i);
+  assign admit      = classify && forward && fits;
+  assign out_full   = classify && forward && !fits;
+  assign has_record = classify && (!head.hit || drop_ttl || to_host);
+  assign reason     = !head.hit ? EXC_MISS : (drop_ttl ? EXC_TTL : EXC_TO_HOST);
+  assign rule_id    = head.hit ? head.rule_id : '0;
+
+  // ===========================================================================
+  // Store-and-forward frame awaiting its last beat
+  // ===========================================================================
+  logic                 sf_open_q;
+  logic                 sf_classified_q;
+  logic                 sf_hit_q;
+  logic [RULE_ID_W-1:0] sf_rule_q;
+  logic                 sf_record_q;
+  logic                 sf_drop_miss_q;
+  logic                 sf_drop_action_q;
+  logic                 sf_drop_ttl_q;
+  logic                 sf_out_full_q;
+  logic                 resolve;
+
+  assign resolve   = sf_open_q && end_valid_i;
+  assign end_pop_o = (due_i && cut_through) || resolve;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sf_open_q        <= 1'b0;
+      sf_classified_q  <= 1'b0;
+      sf_hit_q         <= 1'b0;
+      sf_rule_q        <= '0;
+      sf_record_q      <= 1'b0;
+      sf_drop_miss_q   <= 1'b0;
+      sf_drop_action_q <= 1'b0;
+      sf_drop_ttl_q    <= 1'b0;
+      sf_out_full_q    <= 1'b0;
+    end else if (due_i && !cut_through) begin
+      sf_open_q        <= 1'b1;
+      sf_classified_q  <= classify;
+      sf_hit_q         <= head.hit;
+      sf_rule_q        <= rule_id;
+      sf_record_q      <= has_record;
+      sf_drop_miss_q   <= drop_miss;
+      sf_drop_action_q <= drop_action;
+      sf_drop_ttl_q    <= drop_ttl;
+      sf_out_full_q    <= out_full;
+    end else if (resolve) begin
+      sf_open_q <= 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Results and frame ops
+  // ===========================================================================
+  // One op enters the queue per cycle. The last-beat op of a
+  // store-and-forward frame keeps one queue slot reserved while the frame is
+  // open, so stale discards leave it free.
+  logic due_pop;
+  logic due_fop;
+  logic resolve_fop;
+  logic discard;
+
+  assign due_pop = due_i && seq_match && (classify || (in_drop && fop_room));
+  assign due_fop = due_pop && cut_through;
+  assign resolve_fop = resolve && sf_classified_q;
+  assign discard     = !due_pop && !resolve_fop && stale
+                    && (32'(fop_count) + 32'(sf_open_q) < FOP_DEPTH);
+  assign res_pop = due_pop || discard;
+  assign fop_push = due_fop || resolve_fop || discard;
+
+  always_comb begin
+    fop_word = '0;
+    if (resolve_fop) begin
+      fop_word.kind    = end_i.drop ? FOP_DISCARD : (sf_hit_q ? FOP_HIT : FOP_MISS);
+      fop_word.rule_id = end_i.drop ? '0 : sf_rule_q;
+      fop_word.bytes   = end_i.drop ? '0 : end_i.bytes;
+    end else if (due_fop && !in_drop) begin
+      fop_word.kind    = head.hit ? FOP_HIT : FOP_MISS;
+      fop_word.rule_id = rule_id;
+      fop_word.bytes   = end_i.bytes;
+    end else begin
+      fop_word.kind = FOP_DISCARD;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expect_q       <= '0;
+      expect_valid_q <= 1'b0;
+    end else if (due_i) begin
+      expect_q       <= start_seq_i + 1'b1;
+      expect_valid_q <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Admitted frame
+  // ===========================================================================
+  always_comb begin
+    frame_o = '0;
+    if (head.hit) begin
+      frame_o.op.vlan_op     = head.action.vlan_op;
+      frame_o.op.vlan_tci    = head.action.vlan_tci;
+      frame_o.op.set_eth_src = head.action.set_eth_src;
+      frame_o.op.eth_src     = head.action.eth_src;
+      frame_o.op.set_eth_dst = head.action.set_eth_dst;
+      frame_o.op.eth_dst     = head.action.eth_dst;
+      frame_o.op.set_ip_src  = head.action.set_ip_src;
+      frame_o.op.ip_src      = head.action.ip_src;
+      frame_o.op.set_ip_dst  = head.action.set_ip_dst;
+      frame_o.op.ip_dst      = head.action.ip_dst;
+      frame_o.op.set_dscp    = head.action.set_dscp;
+      frame_o.op.dscp        = head.action.dscp;
+      frame_o.op.set_l4_src  = head.action.set_l4_src;
+      frame_o.op.l4_src      = head.action.l4_src;
+      frame_o.op.set_l4_dst  = head.action.set_l4_dst;
+      frame_o.op.l4_dst      = head.action.l4_dst;
+      frame_o.op.dec_ttl     = head.action.dec_ttl;
+    end
+    frame_o.info        = start_info_i;
+    frame_o.info.ipv4   = ip_ok;
+    frame_o.info.l4     = ip_ok && start_info_i.l4;
+    frame_o.tag.tdest   = head.hit ? head.action.queue : miss_queue_i;
+    frame_o.tag.tuser   = {head.hit, rule_id};
+    frame_o.tag.sf      = !cut_through;
+    frame_o.tag.reserve = need;
+  end
+
+  assign frame_valid_o = admit;
+
+  logic pass_q;
+  logic capture_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_q    <= 1'b0;
+      capture_q <= 1'b0;
+    end else if (due_i) begin
+      pass_q    <= admit;
+      capture_q <= has_record;
+    end
+  end
+
+  assign pass_o           = pass_q;
+  assign capture_o        = capture_q;
+
+  // ===========================================================================
+  // Exception records
+  // ===========================================================================
+  assign record_valid_o   = has_record;
+  assign record_o.reason  = reason;
+  assign record_o.seq     = start_seq_i;
+  assign record_o.hit     = head.hit;
+  assign record_o.rule_id = rule_id;
+  assign record_o.key     = head.key;
+  assign record_ready_o   = cut_through;
+  assign record_length_o  = end_i.bytes;
+  assign resolve_valid_o  = resolve && sf_record_q;
+  assign resolve_send_o   = !end_i.drop;
+  assign resolve_length_o = end_i.bytes;
+
+  // ===========================================================================
+  // Counters
+  // ===========================================================================
+  inv_port_cnt_t cnt_d;
+  inv_port_cnt_t cnt_q;
+  logic          resolve_count;
+
+  assign resolve_count = resolve && !end_i.drop;
+
+  always_comb begin
+    cnt_d = '0;
+    if (due_i && cut_through && !in_drop) begin
+      cnt_d.hit              = classify && head.hit;
+      cnt_d.miss             = classify && !head.hit;
+      cnt_d.drop_late        = late;
+      cnt_d.drop_miss        = classify && drop_miss;
+      cnt_d.drop_action      = classify && drop_action;
+      cnt_d.drop_ttl         = classify && drop_ttl;
+      cnt_d.drop_output_full = out_full;
+    end else if (resolve_count) begin
+      cnt_d.hit              = sf_classified_q && sf_hit_q;
+      cnt_d.miss             = sf_classified_q && !sf_hit_q;
+      cnt_d.drop_late        = !sf_classified_q;
+      cnt_d.drop_miss        = sf_drop_miss_q;
+      cnt_d.drop_action      = sf_drop_action_q;
+      cnt_d.drop_ttl         = sf_drop_ttl_q;
+      cnt_d.drop_output_full = sf_out_full_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cnt_q <= '0;
+    end else begin
+      cnt_q <= cnt_d;
+    end
+  end
+
+  assign cnt_o = cnt_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `INV_ASSERT_NEVER(result_overrun, res_valid_i && res_full)
+  `INV_ASSERT_NEVER(fop_overrun, fop_push && fop_queue_full)
+  `INV_ASSERT_NEVER(due_while_open, due_i && sf_open_q)
+  `INV_ASSERT_NEVER(two_fop_sources, due_fop && resolve_fop)
+
+`ifndef SYNTHESIS
+  logic [SEQ_W-1:0] last_res_seq_q;
+  logic             last_res_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_res_seq_q   <= '0;
+      last_res_valid_q <= 1'b0;
+    end else if (res_valid_i) begin
+      last_res_seq_q   <= res_i.seq;
+      last_res_valid_q <= 1'b1;
+    end
+  end
+
+  `INV_ASSERT(results_in_order, res_valid_i && last_res_valid_q |-> seq_older(last_res_seq_q,
+                                                                              res_i.seq))
+`endif
+  `INV_ASSERT_KNOWN(fop_valid_known, fop_valid_o)
+  `INV_COVER(result_backlog, res_count >= 4)
+  `INV_COVER(stale_discard, discard)
+
+endmodule
