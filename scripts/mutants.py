@@ -122,7 +122,7 @@ def run_one(row, timeout):
     ident, unit, rel, number, kind, old, new, test = row
     work = ROOT / "build" / "mutants" / ident
     shutil.rmtree(work, ignore_errors=True)
-    for folder in ("rtl", "dv", "syn"):
+    for folder in ("rtl", "dv", "syn", "formal"):
         shutil.copytree(ROOT / folder, work / folder)
     target = work / rel
     lines = target.read_text().splitlines()
