@@ -73,14 +73,14 @@ coverage:
 # Formal: every SymbiYosys task under formal/, each must pass
 # -----------------------------------------------------------------------------
 formal:
-	@set -e; mkdir -p $(BUILD)/formal; found=0; pass=0; fail=0; \
-	for job in formal/*/*.sby; do \
-	  [ -e "$$job" ] || continue; found=1; \
+	@mkdir -p $(BUILD)/formal; pass=0; fail=0; \
+	while read -r job tasks; do \
+	  case "$$job" in ''|'#'*) continue;; esac; \
 	  name=$$(basename $$job .sby); \
-	  if (cd $$(dirname $$job) && sby -f -d $(CURDIR)/$(BUILD)/formal/$$name $$(basename $$job)) \
+	  if (cd formal/$$(dirname $$job) && sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$name $$(basename $$job) $$tasks) \
 	       > $(BUILD)/formal/$$name.log 2>&1; then \
-	    echo "PASS  $$job"; pass=$$((pass+1)); \
-	  else echo "FAIL  $$job (see $(BUILD)/formal/$$name.log)"; fail=$$((fail+1)); fi; \
-	done; \
-	[ $$found = 1 ] || { echo "no formal jobs found"; fail=1; }; \
+	    echo "PASS  $$job $$tasks"; pass=$$((pass+1)); \
+	  else echo "FAIL  $$job $$tasks (see $(BUILD)/formal/$$name.log)"; fail=$$((fail+1)); fi; \
+	done < formal/tasks.txt; \
+	[ $$((pass+fail)) -gt 0 ] || { echo "no formal jobs found"; fail=1; }; \
 	echo "$$pass passed, $$fail failed"; [ $$fail = 0 ]

@@ -334,7 +334,7 @@ module tb_age
       evt_sample();
       op_sample();
       if (!ready) begin
-        check(!op_ready && !scan_valid && !evt_valid, "activity before the sweep ended");
+        check(!op_ready && !scan_valid && !evt_valid && !op_done, "activity before the sweep ended");
       end
     end
     cycle++;
