@@ -82,10 +82,9 @@ module inv_ctrl_counters
     end
   end
 
-  // blocks beyond NUM_BLOCKS are never counted
+  // blocks beyond NUM_BLOCKS are never counted and must stay idle
   if (NUM_BLOCKS < NUM_PORTS) begin : g_unused
-    inv_port_cnt_t [NUM_PORTS-1:NUM_BLOCKS] unused_cnt;
-    assign unused_cnt = cnt_i[NUM_PORTS-1:NUM_BLOCKS];
+    `INV_ASSERT(unused_block_idle, cnt_i[NUM_PORTS-1:NUM_BLOCKS] == '0)
   end
 
   // offsets past the last counter and blocks that do not exist read 0
