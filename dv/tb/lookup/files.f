@@ -1,0 +1,6 @@
+-F ../../../rtl/common/common.f
+-F ../../../rtl/lookup/exact.f
+-F ../../../rtl/lookup/tcam.f
+-F ../../../rtl/lookup/lookup.f
+lookup_model_pkg.sv
+tb_lookup.sv

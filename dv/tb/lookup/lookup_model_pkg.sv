@@ -1,0 +1,213 @@
+// =============================================================================
+// lookup_model_pkg.sv : rule tables and resolve, transaction level
+// =============================================================================
+
+package lookup_model_pkg;
+
+  import inv_pkg::*;
+
+  // ===========================================================================
+  // Types
+  // ===========================================================================
+  typedef struct packed {
+    logic                 hit;
+    logic [RULE_ID_W-1:0] rule_id;
+    logic [PRIO_W-1:0]    prio;
+    inv_action_t          action;
+  } model_result_t;
+
+  typedef struct {
+    int unsigned          bank;
+    inv_key_t             key;
+    logic [RULE_ID_W-1:0] rule_id;
+    logic [PRIO_W-1:0]    prio;
+    inv_action_t          action;
+    logic [TIMEOUT_W-1:0] timeout;
+  } exact_rule_t;
+
+  typedef struct {
+    inv_key_t             value;
+    logic [KEY_W-1:0]     mask;
+    logic [RULE_ID_W-1:0] rule_id;
+    logic [PRIO_W-1:0]    prio;
+    inv_action_t          action;
+    logic [TIMEOUT_W-1:0] timeout;
+  } tcam_rule_t;
+
+  function automatic bit is_exact_op(input inv_opcode_e opcode);
+    return opcode inside {CMD_EXACT_INSERT, CMD_EXACT_DELETE, CMD_EXACT_MODIFY, CMD_PROFILE_SET};
+  endfunction
+
+  function automatic bit is_tcam_op(input inv_opcode_e opcode);
+    return opcode inside {CMD_TCAM_WRITE, CMD_TCAM_MODIFY, CMD_TCAM_DELETE};
+  endfunction
+
+  // ===========================================================================
+  // Committed table state
+  // ===========================================================================
+  class lookup_model;
+    int unsigned num_banks;
+    int unsigned tcam_entries;
+    int unsigned rule_ids;
+    inv_profile_t profile[MAX_BANKS];
+    exact_rule_t exact[$];
+    tcam_rule_t tcam[int unsigned];
+
+    function new(input int unsigned num_banks, input int unsigned bank_entries,
+                 input int unsigned tcam_entries);
+      this.num_banks    = num_banks;
+      this.tcam_entries = tcam_entries;
+      this.rule_ids     = num_banks * bank_entries + tcam_entries;
+      foreach (profile[bank]) profile[bank] = '0;
+    endfunction
+
+    function lookup_model clone();
+      lookup_model other;
+      other          = new(num_banks, 0, tcam_entries);
+      other.rule_ids = rule_ids;
+      other.profile  = profile;
+      other.exact    = exact;
+      other.tcam     = tcam;
+      return other;
+    endfunction
+
+    function inv_key_t bank_key(input int unsigned bank, input inv_key_t key);
+      return key & profile_mask(profile[bank]);
+    endfunction
+
+    // index of the rule stored under the masked key, -1 when absent
+    function int find_exact(input int unsigned bank, input inv_key_t key);
+      inv_key_t masked;
+      masked = bank_key(bank, key);
+      foreach (exact[idx]) begin
+        if (exact[idx].bank == bank && exact[idx].key == masked) return idx;
+      end
+      return -1;
+    endfunction
+
+    function int unsigned bank_count(input int unsigned bank);
+      int unsigned count;
+      count = 0;
+      foreach (exact[idx]) begin
+        if (exact[idx].bank == bank) count++;
+      end
+      return count;
+    endfunction
+
+    function bit tcam_valid(input int unsigned slot);
+      return tcam.exists(slot);
+    endfunction
+
+    function bit rule_in_use(input int unsigned rule_id);
+      foreach (exact[idx]) begin
+        if (exact[idx].rule_id == RULE_ID_W'(rule_id)) return 1'b1;
+      end
+      foreach (tcam[slot]) begin
+        if (tcam[slot].rule_id == RULE_ID_W'(rule_id)) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Lookup: highest priority, ties to the lower bank, exact before ternary,
+    // then the lower ternary slot
+    // -------------------------------------------------------------------------
+    function model_result_t lookup(input inv_key_t key);
+      model_result_t best;
+      int            idx;
+      best = '0;
+      for (int unsigned bank = 0; bank < num_banks; bank++) begin
+        idx = find_exact(bank, key);
+        if (idx >= 0 && (!best.hit || exact[idx].prio > best.prio)) begin
+          best.hit     = 1'b1;
+          best.rule_id = exact[idx].rule_id;
+          best.prio    = exact[idx].prio;
+          best.action  = exact[idx].action;
+        end
+      end
+      foreach (tcam[slot]) begin
+        if ((((key ^ tcam[slot].value) & tcam[slot].mask) == '0)
+            && (!best.hit || tcam[slot].prio > best.prio)) begin
+          best.hit     = 1'b1;
+          best.rule_id = tcam[slot].rule_id;
+          best.prio    = tcam[slot].prio;
+          best.action  = tcam[slot].action;
+        end
+      end
+      return best;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Command: returns the status and commits an OK command
+    // -------------------------------------------------------------------------
+    function inv_status_e apply(input inv_cmd_t cmd);
+      int idx;
+      case (cmd.opcode)
+        CMD_PROFILE_SET: begin
+          if (cmd.bank >= num_banks || cmd.profile.src_prefix > 32 || cmd.profile.dst_prefix > 32)
+            return ST_BAD_ARG;
+          if (bank_count(cmd.bank) != 0) return ST_BUSY;
+          profile[cmd.bank] = cmd.profile;
+          return ST_OK;
+        end
+        CMD_EXACT_INSERT: begin
+          if (cmd.bank >= num_banks || cmd.rule_id >= rule_ids) return ST_BAD_ARG;
+          if (find_exact(cmd.bank, cmd.key) >= 0) return ST_EXISTS;
+          exact.push_back('{bank: cmd.bank, key: bank_key(cmd.bank, cmd.key),
+                          rule_id: cmd.rule_id, prio: cmd.prio, action: cmd.action,
+                          timeout: cmd.timeout});
+          return ST_OK;
+        end
+        CMD_EXACT_DELETE: begin
+          if (cmd.bank >= num_banks) return ST_BAD_ARG;
+          idx = find_exact(cmd.bank, cmd.key);
+          if (idx < 0) return ST_NOT_FOUND;
+          exact.delete(idx);
+          return ST_OK;
+        end
+        CMD_EXACT_MODIFY: begin
+          if (cmd.bank >= num_banks) return ST_BAD_ARG;
+          idx = find_exact(cmd.bank, cmd.key);
+          if (idx < 0) return ST_NOT_FOUND;
+          exact[idx].prio    = cmd.prio;
+          exact[idx].action  = cmd.action;
+          exact[idx].timeout = cmd.timeout;
+          return ST_OK;
+        end
+        CMD_TCAM_WRITE: begin
+          if (cmd.slot >= tcam_entries || cmd.rule_id >= rule_ids
+              || (cmd.retire_en && cmd.retire_slot >= tcam_entries))
+            return ST_BAD_ARG;
+          if (tcam_valid(cmd.slot)) return ST_BUSY;
+          tcam[cmd.slot] = '{
+              value: cmd.key,
+              mask: cmd.mask,
+              rule_id: cmd.rule_id,
+              prio: cmd.prio,
+              action: cmd.action,
+              timeout: cmd.timeout
+          };
+          if (cmd.retire_en) tcam.delete(cmd.retire_slot);
+          return ST_OK;
+        end
+        CMD_TCAM_MODIFY: begin
+          if (cmd.slot >= tcam_entries) return ST_BAD_ARG;
+          if (!tcam_valid(cmd.slot)) return ST_NOT_FOUND;
+          tcam[cmd.slot].prio    = cmd.prio;
+          tcam[cmd.slot].action  = cmd.action;
+          tcam[cmd.slot].timeout = cmd.timeout;
+          return ST_OK;
+        end
+        CMD_TCAM_DELETE: begin
+          if (cmd.slot >= tcam_entries) return ST_BAD_ARG;
+          if (!tcam_valid(cmd.slot)) return ST_NOT_FOUND;
+          tcam.delete(cmd.slot);
+          return ST_OK;
+        end
+        default: return ST_BAD_ARG;
+      endcase
+    endfunction
+
+  endclass
+
+endpackage

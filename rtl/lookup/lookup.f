@@ -1,0 +1,3 @@
+inv_drain.sv
+inv_resolve.sv
+inv_lookup.sv
