@@ -1,0 +1,5 @@
+-F ../../../rtl/common/common.f
+-F ../../../rtl/lookup/tcam.f
+../../../formal/tcam/tcam_atomic_check.sv
+tcam_ref_pkg.sv
+tb_tcam_path.sv
