@@ -1,0 +1,83 @@
+# Inverness-FCE
+
+Inverness-FCE is the receive-side flow classification and action engine of
+a 2x100GbE SmartNIC. It parses every received frame into the OpenFlow 1.0
+twelve-field key, matches it against cuckoo-hashed exact banks (one per mask
+profile) and a RAM-sliced ternary unit, picks the highest-priority rule,
+rewrites the headers, counts and ages the rule, and sends misses to the host
+with their key. One lookup is issued per cycle at 450 MHz.
+
+```
+ rx0 ─► inv_ingress ─┐ keys                  ┌─► inv_exact x NUM_BANKS ─┐
+ rx1 ─► inv_ingress ─┴─► inv_key_arb ─► inv_profile                     ├─► inv_resolve ─► action RAM
+        │ beats                          └─► inv_tcam ──────────────────┘          │ results
+        ▼                                                                          ▼
+   delay line ──────────────────────────────────────────────► inv_edit (per port) ─► tx0 / tx1
+                                                               │        └─► inv_excp ─► exc
+                                                               └─► frame ops ─► inv_stats ◄─► inv_age
+ AXI4-Lite ─► inv_ctrl ─► command FIFO ─► inv_cuckoo / inv_tcam_upd / action, stats, age updates
+```
+
+## Variants
+
+| top | use |
+|---|---|
+| `inv_fce_nic` | two 512-bit AXI4-Stream receive ports, two transmit ports with backpressure, an exception stream and AXI4-Lite control |
+| `inv_fce_lookup` | a key and metadata in, a result out, one per cycle, for a switch pipeline; same tables, counters, aging and control, no packet path |
+
+## Features
+
+- 256-bit OpenFlow 1.0 key from Ethernet with up to two VLAN tags, IPv4
+  with options and fragments, TCP, UDP and ICMP.
+- 2 to 8 exact banks of 1K to 16K entries, each with its own mask profile,
+  two-choice cuckoo hashing on CRC-32C with a per-bank seed, 4-way buckets,
+  an 8-entry stash and full-key verify.
+- 64 to 2,048 ternary entries in 8-bit (or 4-bit) RAM slices with 16-bit
+  priorities.
+- Insert, delete and modify under full traffic with one commit point per
+  command; relocation and ternary column rewrites never hide a rule.
+- Header rewrite: VLAN set, push and pop, MAC, IPv4 address, DSCP and L4
+  port rewrite, TTL decrement, incremental IPv4 and TCP/UDP checksums.
+- 64-bit packet and byte counters per rule, idle timeouts with expiry
+  events, and exception records under a per-port token bucket.
+
+The specification is doc/interface.rst. doc/design_review.rst holds the
+design review, doc/verification.rst the test plan and doc/known_issues.rst
+what is not yet met.
+
+## Layout
+
+| folder | contents |
+|---|---|
+| rtl/ | the RTL, with one .f file list per build (rtl/inv_fce_nic.f, rtl/inv_fce_lookup.f) |
+| rtl/asap7/ | RAM wrapper tiling onto the ASAP7 fakeram and fakeregfile macros |
+| dv/ | reference model, bus-functional models, testbenches, test runner |
+| formal/ | SymbiYosys proofs |
+| syn/ | elaboration check, synthesis and layout flow, macro simulation models |
+| sw/ | register header |
+| doc/ | specification and design documents |
+
+## Build and test
+
+The tools are the Verilator, slang, Yosys and SymbiYosys of the OpenROAD
+flow machine image. The test command is
+
+```
+make lint elab test
+```
+
+| target | what it does |
+|---|---|
+| `make lint` | Verilator -Wall and slang -Weverything on both builds; waivers with reasons in lint/ |
+| `make elab` | Yosys reads both builds and fails on a latch, a combinational loop or a driver fault |
+| `make test` | every testbench in dv/tb, at the parameter points each lists, assertions on |
+| `make coverage` | the tests with line and branch coverage, merged |
+| `make formal` | the SymbiYosys proofs under formal/ |
+| `make mutants` | the deliberate one-line test bugs of dv/mutants.tsv, each on a copy |
+| `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (outside CI) |
+
+`make test TESTS=regex` runs a subset (the regex matches `tb/test/point`).
+
+## Measured results
+
+Results are filled in from the runs named in each row.
