@@ -1,0 +1,334 @@
+// =============================================================================
+// inv_host_bfm.sv : host driver, registers, commands and completions
+// =============================================================================
+
+module inv_host_bfm (
+  input  logic                           clk_i,
+  input  longint                         cycle_i,
+  output logic                           awvalid_o,
+  input  logic                           awready_i,
+  output logic [inv_reg_pkg::ADDR_W-1:0] awaddr_o,
+  output logic [2:0]                     awprot_o,
+  output logic                           wvalid_o,
+  input  logic                           wready_i,
+  output logic [31:0]                    wdata_o,
+  output logic [3:0]                     wstrb_o,
+  input  logic                           bvalid_i,
+  output logic                           bready_o,
+  input  logic [1:0]                     bresp_i,
+  output logic                           arvalid_o,
+  input  logic                           arready_i,
+  output logic [inv_reg_pkg::ADDR_W-1:0] araddr_o,
+  output logic [2:0]                     arprot_o,
+  input  logic                           rvalid_i,
+  output logic                           rready_o,
+  input  logic [31:0]                    rdata_i,
+  input  logic [1:0]                     rresp_i
+);
+
+  import inv_pkg::*;
+  import inv_reg_pkg::*;
+  import inv_model_pkg::*;
+
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam int unsigned MAX_OUTSTANDING = 6;
+  localparam int unsigned NUM_COUNTERS = 15;
+
+  inv_model    model;
+  inv_cmd_rec  command_queue[$];
+  inv_cmd_rec  outstanding[$];
+  inv_cmd_rec  history[$];
+  bit          poll_enable;
+  int unsigned poll_gap;
+  int unsigned errors;
+  int unsigned checks;
+  logic [TAG_W-1:0] next_tag;
+
+  // staging registers as last written, so only changed words are sent
+  logic [31:0] staged[logic [ADDR_W-1:0]];
+
+  inv_axil_master_bfm #(
+    .ADDR_W (ADDR_W)
+  ) u_master (
+    .clk_i     (clk_i),
+    .cycle_i   (cycle_i),
+    .awvalid_o (awvalid_o),
+    .awready_i (awready_i),
+    .awaddr_o  (awaddr_o),
+    .awprot_o  (awprot_o),
+    .wvalid_o  (wvalid_o),
+    .wready_i  (wready_i),
+    .wdata_o   (wdata_o),
+    .wstrb_o   (wstrb_o),
+    .bvalid_i  (bvalid_i),
+    .bready_o  (bready_o),
+    .bresp_i   (bresp_i),
+    .arvalid_o (arvalid_o),
+    .arready_i (arready_i),
+    .araddr_o  (araddr_o),
+    .arprot_o  (arprot_o),
+    .rvalid_i  (rvalid_i),
+    .rready_o  (rready_o),
+    .rdata_i   (rdata_i),
+    .rresp_i   (rresp_i)
+  );
+
+  initial begin
+    model       = null;
+    poll_enable = 1'b0;
+    poll_gap    = 4;
+    errors      = 0;
+    checks      = 0;
+    next_tag    = 16'h0100;
+  end
+
+  function automatic void error(string text);
+    errors++;
+    $display("host: ERROR cycle %0d: %s", cycle_i, text);
+  endfunction
+
+  function automatic void check(bit ok, string text);
+    checks++;
+    if (!ok) error(text);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  task automatic reg_write(input logic [ADDR_W-1:0] addr, input logic [31:0] data);
+    logic [1:0] resp;
+    u_master.write_resp(addr, data, resp);
+    checks++;
+    if (resp != RESP_OKAY) error($sformatf("write %h to %h: response %0d", data, addr, resp));
+  endtask
+
+  task automatic reg_read(input logic [ADDR_W-1:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+    longint done;
+    u_master.read_timed(addr, data, resp, done);
+    checks++;
+    if (resp != RESP_OKAY) error($sformatf("read of %h: response %0d", addr, resp));
+  endtask
+
+  task automatic reg_read_timed(input logic [ADDR_W-1:0] addr, output logic [31:0] data,
+                                output longint done);
+    logic [1:0] resp;
+    u_master.read_timed(addr, data, resp, done);
+    checks++;
+    if (resp != RESP_OKAY) error($sformatf("read of %h: response %0d", addr, resp));
+  endtask
+
+  // forget what the staging registers hold, after a reset
+  function automatic void forget();
+    staged.delete();
+    outstanding.delete();
+    command_queue.delete();
+  endfunction
+
+  task automatic stage(input logic [ADDR_W-1:0] addr, input logic [31:0] data);
+    if (staged.exists(addr) && staged[addr] == data) return;
+    reg_write(addr, data);
+    staged[addr] = data;
+  endtask
+
+  task automatic stage_command(input inv_cmd_t cmd);
+    logic [ACTION_W-1:0] action;
+    action = cmd.action;
+    stage(REG_CMD_CTRL, {cmd.tag, 8'h00, cmd.clear, cmd.bank, cmd.opcode});
+    stage(REG_CMD_RULE, 32'(cmd.rule_id));
+    stage(REG_CMD_PRIO, {cmd.timeout, cmd.prio});
+    stage(REG_CMD_SLOT, {cmd.retire_en, 4'h0, cmd.retire_slot, 5'h0, cmd.slot});
+    stage(REG_CMD_PROF, {2'b00, cmd.profile.dst_prefix, 2'b00, cmd.profile.src_prefix, 3'b000,
+                         cmd.profile.field_en});
+    stage(REG_CMD_SEED, cmd.profile.seed);
+    for (int word = 0; word < KEY_WORDS; word++) begin
+      stage(REG_CMD_KEY0 + ADDR_W'(4 * word), cmd.key[32*word+:32]);
+      stage(REG_CMD_MASK0 + ADDR_W'(4 * word), cmd.mask[32*word+:32]);
+    end
+    for (int word = 0; word < ACT_WORDS; word++) begin
+      logic [31:0] value;
+      value = '0;
+      for (int bit_idx = 0; bit_idx < 32; bit_idx++) begin
+        if (32 * word + bit_idx < ACTION_W) value[bit_idx] = action[32*word+bit_idx];
+      end
+      stage(REG_CMD_ACT0 + ADDR_W'(4 * word), value);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Commands
+  // ---------------------------------------------------------------------------
+  // One process stages and rings every command. The model takes a command
+  // once its doorbell is answered OKAY, so a refused doorbell leaves it
+  // untouched.
+  initial begin
+    forever begin
+      inv_cmd_rec rec;
+      logic [1:0] resp;
+      longint accepted;
+      longint done;
+      @(posedge clk_i);
+      while (command_queue.size() != 0) begin
+        rec = command_queue[0];
+        // keep the command FIFO from filling, unless a refusal is wanted
+        while (rec.expect_ok && outstanding.size() >= MAX_OUTSTANDING) @(posedge clk_i);
+        stage_command(rec.cmd);
+        rec.doorbell_cycle = cycle_i;
+        u_master.write_timed(REG_DOORBELL, 32'h1, resp, accepted, done);
+        rec.accept_cycle = accepted;
+        if (resp == RESP_OKAY) begin
+          rec.expected = model.apply(rec.cmd);
+          rec.version  = model.version;
+          outstanding.push_back(rec);
+          history.push_back(rec);
+        end
+        void'(command_queue.pop_front());
+        rec.doorbell_resp = resp;
+        rec.rung = 1'b1;
+        if (resp != RESP_OKAY) begin
+          rec.finished = 1'b1;
+          if (rec.expect_ok) begin
+            error($sformatf("doorbell of %s refused, response %0d", rec.cmd.opcode.name(), resp));
+          end
+        end
+      end
+    end
+  end
+
+  function automatic inv_cmd_rec queue_command(input inv_cmd_t command, input bit expect_ok);
+    inv_cmd_t cmd;
+    inv_cmd_rec rec;
+    cmd = command;
+    cmd.tag = next_tag;
+    next_tag++;
+    rec = new(cmd);
+    rec.expect_ok = expect_ok;
+    command_queue.push_back(rec);
+    return rec;
+  endfunction
+
+  // a doorbell that may be refused
+  task automatic issue(input inv_cmd_t command, output inv_cmd_rec rec, output logic [1:0] resp);
+    rec = queue_command(command, 1'b0);
+    wait (rec.rung);
+    resp = rec.doorbell_resp;
+  endtask
+
+  task automatic send(input inv_cmd_t command, output inv_cmd_rec rec);
+    rec = queue_command(command, 1'b1);
+    wait (rec.rung);
+  endtask
+
+  task automatic wait_done(input inv_cmd_rec rec, input longint limit);
+    if (limit < rec.limit) rec.limit = limit;
+    wait (rec.finished);
+  endtask
+
+  task automatic run(input inv_cmd_t command, output inv_cmd_rec rec);
+    rec = queue_command(command, 1'b1);
+    wait (rec.finished);
+  endtask
+
+  // run and require one status
+  task automatic run_expect(input inv_cmd_t command, input inv_status_e status,
+                            output inv_cmd_rec rec);
+    run(command, rec);
+    checks++;
+    if (rec.status != status) begin
+      error($sformatf("%s tag %h: status %s, %s wanted", command.opcode.name(), rec.cmd.tag,
+                      rec.status.name(), status.name()));
+    end
+  endtask
+
+  task automatic wait_all(input longint limit);
+    longint start;
+    start = cycle_i;
+    while (outstanding.size() != 0 || command_queue.size() != 0) begin
+      @(posedge clk_i);
+      if (cycle_i - start > limit) begin
+        error($sformatf("%0d commands not complete after %0d cycles", outstanding.size(), limit));
+        return;
+      end
+    end
+  endtask
+
+  // the oldest command waits at most its limit
+  always @(posedge clk_i) begin
+    if (outstanding.size() != 0) begin
+      inv_cmd_rec rec;
+      rec = outstanding[0];
+      if (!rec.timed_out && cycle_i - rec.doorbell_cycle > rec.limit) begin
+        rec.timed_out = 1'b1;
+        rec.finished  = 1'b1;
+        error($sformatf("%s tag %h not complete after %0d cycles", rec.cmd.opcode.name(),
+                        rec.cmd.tag, rec.limit));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Completion poller
+  // ---------------------------------------------------------------------------
+  task automatic take_completion(input logic [31:0] head, input longint done);
+    inv_cmd_rec rec;
+    inv_status_e status;
+    logic [31:0] low;
+    logic [31:0] high;
+    status = inv_status_e'(head[11:8]);
+    if (outstanding.size() == 0) begin
+      error($sformatf("completion %h without a command", head));
+      reg_write(REG_CPL_POP, 32'h1);
+      return;
+    end
+    rec = outstanding[0];
+    rec.status     = status;
+    rec.done_cycle = done;
+    check(head[31:16] == rec.cmd.tag && head[7:4] == rec.cmd.opcode,
+          $sformatf("completion %h for %s tag %h", head, rec.cmd.opcode.name(), rec.cmd.tag));
+    check(rec.expected.allowed[status], $sformatf("%s tag %h: status %s not allowed (%s expected)",
+                                                rec.cmd.opcode.name(), rec.cmd.tag,
+                                                status.name(), rec.expected.likely.name()));
+    reg_read(REG_CPL_DATA0_L, low);
+    reg_read(REG_CPL_DATA0_H, high);
+    rec.data0 = {high, low};
+    reg_read(REG_CPL_DATA1_L, low);
+    reg_read(REG_CPL_DATA1_H, high);
+    rec.data1 = {high, low};
+    if (!(rec.cmd.opcode == CMD_STATS_READ && status == ST_OK)) begin
+      check(rec.data0 == 0 && rec.data1 == 0,
+            $sformatf("%s tag %h: data %0d %0d, zero expected", rec.cmd.opcode.name(),
+                      rec.cmd.tag, rec.data0, rec.data1));
+    end
+    if (rec.cmd.opcode == CMD_EXACT_INSERT) begin
+      if (status == ST_FULL) model.refuse_insert(rec.version);
+      else model.settle_insert(rec.version);
+    end
+    reg_write(REG_CPL_POP, 32'h1);
+    void'(outstanding.pop_front());
+    rec.done = 1'b1;
+    rec.finished = 1'b1;
+  endtask
+
+  initial begin
+    forever begin
+      @(posedge clk_i);
+      if (poll_enable && outstanding.size() != 0) begin
+        logic [31:0] head;
+        longint done;
+        reg_read_timed(REG_CPL_HEAD, head, done);
+        if (head[0] && poll_enable) take_completion(head, done);
+        else repeat (poll_gap) @(posedge clk_i);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Counters
+  // ---------------------------------------------------------------------------
+  task automatic read_counters(input int unsigned port, output logic [31:0] values[NUM_COUNTERS]);
+    for (int idx = 0; idx < NUM_COUNTERS; idx++) begin
+      reg_read(REG_CNT_BASE + ADDR_W'(port) * REG_CNT_STRIDE + ADDR_W'(4 * idx), values[idx]);
+    end
+  endtask
+
+endmodule

@@ -1,0 +1,1400 @@
+// =============================================================================
+// inv_model_pkg.sv : transaction-level reference model
+// =============================================================================
+
+package inv_model_pkg;
+
+  import inv_pkg::*;
+
+  // ===========================================================================
+  // Basic types
+  // ===========================================================================
+
+  typedef bit [7:0] byte_q_t[$];
+
+  localparam int unsigned VER_LIVE = 32'hFFFF_FFFF;
+
+  localparam logic [15:0] TPID_CTAG    = 16'h8100;
+  localparam logic [15:0] TPID_STAG    = 16'h88A8;
+  localparam logic [15:0] ETYPE_IPV4   = 16'h0800;
+  localparam logic [7:0]  PROTO_ICMP   = 8'd1;
+  localparam logic [7:0]  PROTO_TCP    = 8'd6;
+  localparam logic [7:0]  PROTO_UDP    = 8'd17;
+  localparam int unsigned MAX_TAGS     = 2;
+  localparam int unsigned EXC_BYTES    = 128;
+  localparam int unsigned WIRE_EXTRA   = 24;
+
+  // ===========================================================================
+  // Random numbers on a fixed seed
+  // ===========================================================================
+
+  // xorshift32, so every stream is reproducible whatever the thread order
+  class inv_rng;
+    bit [31:0] state;
+
+    function new(bit [31:0] seed);
+      state = (seed == 0) ? 32'h1234_5678 : seed;
+    endfunction
+
+    function bit [31:0] next();
+      state ^= state << 13;
+      state ^= state >> 17;
+      state ^= state << 5;
+      return state;
+    endfunction
+
+    // value in [0, limit)
+    function int unsigned below(int unsigned limit);
+      if (limit == 0) return 0;
+      return next() % limit;
+    endfunction
+
+    function int unsigned range(int unsigned low, int unsigned high);
+      return low + below(high - low + 1);
+    endfunction
+
+    function bit chance(int unsigned percent);
+      return below(100) < percent;
+    endfunction
+
+    function bit [255:0] wide();
+      bit [255:0] value;
+      for (int word = 0; word < 8; word++) value[word*32+:32] = next();
+      return value;
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Byte helpers
+  // ===========================================================================
+
+  function automatic bit [15:0] get16(const ref byte_q_t data, input int offset);
+    return {data[offset], data[offset+1]};
+  endfunction
+
+  function automatic bit [31:0] get32(const ref byte_q_t data, input int offset);
+    return {data[offset], data[offset+1], data[offset+2], data[offset+3]};
+  endfunction
+
+  function automatic bit [47:0] get48(const ref byte_q_t data, input int offset);
+    return {data[offset], data[offset+1], data[offset+2], data[offset+3], data[offset+4],
+            data[offset+5]};
+  endfunction
+
+  function automatic void put16(ref byte_q_t data, input int offset, input bit [15:0] value);
+    data[offset]   = value[15:8];
+    data[offset+1] = value[7:0];
+  endfunction
+
+  function automatic void put32(ref byte_q_t data, input int offset, input bit [31:0] value);
+    for (int idx = 0; idx < 4; idx++) data[offset+idx] = value[31-8*idx-:8];
+  endfunction
+
+  function automatic void put48(ref byte_q_t data, input int offset, input bit [47:0] value);
+    for (int idx = 0; idx < 6; idx++) data[offset+idx] = value[47-8*idx-:8];
+  endfunction
+
+  function automatic string hex_bytes(input byte_q_t data, input int offset, input int count);
+
+    /* verilator no_inline_task */
+    string text;
+    text = "";
+    for (int idx = offset; idx < offset + count && idx < data.size(); idx++) begin
+      text = {text, $sformatf("%02x", data[idx])};
+    end
+    return text;
+  endfunction
+
+  // first index where two byte queues differ, -1 if equal
+  function automatic int first_difference(input byte_q_t left, input byte_q_t right);
+    /* verilator no_inline_task */
+    int count;
+    count = (left.size() < right.size()) ? left.size() : right.size();
+    for (int idx = 0; idx < count; idx++) begin
+      if (left[idx] != right[idx]) return idx;
+    end
+    if (left.size() != right.size()) return count;
+    return -1;
+  endfunction
+
+  // ===========================================================================
+  // Internet checksum
+  // ===========================================================================
+
+  function automatic bit [31:0] sum_add(input bit [31:0] sum, input bit [15:0] word);
+    bit [31:0] total;
+    total = sum + 32'(word);
+    return {16'h0, total[15:0]} + {16'h0, total[31:16]};
+  endfunction
+
+  function automatic bit [15:0] sum_fold(input bit [31:0] sum);
+    bit [31:0] total;
+    total = sum;
+    while (total[31:16] != 0) total = {16'h0, total[15:0]} + {16'h0, total[31:16]};
+    return total[15:0];
+  endfunction
+
+  // ones' complement sum of a byte range, odd length padded with zero
+  function automatic bit [31:0] sum_bytes(const ref byte_q_t data, input int offset,
+                                          input int count, input bit [31:0] sum);
+    bit [31:0] acc;
+    acc = sum;
+    for (int idx = 0; idx < count; idx += 2) begin
+      if (idx + 1 < count) acc = sum_add(acc, {data[offset+idx], data[offset+idx+1]});
+      else acc = sum_add(acc, {data[offset+idx], 8'h00});
+    end
+    return acc;
+  endfunction
+
+  function automatic bit [15:0] ipv4_header_checksum(const ref byte_q_t data, input int ip_offset,
+                                                     input int header_bytes);
+    bit [31:0] acc;
+    acc = 0;
+    for (int idx = 0; idx < header_bytes; idx += 2) begin
+      if (idx != 10) acc = sum_add(acc, {data[ip_offset+idx], data[ip_offset+idx+1]});
+    end
+    return ~sum_fold(acc);
+  endfunction
+
+  // TCP or UDP checksum over the pseudo header and the whole segment
+  function automatic bit [15:0] l4_checksum(const ref byte_q_t data, input int ip_offset,
+                                            input int l4_offset, input int l4_bytes,
+                                            input int check_offset);
+    bit [31:0] acc;
+    acc = 0;
+    acc = sum_bytes(data, ip_offset + 12, 8, acc);
+    acc = sum_add(acc, {8'h00, data[ip_offset+9]});
+    acc = sum_add(acc, 16'(l4_bytes));
+    for (int idx = 0; idx < l4_bytes; idx += 2) begin
+      bit [15:0] word;
+      if (idx + 1 < l4_bytes) word = {data[l4_offset+idx], data[l4_offset+idx+1]};
+      else word = {data[l4_offset+idx], 8'h00};
+      if (l4_offset + idx != check_offset) acc = sum_add(acc, word);
+    end
+    return ~sum_fold(acc);
+  endfunction
+
+  // incremental update of a checksum field for one changed word
+  function automatic bit [15:0] checksum_update(input bit [15:0] check, input bit [15:0] old_word,
+                                                input bit [15:0] new_word);
+    bit [31:0] acc;
+    acc = {16'h0, ~check};
+    acc = sum_add(acc, ~old_word);
+    acc = sum_add(acc, new_word);
+    return ~sum_fold(acc);
+  endfunction
+
+  // ===========================================================================
+  // Parser
+  // ===========================================================================
+
+  typedef struct {
+    inv_key_t key;
+    int       tags;
+    int       l3_offset;
+    bit       ipv4;          // IPv4 header accepted by the parser
+    int       ip_header_bytes;
+    int       ip_total_len;
+    bit       first_fragment;
+    bit       l4_ports;      // TCP or UDP header present in this frame
+    bit       icmp;
+    int       l4_offset;
+  } inv_parse_t;
+
+  function automatic inv_parse_t parse_frame(input byte_q_t data, input int unsigned port);
+
+    /* verilator no_inline_task */
+    inv_parse_t result;
+    logic [15:0] ether_type;
+    int offset;
+    int length;
+    int header_bytes;
+    int required;
+
+    result.key             = '0;
+    result.tags            = 0;
+    result.l3_offset       = 0;
+    result.ipv4            = 1'b0;
+    result.ip_header_bytes = 0;
+    result.ip_total_len    = 0;
+    result.first_fragment  = 1'b0;
+    result.l4_ports        = 1'b0;
+    result.icmp            = 1'b0;
+    result.l4_offset       = 0;
+    result.key.in_port     = 16'(port);
+    length = data.size();
+    if (length < 14) return result;
+
+    result.key.eth_dst = get48(data, 0);
+    result.key.eth_src = get48(data, 6);
+    ether_type = get16(data, 12);
+    offset = 14;
+
+    // VLAN tags
+    while ((ether_type == TPID_CTAG || ether_type == TPID_STAG) && result.tags < MAX_TAGS &&
+           offset + 4 <= length) begin
+      if (result.tags == 0) begin
+        result.key.vlan_pcp = data[offset][7:5];
+        result.key.vlan_id  = {data[offset][3:0], data[offset+1]};
+        result.key.flags.vlan_tagged = 1'b1;
+      end
+      ether_type = get16(data, offset + 2);
+      offset += 4;
+      result.tags++;
+    end
+    result.key.eth_type = ether_type;
+    result.l3_offset = offset;
+    if (ether_type != ETYPE_IPV4) return result;
+
+    // IPv4 header, total length and checksum unchecked
+    if (offset >= length) begin
+      result.key.flags.header_malformed = 1'b1;
+      return result;
+    end
+    header_bytes = 4 * int'(data[offset][3:0]);
+    if (data[offset][7:4] != 4'd4 || header_bytes < 20 || offset + header_bytes > length) begin
+      result.key.flags.header_malformed = 1'b1;
+      return result;
+    end
+    result.ipv4            = 1'b1;
+    result.ip_header_bytes = header_bytes;
+    result.ip_total_len    = int'(get16(data, offset + 2));
+    result.key.ip_tos      = data[offset+1][7:2];
+    result.key.ip_proto    = data[offset+9];
+    result.key.ip_src      = get32(data, offset + 12);
+    result.key.ip_dst      = get32(data, offset + 16);
+    result.key.flags.ip_fragment = data[offset+6][5] || ({data[offset+6][4:0], data[offset+7]} != 0);
+    result.first_fragment  = ({data[offset+6][4:0], data[offset+7]} == 0);
+    result.l4_offset       = offset + header_bytes;
+    if (!result.first_fragment) return result;
+
+    // L4 ports, ICMP type and code
+    if (result.key.ip_proto == PROTO_TCP) required = 20;
+    else if (result.key.ip_proto == PROTO_UDP) required = 8;
+    else if (result.key.ip_proto == PROTO_ICMP) required = 4;
+    else required = 0;
+    if (required == 0) return result;
+    if (result.l4_offset + required > length) begin
+      result.key.flags.header_malformed = 1'b1;
+      return result;
+    end
+    if (result.key.ip_proto == PROTO_ICMP) begin
+      result.icmp       = 1'b1;
+      result.key.l4_src = 16'(data[result.l4_offset]);
+      result.key.l4_dst = 16'(data[result.l4_offset+1]);
+    end else begin
+      result.l4_ports   = 1'b1;
+      result.key.l4_src = get16(data, result.l4_offset);
+      result.key.l4_dst = get16(data, result.l4_offset + 2);
+    end
+    return result;
+  endfunction
+
+  // ===========================================================================
+  // Ingress disposition
+  // ===========================================================================
+
+  function automatic inv_in_drop_e ingress_drop(input int unsigned length, input bit mac_error);
+
+    /* verilator no_inline_task */
+    if (length > MAX_FRAME_BYTES) return DROP_OVERSIZE;
+    if (mac_error) return DROP_MAC_ERR;
+    if (length < MIN_FRAME_BYTES) return DROP_RUNT;
+    return DROP_NONE;
+  endfunction
+
+  // ===========================================================================
+  // Header editor
+  // ===========================================================================
+
+  // offset of the L4 checksum the port and address edits update, -1 for none
+  function automatic int l4_check_offset(const ref inv_parse_t parsed, const ref byte_q_t data);
+    if (!parsed.l4_ports || parsed.key.flags.header_malformed) return -1;
+    if (parsed.key.ip_proto == PROTO_TCP) return parsed.l4_offset + 16;
+    // a received UDP checksum of zero means none and stays zero
+    if (get16(data, parsed.l4_offset + 6) == 16'h0000) return -1;
+    return parsed.l4_offset + 6;
+  endfunction
+
+  // rewrite one 16-bit word and update the checksums that cover it
+  function automatic void edit_word(ref byte_q_t data, input int offset, input bit [15:0] value,
+                                    input int ip_check_at, input int l4_check_at);
+    bit [15:0] old_word;
+    old_word = get16(data, offset);
+    if (ip_check_at >= 0) begin
+      put16(data, ip_check_at, checksum_update(get16(data, ip_check_at), old_word, value));
+    end
+    if (l4_check_at >= 0) begin
+      put16(data, l4_check_at, checksum_update(get16(data, l4_check_at), old_word, value));
+    end
+    put16(data, offset, value);
+  endfunction
+
+  function automatic bit ttl_expires(input byte_q_t data, input inv_parse_t parsed,
+                                     input inv_action_t action);
+
+    /* verilator no_inline_task */
+    return action.dec_ttl && parsed.ipv4 && !parsed.key.flags.header_malformed &&
+        data[parsed.l3_offset+8] <= 8'd1;
+  endfunction
+
+  // field rewrites on the received frame, then the VLAN operation
+  function automatic byte_q_t edit_frame(input byte_q_t data, input inv_parse_t parsed,
+                                         input inv_action_t action);
+    /* verilator no_inline_task */
+    byte_q_t out;
+    int ip;
+    int l4;
+    int l4_check;
+    out = data;
+    ip = parsed.l3_offset;
+    l4 = parsed.l4_offset;
+
+    // IPv4 and L4
+    if (parsed.ipv4 && !parsed.key.flags.header_malformed) begin
+      l4_check = l4_check_offset(parsed, data);
+      if (action.dec_ttl && out[ip+8] > 8'd1) begin
+        edit_word(out, ip + 8, {out[ip+8] - 8'd1, out[ip+9]}, ip + 10, -1);
+      end
+      if (action.set_dscp) begin
+        edit_word(out, ip, {out[ip], action.dscp, out[ip+1][1:0]}, ip + 10, -1);
+      end
+      if (action.set_ip_src) begin
+        edit_word(out, ip + 12, action.ip_src[31:16], ip + 10, l4_check);
+        edit_word(out, ip + 14, action.ip_src[15:0], ip + 10, l4_check);
+      end
+      if (action.set_ip_dst) begin
+        edit_word(out, ip + 16, action.ip_dst[31:16], ip + 10, l4_check);
+        edit_word(out, ip + 18, action.ip_dst[15:0], ip + 10, l4_check);
+      end
+      if (parsed.l4_ports) begin
+        if (action.set_l4_src) edit_word(out, l4, action.l4_src, -1, l4_check);
+        if (action.set_l4_dst) edit_word(out, l4 + 2, action.l4_dst, -1, l4_check);
+      end
+      if (l4_check >= 0 && parsed.key.ip_proto == PROTO_UDP && get16(out, l4_check) == 16'h0) begin
+        put16(out, l4_check, 16'hFFFF);
+      end
+    end
+
+    // Ethernet
+    if (action.set_eth_dst) put48(out, 0, action.eth_dst);
+    if (action.set_eth_src) put48(out, 6, action.eth_src);
+
+    // VLAN
+    case (action.vlan_op)
+      VLAN_SET: begin
+        if (parsed.key.flags.vlan_tagged) put16(out, 14, action.vlan_tci);
+      end
+      VLAN_PUSH: begin
+        out.insert(12, TPID_CTAG[15:8]);
+        out.insert(13, TPID_CTAG[7:0]);
+        out.insert(14, action.vlan_tci[15:8]);
+        out.insert(15, action.vlan_tci[7:0]);
+      end
+      VLAN_POP: begin
+        if (parsed.key.flags.vlan_tagged) begin
+          for (int idx = 0; idx < 4; idx++) out.delete(12);
+        end
+      end
+      default: ;
+    endcase
+    return out;
+  endfunction
+
+  // ===========================================================================
+  // Rule tables
+  // ===========================================================================
+
+  // counters of one installed rule, shared by its versions across modifies
+  class inv_counter;
+    longint unsigned packets_low;
+    longint unsigned packets_high;
+    longint unsigned bytes_low;
+    longint unsigned bytes_high;
+
+    function void count(int unsigned bytes, bit certain);
+      packets_high++;
+      bytes_high += bytes;
+      if (certain) begin
+        packets_low++;
+        bytes_low += bytes;
+      end
+    endfunction
+
+    function void clear();
+      packets_low  = 0;
+      packets_high = 0;
+      bytes_low    = 0;
+      bytes_high   = 0;
+    endfunction
+
+    function bit exact();
+      return packets_low == packets_high && bytes_low == bytes_high;
+    endfunction
+  endclass
+
+  // one version of a rule, live for versions add_ver <= v < del_ver
+  class inv_rule;
+    int unsigned          add_ver;
+    int unsigned          del_ver;
+    int                   unit;      // bank, or -1 for the ternary unit
+    int                   slot;
+    logic [RULE_ID_W-1:0] rule_id;
+    logic [PRIO_W-1:0]    prio;
+    inv_action_t          action;
+    logic [TIMEOUT_W-1:0] timeout;
+    inv_key_t             value;
+    inv_key_t             mask;
+    inv_counter           counter;
+
+    function bit live_at(int unsigned version);
+      return add_ver <= version && version < del_ver;
+    endfunction
+
+    function bit same_outcome(inv_rule other);
+      if (other == null) return 1'b0;
+      return rule_id == other.rule_id && prio == other.prio && action == other.action;
+    endfunction
+
+    function string describe();
+      if (unit < 0) return $sformatf("tcam slot %0d rule %0d prio %0d", slot, rule_id, prio);
+      return $sformatf("bank %0d rule %0d prio %0d", unit, rule_id, prio);
+    endfunction
+  endclass
+
+  // expected completion of a command: the statuses the specification allows
+  typedef struct {
+    bit [15:0]   allowed;    // one bit per inv_status_e value
+    inv_status_e likely;
+    bit          has_data;
+    longint unsigned data0;
+    longint unsigned data1;
+  } inv_expect_t;
+
+  class inv_model;
+    int unsigned num_banks;
+    int unsigned bank_entries;
+    int unsigned tcam_entries;
+    int unsigned rule_ids;
+    // occupancy of a bank at which a FULL completion becomes acceptable
+    int unsigned full_percent;
+
+    int unsigned version;
+
+    inv_profile_t profile_hist[int][$];
+    int unsigned  profile_ver[int][$];
+    inv_rule      exact_tab[int][inv_key_t][$];
+    int unsigned  occupancy[int];
+    inv_rule      tcam_tab[int][$];
+    inv_counter   counters[int];
+
+    // insert applied at a version, so a refused insert can be undone
+    inv_rule      pending_insert[int];
+
+    function new(int unsigned banks, int unsigned entries, int unsigned ternary);
+      inv_profile_t empty;
+      num_banks    = banks;
+      bank_entries = entries;
+      tcam_entries = ternary;
+      rule_ids     = banks * entries + ternary;
+      full_percent = 90;
+      version      = 0;
+      empty        = '0;
+      for (int bank = 0; bank < int'(banks); bank++) begin
+        profile_hist[bank].push_back(empty);
+        profile_ver[bank].push_back(0);
+        occupancy[bank] = 0;
+      end
+    endfunction
+
+    // ---------------------------------------------------------------------
+    // Queries
+    // ---------------------------------------------------------------------
+
+    function inv_profile_t profile_at(int bank, int unsigned at_ver);
+      inv_profile_t current;
+      current = profile_hist[bank][0];
+      for (int idx = 0; idx < profile_hist[bank].size(); idx++) begin
+        if (profile_ver[bank][idx] <= at_ver) current = profile_hist[bank][idx];
+      end
+      return current;
+    endfunction
+
+    function inv_key_t masked_key(int bank, inv_key_t key, int unsigned at_ver);
+      return key & profile_mask(profile_at(bank, at_ver));
+    endfunction
+
+    function inv_rule exact_find(int bank, inv_key_t masked, int unsigned at_ver);
+      if (!exact_tab.exists(bank)) return null;
+      if (!exact_tab[bank].exists(masked)) return null;
+      foreach (exact_tab[bank][masked][idx]) begin
+        if (exact_tab[bank][masked][idx].live_at(at_ver)) return exact_tab[bank][masked][idx];
+      end
+      return null;
+    endfunction
+
+    function inv_rule tcam_find(int slot, int unsigned at_ver);
+      if (!tcam_tab.exists(slot)) return null;
+      foreach (tcam_tab[slot][idx]) begin
+        if (tcam_tab[slot][idx].live_at(at_ver)) return tcam_tab[slot][idx];
+      end
+      return null;
+    endfunction
+
+    function bit tcam_match(inv_rule entry, inv_key_t key);
+      return ((key ^ entry.value) & entry.mask) == '0;
+    endfunction
+
+    // winning rule for a key at one version, null on a miss
+    function inv_rule lookup(inv_key_t key, int unsigned at_ver);
+      inv_rule best;
+      inv_rule entry;
+      best = null;
+      for (int bank = 0; bank < int'(num_banks); bank++) begin
+        entry = exact_find(bank, masked_key(bank, key, at_ver), at_ver);
+        if (entry != null && (best == null || entry.prio > best.prio)) best = entry;
+      end
+      foreach (tcam_tab[slot]) begin
+        entry = tcam_find(slot, at_ver);
+        if (entry != null && tcam_match(entry, key)) begin
+          if (best == null || entry.prio > best.prio) best = entry;
+        end
+      end
+      return best;
+    endfunction
+
+    // distinct outcomes over a range of versions; null stands for a miss
+    function void lookup_range(inv_key_t key, int unsigned low_ver, int unsigned high_ver,
+                               ref inv_rule outcomes[$], ref bit miss_possible);
+      inv_rule entry;
+      bit seen;
+      outcomes.delete();
+      miss_possible = 1'b0;
+      for (int unsigned at_ver = low_ver; at_ver <= high_ver; at_ver++) begin
+        entry = lookup(key, at_ver);
+        if (entry == null) begin
+          miss_possible = 1'b1;
+        end else begin
+          seen = 1'b0;
+          foreach (outcomes[idx]) if (outcomes[idx] == entry) seen = 1'b1;
+          if (!seen) outcomes.push_back(entry);
+        end
+        if (at_ver == VER_LIVE - 1) break;
+      end
+    endfunction
+
+    function int unsigned live_entries(int bank);
+      return occupancy[bank];
+    endfunction
+
+    function inv_counter counter_of(int unsigned rule_id);
+      if (!counters.exists(rule_id)) counters[rule_id] = new();
+      return counters[rule_id];
+    endfunction
+
+    // ---------------------------------------------------------------------
+    // Commands, applied in doorbell order
+    // ---------------------------------------------------------------------
+
+    function inv_expect_t expect_only(inv_status_e status);
+      inv_expect_t result;
+      result.allowed  = '0;
+      result.has_data = 1'b0;
+      result.data0    = 0;
+      result.data1    = 0;
+      result.allowed[status] = 1'b1;
+      result.likely = status;
+      return result;
+    endfunction
+
+    function inv_rule new_rule(inv_cmd_t cmd, int unit, int slot);
+      inv_rule entry;
+      entry = new();
+      entry.add_ver = version;
+      entry.del_ver = VER_LIVE;
+      entry.unit    = unit;
+      entry.slot    = slot;
+      entry.rule_id = cmd.rule_id;
+      entry.prio    = cmd.prio;
+      entry.action  = cmd.action;
+      entry.timeout = cmd.timeout;
+      return entry;
+    endfunction
+
+    // the new version of a modified rule keeps its key and counters
+    function inv_rule modified_rule(inv_rule old, inv_cmd_t cmd);
+      inv_rule entry;
+      entry = new();
+      entry.add_ver = version;
+      entry.del_ver = VER_LIVE;
+      entry.unit    = old.unit;
+      entry.slot    = old.slot;
+      entry.rule_id = old.rule_id;
+      entry.prio    = cmd.prio;
+      entry.action  = cmd.action;
+      entry.timeout = cmd.timeout;
+      entry.value   = old.value;
+      entry.mask    = old.mask;
+      entry.counter = old.counter;
+      old.del_ver   = version;
+      return entry;
+    endfunction
+
+    function inv_expect_t apply(inv_cmd_t cmd);
+      inv_expect_t result;
+      inv_rule entry;
+      inv_key_t masked;
+      int bank;
+      version++;
+      bank = int'(cmd.bank);
+      case (cmd.opcode)
+        CMD_EXACT_INSERT, CMD_EXACT_DELETE, CMD_EXACT_MODIFY: begin
+          if (cmd.bank >= num_banks) return expect_only(ST_BAD_ARG);
+          if (cmd.opcode == CMD_EXACT_INSERT && cmd.rule_id >= rule_ids) begin
+            return expect_only(ST_BAD_ARG);
+          end
+          masked = masked_key(bank, cmd.key, version);
+          entry = exact_find(bank, masked, version);
+          if (cmd.opcode == CMD_EXACT_INSERT) begin
+            if (entry != null) return expect_only(ST_EXISTS);
+            result = expect_only(ST_OK);
+            if (occupancy[bank] * 100 >= full_percent * bank_entries) begin
+              result.allowed[ST_FULL] = 1'b1;
+            end
+            entry = new_rule(cmd, bank, 0);
+            entry.value = masked;
+            entry.mask  = profile_mask(profile_at(bank, version));
+            entry.counter = new();
+            counters[cmd.rule_id] = entry.counter;
+            exact_tab[bank][masked].push_back(entry);
+            occupancy[bank]++;
+            pending_insert[version] = entry;
+            return result;
+          end
+          if (entry == null) return expect_only(ST_NOT_FOUND);
+          if (cmd.opcode == CMD_EXACT_DELETE) begin
+            entry.del_ver = version;
+            occupancy[bank]--;
+          end else begin
+            exact_tab[bank][masked].push_back(modified_rule(entry, cmd));
+          end
+          return expect_only(ST_OK);
+        end
+
+        CMD_TCAM_WRITE: begin
+          if (cmd.slot >= tcam_entries || cmd.rule_id >= rule_ids ||
+              (cmd.retire_en && (cmd.retire_slot >= tcam_entries ||
+                                 cmd.retire_slot == cmd.slot))) begin
+            return expect_only(ST_BAD_ARG);
+          end
+          if (tcam_find(int'(cmd.slot), version) != null) return expect_only(ST_BUSY);
+          entry = new_rule(cmd, -1, int'(cmd.slot));
+          entry.value   = cmd.key;
+          entry.mask    = inv_key_t'(cmd.mask);
+          entry.counter = new();
+          counters[cmd.rule_id] = entry.counter;
+          tcam_tab[int'(cmd.slot)].push_back(entry);
+          if (cmd.retire_en) begin
+            inv_rule retired;
+            retired = tcam_find(int'(cmd.retire_slot), version - 1);
+            if (retired != null && retired != entry) retired.del_ver = version;
+          end
+          return expect_only(ST_OK);
+        end
+
+        CMD_TCAM_MODIFY, CMD_TCAM_DELETE: begin
+          if (cmd.slot >= tcam_entries) return expect_only(ST_BAD_ARG);
+          entry = tcam_find(int'(cmd.slot), version);
+          if (entry == null) return expect_only(ST_NOT_FOUND);
+          if (cmd.opcode == CMD_TCAM_DELETE) entry.del_ver = version;
+          else tcam_tab[int'(cmd.slot)].push_back(modified_rule(entry, cmd));
+          return expect_only(ST_OK);
+        end
+
+        CMD_PROFILE_SET: begin
+          if (cmd.bank >= num_banks || cmd.profile.src_prefix > 32 ||
+              cmd.profile.dst_prefix > 32) begin
+            return expect_only(ST_BAD_ARG);
+          end
+          if (occupancy[bank] != 0) return expect_only(ST_BUSY);
+          profile_hist[bank].push_back(cmd.profile);
+          profile_ver[bank].push_back(version);
+          return expect_only(ST_OK);
+        end
+
+        CMD_STATS_READ: begin
+          inv_counter counter;
+          if (cmd.rule_id >= rule_ids) return expect_only(ST_BAD_ARG);
+          result = expect_only(ST_OK);
+          result.has_data = 1'b1;
+          counter = counter_of(cmd.rule_id);
+          result.data0 = counter.packets_low;
+          result.data1 = counter.bytes_low;
+          if (cmd.clear) counter.clear();
+          return result;
+        end
+
+        default: return expect_only(ST_BAD_ARG);
+      endcase
+    endfunction
+
+    // an insert the design refused with FULL leaves the tables unchanged
+    function void refuse_insert(int unsigned at_ver);
+      inv_rule entry;
+      if (!pending_insert.exists(at_ver)) return;
+      entry = pending_insert[at_ver];
+      entry.del_ver = entry.add_ver;
+      occupancy[entry.unit]--;
+      pending_insert.delete(at_ver);
+    endfunction
+
+    function void settle_insert(int unsigned at_ver);
+      if (pending_insert.exists(at_ver)) pending_insert.delete(at_ver);
+    endfunction
+
+    // drop versions that no frame can still look up
+    function void prune(int unsigned oldest_ver);
+      foreach (exact_tab[bank]) begin
+        foreach (exact_tab[bank][masked]) begin
+          for (int idx = exact_tab[bank][masked].size() - 1; idx >= 0; idx--) begin
+            if (exact_tab[bank][masked][idx].del_ver <= oldest_ver) begin
+              exact_tab[bank][masked].delete(idx);
+            end
+          end
+        end
+      end
+      foreach (tcam_tab[slot]) begin
+        for (int idx = tcam_tab[slot].size() - 1; idx >= 0; idx--) begin
+          if (tcam_tab[slot][idx].del_ver <= oldest_ver) tcam_tab[slot].delete(idx);
+        end
+      end
+    endfunction
+  endclass
+
+  // one AXI4-Lite access handed to the bus-functional model
+  class inv_bus_req;
+    bit          write;
+    logic [11:0] addr;
+    logic [31:0] data;
+    logic [1:0]  resp;
+    longint      accepted;
+    longint      done;
+    bit          finished;
+
+    function new(bit is_write, logic [11:0] address, logic [31:0] value);
+      write    = is_write;
+      addr     = address;
+      data     = value;
+      resp     = 2'b00;
+      accepted = -1;
+      done     = -1;
+      finished = 1'b0;
+    endfunction
+  endclass
+
+  // command as issued by the host and its completion
+  class inv_cmd_rec;
+    inv_cmd_t        cmd;
+    inv_expect_t     expected;
+    int unsigned     version;     // model version the command creates
+    longint          doorbell_cycle;
+    longint          accept_cycle;
+    longint          done_cycle;  // completion read from CPL_HEAD
+    bit              done;
+    inv_status_e     status;
+    longint unsigned data0;
+    longint unsigned data1;
+    bit              rung;        // doorbell answered
+    logic [1:0]      doorbell_resp;
+    bit              expect_ok;   // a refused doorbell is an error
+    bit              finished;    // completed, refused or timed out
+    bit              timed_out;
+    longint          limit;       // cycles allowed from doorbell to completion
+
+    function new(inv_cmd_t command);
+      cmd            = command;
+      version        = 0;
+      doorbell_cycle = -1;
+      accept_cycle   = -1;
+      done_cycle     = -1;
+      done           = 1'b0;
+      status         = ST_OK;
+      data0          = 0;
+      data1          = 0;
+      rung           = 1'b0;
+      doorbell_resp  = 2'b00;
+      expect_ok      = 1'b1;
+      finished       = 1'b0;
+      timed_out      = 1'b0;
+      limit          = 200000;
+    endfunction
+
+    function longint latency();
+      return done_cycle - doorbell_cycle;
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Frames and outcomes
+  // ===========================================================================
+
+  typedef enum int {
+    FATE_FORWARD,
+    FATE_MISS_QUEUE,
+    FATE_DROP_ACTION,
+    FATE_DROP_TTL,
+    FATE_DROP_MISS,
+    FATE_TO_HOST
+  } inv_fate_e;
+
+  // what one classification result does to a frame
+  class inv_outcome;
+    inv_rule         rule;        // null on a miss
+    inv_fate_e       fate;
+    byte_q_t         data;        // forwarded frame
+    logic [QUEUE_W-1:0]  queue;
+    logic [TUSER_W-1:0]  tuser;
+    bit              record;      // an exception record is raised
+    inv_exc_reason_e reason;
+
+    function bit forwards();
+      return fate == FATE_FORWARD || fate == FATE_MISS_QUEUE || fate == FATE_TO_HOST;
+    endfunction
+
+    function string describe();
+      string text;
+      text = (rule == null) ? "miss" : rule.describe();
+      return $sformatf("%s fate %s queue %0d len %0d", text, fate.name(), queue, data.size());
+    endfunction
+  endclass
+
+  // per-port disposition settings from the register file
+  typedef struct {
+    bit                 miss_to_queue;
+    logic [QUEUE_W-1:0] miss_queue;
+  } inv_port_cfg_t;
+
+  function automatic inv_outcome frame_outcome(input byte_q_t data, input inv_parse_t parsed,
+                                               input inv_rule rule, input inv_port_cfg_t cfg);
+
+    /* verilator no_inline_task */
+    inv_outcome result;
+    result = new();
+    result.rule = rule;
+    if (rule == null) begin
+      result.tuser  = '0;
+      result.record = 1'b1;
+      result.reason = EXC_MISS;
+      if (cfg.miss_to_queue) begin
+        result.fate  = FATE_MISS_QUEUE;
+        result.data  = data;
+        result.queue = cfg.miss_queue;
+      end else begin
+        result.fate = FATE_DROP_MISS;
+      end
+      return result;
+    end
+    result.tuser = {1'b1, rule.rule_id};
+    if (rule.action.kind == ACT_DROP) begin
+      result.fate = FATE_DROP_ACTION;
+    end else if (ttl_expires(data, parsed, rule.action)) begin
+      result.fate   = FATE_DROP_TTL;
+      result.record = 1'b1;
+      result.reason = EXC_TTL;
+    end else begin
+      result.fate  = (rule.action.kind == ACT_TO_HOST) ? FATE_TO_HOST : FATE_FORWARD;
+      result.data  = edit_frame(data, parsed, rule.action);
+      result.queue = rule.action.queue;
+      if (rule.action.kind == ACT_TO_HOST) begin
+        result.record = 1'b1;
+        result.reason = EXC_TO_HOST;
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic inv_exc_hdr_t exc_header(input inv_outcome outcome, input int unsigned port,
+                                              input int unsigned length, input inv_key_t key);
+
+    /* verilator no_inline_task */
+    inv_exc_hdr_t header;
+    header         = '0;
+    header.reason  = outcome.reason;
+    header.port    = SRC_W'(port);
+    header.hit     = (outcome.rule != null);
+    header.rule_id = (outcome.rule != null) ? outcome.rule.rule_id : '0;
+    header.length  = LEN_W'(length);
+    header.key     = key;
+    return header;
+  endfunction
+
+  // exception record: header beat, then the first bytes of the frame
+  function automatic byte_q_t exc_record_bytes(input byte_q_t data, input inv_exc_hdr_t header);
+    /* verilator no_inline_task */
+    byte_q_t record;
+    logic [BEAT_W-1:0] beat;
+    int count;
+    beat = '0;
+    beat[$bits(inv_exc_hdr_t)-1:0] = header;
+    for (int idx = 0; idx < KEEP_W; idx++) record.push_back(beat[8*idx+:8]);
+    count = (data.size() < EXC_BYTES) ? data.size() : EXC_BYTES;
+    for (int idx = 0; idx < count; idx++) record.push_back(data[idx]);
+    return record;
+  endfunction
+
+  // frame seen at a port: stimulus and, once known, its timing
+  class inv_frame;
+    int unsigned id;
+    int unsigned port;
+    byte_q_t     data;
+    bit          mac_error;
+    bit          burst;       // start without line-rate spacing
+    int unsigned gap;         // extra idle cycles before the first beat
+    longint      not_before;  // cycle before which the first beat may not come
+    longint      first_cycle;
+    longint      last_cycle;
+    bit          sent;
+    bit          resync;         // may fall in the post-reset resynchronization
+    bit          may_not_ready;  // may arrive before the sweep ends
+
+    function new(int unsigned frame_id, int unsigned frame_port, byte_q_t bytes);
+      id          = frame_id;
+      port        = frame_port;
+      data        = bytes;
+      mac_error   = 1'b0;
+      burst       = 1'b0;
+      gap         = 0;
+      not_before  = -1;
+      first_cycle = -1;
+      last_cycle  = -1;
+      sent        = 1'b0;
+      resync      = 1'b0;
+      may_not_ready = 1'b0;
+    endfunction
+
+    function int unsigned beats();
+      return (data.size() + KEEP_W - 1) / KEEP_W;
+    endfunction
+  endclass
+
+  // key of the lookup variant and, once seen, its result
+  class inv_key_item;
+    inv_key_t             key;
+    logic [META_W-1:0]    meta;
+    logic [LEN_W-1:0]     length;
+    longint               accept_cycle;
+    longint               result_cycle;
+    logic                 hit;
+    logic [RULE_ID_W-1:0] rule_id;
+    logic [PRIO_W-1:0]    prio;
+    inv_action_t          action;
+
+    function new();
+      key          = '0;
+      meta         = '0;
+      length       = '0;
+      accept_cycle = -1;
+      result_cycle = -1;
+      hit          = 1'b0;
+      rule_id      = '0;
+      prio         = '0;
+      action       = '0;
+    endfunction
+  endclass
+
+  // exception record a frame may raise, one option per possible outcome
+  class inv_rec_expect;
+    inv_frame   frame;
+    inv_key_t   key;
+    inv_outcome options[$];
+    bit         required;
+  endclass
+
+  // frame leaving a stream
+  class inv_out_frame;
+    byte_q_t            data;
+    logic [QUEUE_W-1:0] tdest;
+    logic [TUSER_W-1:0] tuser;
+    longint             first_cycle;
+    longint             last_cycle;
+  endclass
+
+  // ===========================================================================
+  // Frame builder
+  // ===========================================================================
+
+  typedef struct {
+    bit [47:0] eth_dst;
+    bit [47:0] eth_src;
+    int        tags;          // 0, 1 or 2
+    bit [15:0] outer_tpid;
+    bit [15:0] outer_tci;
+    bit [15:0] inner_tci;
+    bit [15:0] ether_type;    // after the tags
+    bit        ipv4;
+    int        ip_options;    // bytes, multiple of 4, at most 40
+    bit [7:0]  tos;
+    bit [7:0]  ttl;
+    bit [7:0]  proto;
+    bit [31:0] ip_src;
+    bit [31:0] ip_dst;
+    bit        more_fragments;
+    bit [12:0] frag_offset;
+    bit [15:0] ip_id;
+    bit [15:0] l4_src;
+    bit [15:0] l4_dst;
+    bit        udp_zero_check;
+    int        length;        // whole frame, payload padded to reach it
+    bit [31:0] payload_seed;
+  } inv_frame_spec_t;
+
+  function automatic inv_frame_spec_t default_spec();
+
+    /* verilator no_inline_task */
+    inv_frame_spec_t spec;
+    spec = '{default: 0};
+    spec.eth_dst    = 48'h02_00_00_00_00_01;
+    spec.eth_src    = 48'h02_00_00_00_00_02;
+    spec.outer_tpid = TPID_CTAG;
+    spec.ether_type = ETYPE_IPV4;
+    spec.ipv4       = 1'b1;
+    spec.ttl        = 8'd64;
+    spec.proto      = PROTO_TCP;
+    spec.ip_src     = 32'h0A00_0001;
+    spec.ip_dst     = 32'h0A00_0002;
+    spec.l4_src     = 16'd1024;
+    spec.l4_dst     = 16'd80;
+    spec.length     = 64;
+    spec.payload_seed = 32'h5EED_0001;
+    return spec;
+  endfunction
+
+  // xorshift32 step for code that cannot hold an object
+  function automatic bit [31:0] next_random(ref bit [31:0] state);
+    state ^= state << 13;
+    state ^= state >> 17;
+    state ^= state << 5;
+    return state;
+  endfunction
+
+  // frame with consistent lengths and checksums; the IP datagram fills the
+  // frame, so no Ethernet padding follows it
+  function automatic byte_q_t build_frame(input inv_frame_spec_t spec);
+    /* verilator no_inline_task */
+    byte_q_t data;
+    bit [31:0] state;
+    int ip;
+    int l4;
+    int header_bytes;
+    int l4_header;
+    int total;
+    state = (spec.payload_seed == 0) ? 32'h1234_5678 : spec.payload_seed;
+
+    for (int idx = 0; idx < 12; idx++) data.push_back(8'h00);
+    put48(data, 0, spec.eth_dst);
+    put48(data, 6, spec.eth_src);
+    if (spec.tags >= 1) begin
+      data.push_back(spec.outer_tpid[15:8]);
+      data.push_back(spec.outer_tpid[7:0]);
+      data.push_back(spec.outer_tci[15:8]);
+      data.push_back(spec.outer_tci[7:0]);
+    end
+    if (spec.tags >= 2) begin
+      data.push_back(TPID_CTAG[15:8]);
+      data.push_back(TPID_CTAG[7:0]);
+      data.push_back(spec.inner_tci[15:8]);
+      data.push_back(spec.inner_tci[7:0]);
+    end
+    data.push_back(spec.ether_type[15:8]);
+    data.push_back(spec.ether_type[7:0]);
+    ip = data.size();
+
+    if (!spec.ipv4) begin
+      while (data.size() < spec.length) data.push_back(8'(next_random(state)));
+      return data;
+    end
+
+    header_bytes = 20 + spec.ip_options;
+    l4_header = (spec.frag_offset != 0) ? 0 :
+                (spec.proto == PROTO_TCP) ? 20 :
+                (spec.proto == PROTO_UDP) ? 8 :
+                (spec.proto == PROTO_ICMP) ? 8 : 0;
+    total = spec.length - ip;
+    if (total < header_bytes + l4_header) total = header_bytes + l4_header;
+    for (int idx = 0; idx < total; idx++) data.push_back(8'(next_random(state)));
+
+    data[ip]   = {4'd4, 4'(header_bytes / 4)};
+    data[ip+1] = spec.tos;
+    put16(data, ip + 2, 16'(total));
+    put16(data, ip + 4, spec.ip_id);
+    data[ip+6] = {2'b00, spec.more_fragments, spec.frag_offset[12:8]};
+    data[ip+7] = spec.frag_offset[7:0];
+    data[ip+8] = spec.ttl;
+    data[ip+9] = spec.proto;
+    put16(data, ip + 10, 16'h0);
+    put32(data, ip + 12, spec.ip_src);
+    put32(data, ip + 16, spec.ip_dst);
+    // options: NOP padding ended by End of Options
+    for (int idx = 0; idx < spec.ip_options; idx++) begin
+      data[ip+20+idx] = (idx == spec.ip_options - 1) ? 8'h00 : 8'h01;
+    end
+    put16(data, ip + 10, ipv4_header_checksum(data, ip, header_bytes));
+
+    l4 = ip + header_bytes;
+    if (l4_header == 0) return data;
+    if (spec.proto == PROTO_TCP) begin
+      put16(data, l4, spec.l4_src);
+      put16(data, l4 + 2, spec.l4_dst);
+      data[l4+12] = 8'h50;
+      data[l4+13] = 8'h18;
+      put16(data, l4 + 16, 16'h0);
+      put16(data, l4 + 18, 16'h0);
+      if (!spec.more_fragments) begin
+        put16(data, l4 + 16, l4_checksum(data, ip, l4, total - header_bytes, l4 + 16));
+      end
+    end else if (spec.proto == PROTO_UDP) begin
+      put16(data, l4, spec.l4_src);
+      put16(data, l4 + 2, spec.l4_dst);
+      put16(data, l4 + 4, 16'(total - header_bytes));
+      put16(data, l4 + 6, 16'h0);
+      if (!spec.udp_zero_check && !spec.more_fragments) begin
+        bit [15:0] check;
+        check = l4_checksum(data, ip, l4, total - header_bytes, l4 + 6);
+        put16(data, l4 + 6, (check == 16'h0) ? 16'hFFFF : check);
+      end else if (!spec.udp_zero_check) begin
+        put16(data, l4 + 6, 16'h1234);
+      end
+    end else begin
+      data[l4]   = spec.l4_src[7:0];
+      data[l4+1] = spec.l4_dst[7:0];
+      put16(data, l4 + 2, 16'h0);
+      put16(data, l4 + 2, ~sum_fold(sum_bytes(data, l4, total - header_bytes, 0)));
+    end
+    return data;
+  endfunction
+
+  // checksums of an output frame recomputed from scratch, as a capture tool
+  // would check them; 1 when every checksum present is right
+  function automatic bit checksums_ok(input byte_q_t data, output string why);
+    /* verilator no_inline_task */
+    inv_parse_t parsed;
+    int ip;
+    int segment;
+    why = "";
+    parsed = parse_frame(data, 0);
+    if (!parsed.ipv4) return 1'b1;
+    ip = parsed.l3_offset;
+    if (ipv4_header_checksum(data, ip, parsed.ip_header_bytes) != get16(data, ip + 10)) begin
+      why = "ipv4 header checksum";
+      return 1'b0;
+    end
+    if (parsed.key.flags.ip_fragment) return 1'b1;
+    segment = parsed.ip_total_len - parsed.ip_header_bytes;
+    if (parsed.key.ip_proto == PROTO_TCP && segment >= 20) begin
+      if (l4_checksum(data, ip, parsed.l4_offset, segment, parsed.l4_offset + 16) !=
+          get16(data, parsed.l4_offset + 16)) begin
+        why = "tcp checksum";
+        return 1'b0;
+      end
+    end
+    if (parsed.key.ip_proto == PROTO_UDP && segment >= 8 &&
+        get16(data, parsed.l4_offset + 6) != 16'h0) begin
+      bit [15:0] check;
+      check = l4_checksum(data, ip, parsed.l4_offset, segment, parsed.l4_offset + 6);
+      if (check == 16'h0) check = 16'hFFFF;
+      if (check != get16(data, parsed.l4_offset + 6)) begin
+        why = "udp checksum";
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+
+  function automatic inv_cmd_t blank_command(input inv_opcode_e opcode);
+    /* verilator no_inline_task */
+    inv_cmd_t cmd;
+    cmd = '0;
+    cmd.opcode = opcode;
+    return cmd;
+  endfunction
+
+  function automatic inv_action_t forward_action(input int unsigned queue);
+    /* verilator no_inline_task */
+    inv_action_t action;
+    action = '0;
+    action.kind  = ACT_FORWARD;
+    action.queue = QUEUE_W'(queue);
+    return action;
+  endfunction
+
+  function automatic inv_key_t field_mask(input logic [NUM_FIELDS-1:0] field_en,
+                                          input int unsigned src_prefix,
+                                          input int unsigned dst_prefix);
+    /* verilator no_inline_task */
+    inv_profile_t profile;
+    profile = '0;
+    profile.field_en   = field_en;
+    profile.src_prefix = 6'(src_prefix);
+    profile.dst_prefix = 6'(dst_prefix);
+    return profile_mask(profile);
+  endfunction
+
+  function automatic inv_key_t full_mask();
+    /* verilator no_inline_task */
+    return '1;
+  endfunction
+
+  // the profile of each bank in the top-level tests
+  function automatic inv_profile_t standard_profile(input int unsigned bank);
+    /* verilator no_inline_task */
+    inv_profile_t profile;
+    profile = '0;
+    profile.seed = 32'h9E37_79B9 * (bank + 1);
+    if (bank == 0) begin
+      profile.field_en[FLD_ETH_TYPE] = 1'b1;
+      profile.field_en[FLD_IP_SRC]   = 1'b1;
+      profile.field_en[FLD_IP_DST]   = 1'b1;
+      profile.field_en[FLD_IP_PROTO] = 1'b1;
+      profile.field_en[FLD_L4_SRC]   = 1'b1;
+      profile.field_en[FLD_L4_DST]   = 1'b1;
+      profile.src_prefix = 6'd32;
+      profile.dst_prefix = 6'd32;
+    end else if (bank == 1) begin
+      profile.field_en[FLD_IN_PORT] = 1'b1;
+      profile.field_en[FLD_IP_DST]  = 1'b1;
+      profile.dst_prefix = 6'd24;
+    end else if (bank == 2) begin
+      profile.field_en[FLD_ETH_DST] = 1'b1;
+      profile.field_en[FLD_VLAN_ID] = 1'b1;
+    end else if (bank == 3) begin
+      profile.field_en[FLD_IP_SRC]   = 1'b1;
+      profile.field_en[FLD_IP_PROTO] = 1'b1;
+      profile.src_prefix = 6'd16;
+    end else begin
+      profile.field_en[FLD_IP_DST] = 1'b1;
+      profile.field_en[FLD_L4_DST] = 1'b1;
+      profile.dst_prefix = 6'(8 + 2 * bank);
+    end
+    return profile;
+  endfunction
+
+  function automatic inv_key_t key_of(input inv_frame_spec_t spec, input int unsigned port);
+    /* verilator no_inline_task */
+    inv_parse_t parsed;
+    parsed = parse_frame(build_frame(spec), port);
+    return parsed.key;
+  endfunction
+
+  // random flows, actions, keys and masks on one seeded stream
+  class inv_stimulus;
+    inv_rng rng;
+
+    function new(bit [31:0] seed);
+      rng = new(seed);
+    endfunction
+
+    // a TCP or UDP flow with random addresses, ports and tags
+    function inv_frame_spec_t random_flow(int unsigned tag_percent);
+      inv_frame_spec_t spec;
+      spec = default_spec();
+      spec.eth_dst = {40'h02_00_00_00_10, 8'(rng.below(16))};
+      spec.eth_src = {16'h0200, rng.next()};
+      if (rng.chance(tag_percent)) begin
+        spec.tags = rng.chance(20) ? 2 : 1;
+        spec.outer_tpid = rng.chance(30) ? TPID_STAG : TPID_CTAG;
+        spec.outer_tci = {3'(rng.next()), 1'b0, 12'(rng.below(8) + 1)};
+        spec.inner_tci = 16'(rng.next());
+      end
+      spec.ip_src = {8'd10, 8'(rng.below(4)), 16'(rng.next())};
+      spec.ip_dst = {8'd10, 8'(4 + rng.below(4)), 8'(rng.below(4)), 8'(rng.next())};
+      spec.proto  = rng.chance(60) ? PROTO_TCP : PROTO_UDP;
+      spec.tos    = 8'(rng.next());
+      spec.ttl    = 8'(2 + rng.below(250));
+      spec.l4_src = 16'(rng.next());
+      spec.l4_dst = 16'(rng.below(1024));
+      return spec;
+    endfunction
+
+    // forward with a random set of rewrites, pushes only when allowed
+    function inv_action_t random_action(bit allow_push);
+      inv_action_t action;
+      action = forward_action(rng.below(256));
+      action.set_eth_src = rng.chance(20);
+      action.eth_src     = {16'h0200, rng.next()};
+      action.set_eth_dst = rng.chance(20);
+      action.eth_dst     = {16'h0200, rng.next()};
+      action.set_ip_src  = rng.chance(25);
+      action.ip_src      = rng.next();
+      action.set_ip_dst  = rng.chance(25);
+      action.ip_dst      = rng.next();
+      action.set_dscp    = rng.chance(20);
+      action.dscp        = 6'(rng.next());
+      action.set_l4_src  = rng.chance(20);
+      action.l4_src      = 16'(rng.next());
+      action.set_l4_dst  = rng.chance(20);
+      action.l4_dst      = 16'(rng.next());
+      action.dec_ttl     = rng.chance(25);
+      action.vlan_tci    = 16'(rng.next());
+      case (rng.below(allow_push ? 4 : 3))
+        0: action.vlan_op = VLAN_SET;
+        1: action.vlan_op = VLAN_POP;
+        2: action.vlan_op = VLAN_KEEP;
+        default: action.vlan_op = VLAN_PUSH;
+      endcase
+      return action;
+    endfunction
+
+    // any action word but the reserved kind
+    function inv_action_t any_action();
+      inv_action_t action;
+      action = inv_action_t'(rng.wide());
+      if (action.kind == 2'd3) action.kind = ACT_FORWARD;
+      return action;
+    endfunction
+
+    // keys of a small universe, so that random keys hit often
+    function inv_key_t random_key();
+      inv_key_t value;
+      value = '0;
+      value.in_port  = 16'(rng.below(4));
+      value.eth_src  = {40'h02_00_00_00_00, 8'(rng.below(8))};
+      value.eth_dst  = {40'h02_00_00_00_10, 8'(rng.below(8))};
+      value.eth_type = rng.chance(80) ? ETYPE_IPV4 : 16'h86DD;
+      value.vlan_id  = 12'(rng.below(4));
+      value.vlan_pcp = 3'(rng.next());
+      value.ip_src   = {8'd10, 8'(rng.below(4)), 8'(rng.below(4)), 8'(rng.below(16))};
+      value.ip_dst   = {8'd10, 8'(4 + rng.below(4)), 8'(rng.below(4)), 8'(rng.below(16))};
+      value.ip_proto = rng.chance(50) ? PROTO_TCP : PROTO_UDP;
+      value.ip_tos   = 6'(rng.below(4));
+      value.l4_src   = 16'(rng.below(16));
+      value.l4_dst   = 16'(rng.below(16));
+      value.flags    = 3'(rng.below(2));
+      return value;
+    endfunction
+
+    function inv_key_t random_mask();
+      logic [NUM_FIELDS-1:0] field_en;
+      field_en = '0;
+      case (rng.below(4))
+        0: begin
+          field_en[FLD_ETH_TYPE] = 1'b1;
+          field_en[FLD_IP_DST] = 1'b1;
+          return field_mask(field_en, 0, 16 + rng.below(17));
+        end
+        1: begin
+          field_en[FLD_IP_SRC] = 1'b1;
+          field_en[FLD_IP_PROTO] = 1'b1;
+          field_en[FLD_L4_DST] = 1'b1;
+          return field_mask(field_en, 24, 0);
+        end
+        2: return full_mask();
+        default: return inv_key_t'(rng.wide() & rng.wide() & rng.wide() & rng.wide());
+      endcase
+    endfunction
+  endclass
+
+endpackage
