@@ -11,7 +11,7 @@ POINTS     := min default max slice4
 
 export TMPDIR ?= /tmp
 
-.PHONY: all ci lint test elab coverage formal mutants synth pnr clean
+.PHONY: all ci lint test elab coverage formal mutants rewrite synth pnr clean
 
 all: ci
 
@@ -84,3 +84,9 @@ formal:
 	done < formal/tasks.txt; \
 	[ $$((pass+fail)) -gt 0 ] || { echo "no formal jobs found"; fail=1; }; \
 	echo "$$pass passed, $$fail failed"; [ $$fail = 0 ]
+# -----------------------------------------------------------------------------
+# Rewrite check: tshark verifies the checksums of the frames that the edit
+# testbench delivered for the scapy cases (run after make test)
+# -----------------------------------------------------------------------------
+rewrite:
+	/usr/bin/python3 dv/scripts/edit_rewrite.py check $(BUILD)/sim/edit_na/edit_rewrite_out.txt
