@@ -80,4 +80,19 @@ make lint elab test
 
 ## Measured results
 
-Results are filled in from the runs named in each row.
+Each figure below names the make target that measured it.
+
+| quantity | requirement | measured | target (test) |
+|---|---|---|---|
+| first rx beat to first tx beat, line rate, sink ready | constant, at most 48 cycles | 41 cycles on both ports, constant over 3,000 frames per port | `make test` (fce_nic/line_rate) |
+| ternary update under keys on two cycles of three | within 1,024 cycles | 791 cycles worst with 8-bit slices, 70 with 4-bit slices | `make test` (tcam_path/update_time) |
+| exact bank occupancy at the first FULL | at least 90% | 97.4% to 99.3% | `make test` (exact_path/table_fill) |
+| unit synthesis at the slow corner | 2,222 ps period | positive setup slack for inv_ingress, inv_stats and inv_tcam_path; full-size synthesis not finished | `make synth SYNTH_RUNS=...` (doc/implementation.rst) |
+
+The tests that fail today, the targets not yet met and the known
+weaknesses are listed in doc/known_issues.rst. In particular the full-size
+synthesis, the layouts and the coverage figure are not yet measured.
+
+Where a package named in the requirements is not served here, the nearest
+one is used. scapy and tshark come from Debian's packages (python3-scapy and
+tshark), installed by .ci/run.
