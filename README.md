@@ -93,6 +93,5 @@ The tests that fail today, the targets not yet met and the known
 weaknesses are listed in doc/known_issues.rst. In particular the full-size
 synthesis, the layouts and the coverage figure are not yet measured.
 
-Where a package named in the requirements is not served here, the nearest
-one is used. scapy and tshark come from Debian's packages (python3-scapy and
-tshark), installed by .ci/run.
+scapy and tshark, used by the rewrite check, come from Debian's packages
+(python3-scapy and tshark) and are installed by .ci/run.
