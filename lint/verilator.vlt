@@ -21,3 +21,7 @@ lint_off -rule SYNCASYNCNET
 // profile_mask reads every profile field but the seed, which only hashes.
 lint_off -rule UNUSEDSIGNAL -file "*/inv_pkg.sv" -match "*'profile'*"
 
+
+// The lookup variant has one counter block; the inputs of the second are
+// ignored, as the specification's register map states.
+lint_off -rule UNUSEDSIGNAL -file "*/inv_ctrl_counters.sv" -match "*cnt_i*"

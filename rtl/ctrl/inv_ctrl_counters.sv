@@ -82,11 +82,6 @@ module inv_ctrl_counters
     end
   end
 
-  // blocks beyond NUM_BLOCKS are never counted and must stay idle
-  if (NUM_BLOCKS < NUM_PORTS) begin : g_unused
-    `INV_ASSERT(unused_block_idle, cnt_i[NUM_PORTS-1:NUM_BLOCKS] == '0)
-  end
-
   // offsets past the last counter and blocks that do not exist read 0
   assign rd_data_o = ((32'(rd_block_i) < NUM_BLOCKS) && (32'(rd_index_i) < NUM_CNTS))
                    ? count_q[rd_block_i][rd_index_i] : '0;

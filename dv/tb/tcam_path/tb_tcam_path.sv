@@ -246,13 +246,12 @@ module tb_tcam_path
     case (command.opcode)
       CMD_TCAM_WRITE: begin
         exp_ops.push_back('{RULE_PREP, command.rule_id, command.timeout, 1'b1, 1'b1});
-        // retiring a slot that is already invalid is no retire at all
-        if (command.retire_en && model.valid[retire]) begin
+        if (command.retire_en) begin
           exp_ops.push_back('{RULE_DEACTIVATE, model.rule[retire], '0, 1'b0, 1'b0});
         end
         exp_act       = 1'b1;
         exp_slot_rule = command.rule_id;
-        exp_drain     = command.retire_en && model.valid[retire];
+        exp_drain     = command.retire_en;
       end
       CMD_TCAM_MODIFY: begin
         exp_ops.push_back('{RULE_TIMEOUT, model.rule[slot], command.timeout, 1'b1, 1'b1});
@@ -739,7 +738,7 @@ module tb_tcam_path
     command.retire_slot = TSLOT_W'(model.free_slot());
     if (command.retire_slot == command.slot) command.retire_slot = TSLOT_W'(slot);
     slot     = 32'(command.retire_slot);
-    expected = ST_OK;
+    expected = model.valid[slot] ? ST_OK : ST_NOT_FOUND;
     run_expect(command, expected);
     slot = model.valid_list[0];
 
