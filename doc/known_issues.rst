@@ -73,6 +73,12 @@ Gate-level top-level test                  Not run. inv_ingress and inv_stats
 The points below were found by reasoning or by probes and are not covered
 by a failing test.
 
+- The ternary unit completes a TCAM_WRITE whose retire slot is invalid with
+  NOT_FOUND and changes nothing, where the specification (section 9.2) says
+  the retire has no effect and the write completes OK. The ternary path
+  testbench checks the unit's behaviour, so only fce_lookup/random shows
+  the disagreement. The unit and its testbench are to follow the
+  specification.
 - Idle cycles between a frame's first two beats delay its key when the
   headers reach into the second beat, so such a frame can be dropped as
   late even within line rate. Section 6.4 of the specification does not
