@@ -3,29 +3,29 @@
 // =============================================================================
 
 module inv_axil_master_bfm #(
-  parameter int unsigned ADDR_W = 12
+    parameter int unsigned ADDR_W = 12
 ) (
-  input  logic              clk_i,
-  input  longint            cycle_i,
-  output logic              awvalid_o,
-  input  logic              awready_i,
-  output logic [ADDR_W-1:0] awaddr_o,
-  output logic [2:0]        awprot_o,
-  output logic              wvalid_o,
-  input  logic              wready_i,
-  output logic [31:0]       wdata_o,
-  output logic [3:0]        wstrb_o,
-  input  logic              bvalid_i,
-  output logic              bready_o,
-  input  logic [1:0]        bresp_i,
-  output logic              arvalid_o,
-  input  logic              arready_i,
-  output logic [ADDR_W-1:0] araddr_o,
-  output logic [2:0]        arprot_o,
-  input  logic              rvalid_i,
-  output logic              rready_o,
-  input  logic [31:0]       rdata_i,
-  input  logic [1:0]        rresp_i
+    input  logic                clk_i,
+    input  longint              cycle_i,
+    output logic                awvalid_o,
+    input  logic                awready_i,
+    output logic   [ADDR_W-1:0] awaddr_o,
+    output logic   [       2:0] awprot_o,
+    output logic                wvalid_o,
+    input  logic                wready_i,
+    output logic   [      31:0] wdata_o,
+    output logic   [       3:0] wstrb_o,
+    input  logic                bvalid_i,
+    output logic                bready_o,
+    input  logic   [       1:0] bresp_i,
+    output logic                arvalid_o,
+    input  logic                arready_i,
+    output logic   [ADDR_W-1:0] araddr_o,
+    output logic   [       2:0] arprot_o,
+    input  logic                rvalid_i,
+    output logic                rready_o,
+    input  logic   [      31:0] rdata_i,
+    input  logic   [       1:0] rresp_i
 );
 
   int unsigned errors;
@@ -83,12 +83,12 @@ module inv_axil_master_bfm #(
         req = write_queue.pop_front();
         write_open <= 1'b1;
         awvalid_o <= 1'b1;
-        awaddr_o  <= ADDR_W'(req.addr);
-        awprot_o  <= 3'b000;
-        wvalid_o  <= 1'b1;
-        wdata_o   <= req.data;
-        wstrb_o   <= 4'hF;
-        bready_o  <= 1'b1;
+        awaddr_o <= ADDR_W'(req.addr);
+        awprot_o <= 3'b000;
+        wvalid_o <= 1'b1;
+        wdata_o <= req.data;
+        wstrb_o <= 4'hF;
+        bready_o <= 1'b1;
         aw_done = 1'b0;
         w_done  = 1'b0;
         do begin
@@ -150,8 +150,7 @@ module inv_axil_master_bfm #(
   // Calls
   // ---------------------------------------------------------------------------
   task automatic write_timed(input logic [ADDR_W-1:0] addr, input logic [31:0] data,
-                             output logic [1:0] resp, output longint accepted,
-                             output longint done);
+                             output logic [1:0] resp, output longint accepted, output longint done);
     inv_model_pkg::inv_bus_req req;
     req = new(1'b1, 12'(addr), data);
     write_queue.push_back(req);

@@ -3,42 +3,42 @@
 // =============================================================================
 
 module inv_axis_sink_bfm #(
-  parameter int unsigned SEED   = 1,
-  parameter int unsigned DEST_W = 8,
-  parameter int unsigned USER_W = 19
+    parameter int unsigned SEED   = 1,
+    parameter int unsigned DEST_W = 8,
+    parameter int unsigned USER_W = 19
 ) (
-  input  logic                       clk_i,
-  input  logic                       rst_ni,
-  input  longint                     cycle_i,
-  input  logic                       tvalid_i,
-  input  logic [inv_pkg::BEAT_W-1:0] tdata_i,
-  input  logic [inv_pkg::KEEP_W-1:0] tkeep_i,
-  input  logic                       tlast_i,
-  input  logic [DEST_W-1:0]          tdest_i,
-  input  logic [USER_W-1:0]          tuser_i,
-  output logic                       tready_o
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  longint                       cycle_i,
+    input  logic                         tvalid_i,
+    input  logic   [inv_pkg::BEAT_W-1:0] tdata_i,
+    input  logic   [inv_pkg::KEEP_W-1:0] tkeep_i,
+    input  logic                         tlast_i,
+    input  logic   [         DEST_W-1:0] tdest_i,
+    input  logic   [         USER_W-1:0] tuser_i,
+    output logic                         tready_o
 );
 
   import inv_pkg::*;
   import inv_model_pkg::*;
 
-  string name = "sink";
-  int unsigned ready_percent;
-  inv_rng rng;
+  string                     name = "sink";
+  int unsigned               ready_percent;
+  inv_rng                    rng;
 
-  inv_out_frame frames[$];
-  inv_out_frame partial;
-  int unsigned errors;
-  int unsigned frames_cut;
-  int unsigned beats_taken;
+  inv_out_frame              frames        [$];
+  inv_out_frame              partial;
+  int unsigned               errors;
+  int unsigned               frames_cut;
+  int unsigned               beats_taken;
 
   // beat held from the previous cycle while not accepted
-  logic              held_valid;
-  logic [BEAT_W-1:0] held_data;
-  logic [KEEP_W-1:0] held_keep;
-  logic              held_last;
-  logic [DEST_W-1:0] held_dest;
-  logic [USER_W-1:0] held_user;
+  logic                      held_valid;
+  logic         [BEAT_W-1:0] held_data;
+  logic         [KEEP_W-1:0] held_keep;
+  logic                      held_last;
+  logic         [DEST_W-1:0] held_dest;
+  logic         [USER_W-1:0] held_user;
 
   initial begin
     rng           = new(SEED);

@@ -3,15 +3,15 @@
 // =============================================================================
 
 module inv_axis_source_bfm #(
-  parameter int unsigned SEED = 1
+    parameter int unsigned SEED = 1
 ) (
-  input  logic                       clk_i,
-  input  longint                     cycle_i,
-  output logic                       tvalid_o,
-  output logic [inv_pkg::BEAT_W-1:0] tdata_o,
-  output logic [inv_pkg::KEEP_W-1:0] tkeep_o,
-  output logic                       tlast_o,
-  output logic                       tuser_o
+    input  logic                         clk_i,
+    input  longint                       cycle_i,
+    output logic                         tvalid_o,
+    output logic   [inv_pkg::BEAT_W-1:0] tdata_o,
+    output logic   [inv_pkg::KEEP_W-1:0] tkeep_o,
+    output logic                         tlast_o,
+    output logic                         tuser_o
 );
 
   import inv_pkg::*;
@@ -20,7 +20,7 @@ module inv_axis_source_bfm #(
   // wire time in ticks: one cycle of 2.222 ns is 2,000 ticks and one bit at
   // 100 Gb/s is 9 ticks, so a frame of L bytes costs (L + 24) x 72 ticks
   localparam longint TICKS_PER_CYCLE = 2000;
-  localparam longint TICKS_PER_BYTE  = 72;
+  localparam longint TICKS_PER_BYTE = 72;
 
   inv_frame pending[$];
   inv_frame current;

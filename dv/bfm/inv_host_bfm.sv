@@ -3,27 +3,27 @@
 // =============================================================================
 
 module inv_host_bfm (
-  input  logic                           clk_i,
-  input  longint                         cycle_i,
-  output logic                           awvalid_o,
-  input  logic                           awready_i,
-  output logic [inv_reg_pkg::ADDR_W-1:0] awaddr_o,
-  output logic [2:0]                     awprot_o,
-  output logic                           wvalid_o,
-  input  logic                           wready_i,
-  output logic [31:0]                    wdata_o,
-  output logic [3:0]                     wstrb_o,
-  input  logic                           bvalid_i,
-  output logic                           bready_o,
-  input  logic [1:0]                     bresp_i,
-  output logic                           arvalid_o,
-  input  logic                           arready_i,
-  output logic [inv_reg_pkg::ADDR_W-1:0] araddr_o,
-  output logic [2:0]                     arprot_o,
-  input  logic                           rvalid_i,
-  output logic                           rready_o,
-  input  logic [31:0]                    rdata_i,
-  input  logic [1:0]                     rresp_i
+    input  logic                             clk_i,
+    input  longint                           cycle_i,
+    output logic                             awvalid_o,
+    input  logic                             awready_i,
+    output logic   [inv_reg_pkg::ADDR_W-1:0] awaddr_o,
+    output logic   [                    2:0] awprot_o,
+    output logic                             wvalid_o,
+    input  logic                             wready_i,
+    output logic   [                   31:0] wdata_o,
+    output logic   [                    3:0] wstrb_o,
+    input  logic                             bvalid_i,
+    output logic                             bready_o,
+    input  logic   [                    1:0] bresp_i,
+    output logic                             arvalid_o,
+    input  logic                             arready_i,
+    output logic   [inv_reg_pkg::ADDR_W-1:0] araddr_o,
+    output logic   [                    2:0] arprot_o,
+    input  logic                             rvalid_i,
+    output logic                             rready_o,
+    input  logic   [                   31:0] rdata_i,
+    input  logic   [                    1:0] rresp_i
 );
 
   import inv_pkg::*;
@@ -34,48 +34,50 @@ module inv_host_bfm (
   localparam int unsigned MAX_OUTSTANDING = 6;
   localparam int unsigned NUM_COUNTERS = 15;
 
-  inv_model    model;
-  inv_cmd_rec  command_queue[$];
-  inv_cmd_rec  outstanding[$];
-  inv_cmd_rec  history[$];
-  bit          poll_enable;
-  int unsigned poll_gap;
-  int unsigned errors;
-  int unsigned checks;
-  logic [TAG_W-1:0] next_tag;
+  inv_model                model;
+  inv_cmd_rec              command_queue[$];
+  inv_cmd_rec              outstanding  [$];
+  inv_cmd_rec              history      [$];
+  bit                      poll_enable;
+  bit                      check_cpl_data;
+  int unsigned             poll_gap;
+  int unsigned             errors;
+  int unsigned             checks;
+  logic        [TAG_W-1:0] next_tag;
 
   // staging registers as last written, so only changed words are sent
-  logic [31:0] staged[logic [ADDR_W-1:0]];
+  logic        [     31:0] staged       [logic [ADDR_W-1:0]];
 
   inv_axil_master_bfm #(
-    .ADDR_W (ADDR_W)
+      .ADDR_W(ADDR_W)
   ) u_master (
-    .clk_i     (clk_i),
-    .cycle_i   (cycle_i),
-    .awvalid_o (awvalid_o),
-    .awready_i (awready_i),
-    .awaddr_o  (awaddr_o),
-    .awprot_o  (awprot_o),
-    .wvalid_o  (wvalid_o),
-    .wready_i  (wready_i),
-    .wdata_o   (wdata_o),
-    .wstrb_o   (wstrb_o),
-    .bvalid_i  (bvalid_i),
-    .bready_o  (bready_o),
-    .bresp_i   (bresp_i),
-    .arvalid_o (arvalid_o),
-    .arready_i (arready_i),
-    .araddr_o  (araddr_o),
-    .arprot_o  (arprot_o),
-    .rvalid_i  (rvalid_i),
-    .rready_o  (rready_o),
-    .rdata_i   (rdata_i),
-    .rresp_i   (rresp_i)
+      .clk_i    (clk_i),
+      .cycle_i  (cycle_i),
+      .awvalid_o(awvalid_o),
+      .awready_i(awready_i),
+      .awaddr_o (awaddr_o),
+      .awprot_o (awprot_o),
+      .wvalid_o (wvalid_o),
+      .wready_i (wready_i),
+      .wdata_o  (wdata_o),
+      .wstrb_o  (wstrb_o),
+      .bvalid_i (bvalid_i),
+      .bready_o (bready_o),
+      .bresp_i  (bresp_i),
+      .arvalid_o(arvalid_o),
+      .arready_i(arready_i),
+      .araddr_o (araddr_o),
+      .arprot_o (arprot_o),
+      .rvalid_i (rvalid_i),
+      .rready_o (rready_o),
+      .rdata_i  (rdata_i),
+      .rresp_i  (rresp_i)
   );
 
   initial begin
     model       = null;
     poll_enable = 1'b0;
+    check_cpl_data = 1'b1;
     poll_gap    = 4;
     errors      = 0;
     checks      = 0;
@@ -138,8 +140,9 @@ module inv_host_bfm (
     stage(REG_CMD_RULE, 32'(cmd.rule_id));
     stage(REG_CMD_PRIO, {cmd.timeout, cmd.prio});
     stage(REG_CMD_SLOT, {cmd.retire_en, 4'h0, cmd.retire_slot, 5'h0, cmd.slot});
-    stage(REG_CMD_PROF, {2'b00, cmd.profile.dst_prefix, 2'b00, cmd.profile.src_prefix, 3'b000,
-                         cmd.profile.field_en});
+    stage(REG_CMD_PROF, {
+          2'b00, cmd.profile.dst_prefix, 2'b00, cmd.profile.src_prefix, 3'b000, cmd.profile.field_en
+          });
     stage(REG_CMD_SEED, cmd.profile.seed);
     for (int word = 0; word < KEY_WORDS; word++) begin
       stage(REG_CMD_KEY0 + ADDR_W'(4 * word), cmd.key[32*word+:32]);
@@ -196,7 +199,7 @@ module inv_host_bfm (
   end
 
   function automatic inv_cmd_rec queue_command(input inv_cmd_t command, input bit expect_ok);
-    inv_cmd_t cmd;
+    inv_cmd_t   cmd;
     inv_cmd_rec rec;
     cmd = command;
     cmd.tag = next_tag;
@@ -235,8 +238,13 @@ module inv_host_bfm (
     run(command, rec);
     checks++;
     if (rec.status != status) begin
-      error($sformatf("%s tag %h: status %s, %s wanted", command.opcode.name(), rec.cmd.tag,
-                      rec.status.name(), status.name()));
+      error($sformatf(
+            "%s tag %h: status %s, %s wanted",
+            command.opcode.name(),
+            rec.cmd.tag,
+            rec.status.name(),
+            status.name()
+            ));
     end
   endtask
 
@@ -260,8 +268,10 @@ module inv_host_bfm (
       if (!rec.timed_out && cycle_i - rec.doorbell_cycle > rec.limit) begin
         rec.timed_out = 1'b1;
         rec.finished  = 1'b1;
-        error($sformatf("%s tag %h not complete after %0d cycles", rec.cmd.opcode.name(),
-                        rec.cmd.tag, rec.limit));
+        error(
+            $sformatf(
+            "%s tag %h not complete after %0d cycles", rec.cmd.opcode.name(), rec.cmd.tag, rec.limit
+            ));
       end
     end
   end
@@ -280,24 +290,35 @@ module inv_host_bfm (
       reg_write(REG_CPL_POP, 32'h1);
       return;
     end
-    rec = outstanding[0];
+    rec            = outstanding[0];
     rec.status     = status;
     rec.done_cycle = done;
-    check(head[31:16] == rec.cmd.tag && head[7:4] == rec.cmd.opcode,
-          $sformatf("completion %h for %s tag %h", head, rec.cmd.opcode.name(), rec.cmd.tag));
-    check(rec.expected.allowed[status], $sformatf("%s tag %h: status %s not allowed (%s expected)",
-                                                rec.cmd.opcode.name(), rec.cmd.tag,
-                                                status.name(), rec.expected.likely.name()));
-    reg_read(REG_CPL_DATA0_L, low);
-    reg_read(REG_CPL_DATA0_H, high);
-    rec.data0 = {high, low};
-    reg_read(REG_CPL_DATA1_L, low);
-    reg_read(REG_CPL_DATA1_H, high);
-    rec.data1 = {high, low};
-    if (!(rec.cmd.opcode == CMD_STATS_READ && status == ST_OK)) begin
-      check(rec.data0 == 0 && rec.data1 == 0,
-            $sformatf("%s tag %h: data %0d %0d, zero expected", rec.cmd.opcode.name(),
-                      rec.cmd.tag, rec.data0, rec.data1));
+    check(head[31:16] == rec.cmd.tag && head[7:4] == rec.cmd.opcode, $sformatf(
+          "completion %h for %s tag %h", head, rec.cmd.opcode.name(), rec.cmd.tag));
+    check(rec.expected.allowed[status], $sformatf(
+          "%s tag %h: status %s not allowed (%s expected)",
+          rec.cmd.opcode.name(),
+          rec.cmd.tag,
+          status.name(),
+          rec.expected.likely.name()
+          ));
+    // the data words of other commands only when asked, to save bus time
+    if (rec.cmd.opcode == CMD_STATS_READ || check_cpl_data) begin
+      reg_read(REG_CPL_DATA0_L, low);
+      reg_read(REG_CPL_DATA0_H, high);
+      rec.data0 = {high, low};
+      reg_read(REG_CPL_DATA1_L, low);
+      reg_read(REG_CPL_DATA1_H, high);
+      rec.data1 = {high, low};
+      if (!(rec.cmd.opcode == CMD_STATS_READ && status == ST_OK)) begin
+        check(rec.data0 == 0 && rec.data1 == 0, $sformatf(
+              "%s tag %h: data %0d %0d, zero expected",
+              rec.cmd.opcode.name(),
+              rec.cmd.tag,
+              rec.data0,
+              rec.data1
+              ));
+      end
     end
     if (rec.cmd.opcode == CMD_EXACT_INSERT) begin
       if (status == ST_FULL) model.refuse_insert(rec.version);

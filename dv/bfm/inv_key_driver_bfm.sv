@@ -3,22 +3,22 @@
 // =============================================================================
 
 module inv_key_driver_bfm #(
-  parameter int unsigned SEED = 1
+    parameter int unsigned SEED = 1
 ) (
-  input  logic                            clk_i,
-  input  logic                            rst_ni,
-  input  longint                          cycle_i,
-  output logic                            key_valid_o,
-  input  logic                            key_ready_i,
-  output inv_pkg::inv_key_t               key_o,
-  output logic [inv_pkg::META_W-1:0]      key_meta_o,
-  output logic [inv_pkg::LEN_W-1:0]       key_len_o,
-  input  logic                            res_valid_i,
-  input  logic                            res_hit_i,
-  input  logic [inv_pkg::RULE_ID_W-1:0]   res_rule_id_i,
-  input  logic [inv_pkg::PRIO_W-1:0]      res_prio_i,
-  input  inv_pkg::inv_action_t            res_action_i,
-  input  logic [inv_pkg::META_W-1:0]      res_meta_i
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  longint                                        cycle_i,
+    output logic                                          key_valid_o,
+    input  logic                                          key_ready_i,
+    output inv_pkg::inv_key_t                             key_o,
+    output logic                 [   inv_pkg::META_W-1:0] key_meta_o,
+    output logic                 [    inv_pkg::LEN_W-1:0] key_len_o,
+    input  logic                                          res_valid_i,
+    input  logic                                          res_hit_i,
+    input  logic                 [inv_pkg::RULE_ID_W-1:0] res_rule_id_i,
+    input  logic                 [   inv_pkg::PRIO_W-1:0] res_prio_i,
+    input  inv_pkg::inv_action_t                          res_action_i,
+    input  logic                 [   inv_pkg::META_W-1:0] res_meta_i
 );
 
   import inv_pkg::*;
@@ -123,7 +123,7 @@ module inv_key_driver_bfm #(
   always @(posedge clk_i) begin
     if (res_valid_i) begin
       inv_key_item item;
-      item = new();
+      item              = new();
       item.result_cycle = cycle_i;
       item.hit          = res_hit_i;
       item.rule_id      = res_rule_id_i;

@@ -10,19 +10,21 @@ package inv_model_pkg;
   // Basic types
   // ===========================================================================
 
+  // Functions marked no_inline_task are compiled once rather than at every
+  // call, which keeps the testbench build time down.
   typedef bit [7:0] byte_q_t[$];
 
   localparam int unsigned VER_LIVE = 32'hFFFF_FFFF;
 
-  localparam logic [15:0] TPID_CTAG    = 16'h8100;
-  localparam logic [15:0] TPID_STAG    = 16'h88A8;
-  localparam logic [15:0] ETYPE_IPV4   = 16'h0800;
-  localparam logic [7:0]  PROTO_ICMP   = 8'd1;
-  localparam logic [7:0]  PROTO_TCP    = 8'd6;
-  localparam logic [7:0]  PROTO_UDP    = 8'd17;
-  localparam int unsigned MAX_TAGS     = 2;
-  localparam int unsigned EXC_BYTES    = 128;
-  localparam int unsigned WIRE_EXTRA   = 24;
+  localparam logic [15:0] TPID_CTAG = 16'h8100;
+  localparam logic [15:0] TPID_STAG = 16'h88A8;
+  localparam logic [15:0] ETYPE_IPV4 = 16'h0800;
+  localparam logic [7:0] PROTO_ICMP = 8'd1;
+  localparam logic [7:0] PROTO_TCP = 8'd6;
+  localparam logic [7:0] PROTO_UDP = 8'd17;
+  localparam int unsigned MAX_TAGS = 2;
+  localparam int unsigned EXC_BYTES = 128;
+  localparam int unsigned WIRE_EXTRA = 24;
 
   // ===========================================================================
   // Random numbers on a fixed seed
@@ -77,8 +79,9 @@ package inv_model_pkg;
   endfunction
 
   function automatic bit [47:0] get48(const ref byte_q_t data, input int offset);
-    return {data[offset], data[offset+1], data[offset+2], data[offset+3], data[offset+4],
-            data[offset+5]};
+    return {
+      data[offset], data[offset+1], data[offset+2], data[offset+3], data[offset+4], data[offset+5]
+    };
   endfunction
 
   function automatic void put16(ref byte_q_t data, input int offset, input bit [15:0] value);
@@ -192,11 +195,11 @@ package inv_model_pkg;
     inv_key_t key;
     int       tags;
     int       l3_offset;
-    bit       ipv4;          // IPv4 header accepted by the parser
+    bit       ipv4;             // IPv4 header accepted by the parser
     int       ip_header_bytes;
     int       ip_total_len;
     bit       first_fragment;
-    bit       l4_ports;      // TCP or UDP header present in this frame
+    bit       l4_ports;         // TCP or UDP header present in this frame
     bit       icmp;
     int       l4_offset;
   } inv_parse_t;
@@ -222,7 +225,7 @@ package inv_model_pkg;
     result.icmp            = 1'b0;
     result.l4_offset       = 0;
     result.key.in_port     = 16'(port);
-    length = data.size();
+    length                 = data.size();
     if (length < 14) return result;
 
     result.key.eth_dst = get48(data, 0);
@@ -235,7 +238,7 @@ package inv_model_pkg;
            offset + 4 <= length) begin
       if (result.tags == 0) begin
         result.key.vlan_pcp = data[offset][7:5];
-        result.key.vlan_id  = {data[offset][3:0], data[offset+1]};
+        result.key.vlan_id = {data[offset][3:0], data[offset+1]};
         result.key.flags.vlan_tagged = 1'b1;
       end
       ether_type = get16(data, offset + 2);
@@ -256,16 +259,16 @@ package inv_model_pkg;
       result.key.flags.header_malformed = 1'b1;
       return result;
     end
-    result.ipv4            = 1'b1;
+    result.ipv4 = 1'b1;
     result.ip_header_bytes = header_bytes;
-    result.ip_total_len    = int'(get16(data, offset + 2));
-    result.key.ip_tos      = data[offset+1][7:2];
-    result.key.ip_proto    = data[offset+9];
-    result.key.ip_src      = get32(data, offset + 12);
-    result.key.ip_dst      = get32(data, offset + 16);
+    result.ip_total_len = int'(get16(data, offset + 2));
+    result.key.ip_tos = data[offset+1][7:2];
+    result.key.ip_proto = data[offset+9];
+    result.key.ip_src = get32(data, offset + 12);
+    result.key.ip_dst = get32(data, offset + 16);
     result.key.flags.ip_fragment = data[offset+6][5] || ({data[offset+6][4:0], data[offset+7]} != 0);
-    result.first_fragment  = ({data[offset+6][4:0], data[offset+7]} == 0);
-    result.l4_offset       = offset + header_bytes;
+    result.first_fragment = ({data[offset+6][4:0], data[offset+7]} == 0);
+    result.l4_offset = offset + header_bytes;
     if (!result.first_fragment) return result;
 
     // L4 ports, ICMP type and code
@@ -347,8 +350,8 @@ package inv_model_pkg;
     int l4;
     int l4_check;
     out = data;
-    ip = parsed.l3_offset;
-    l4 = parsed.l4_offset;
+    ip  = parsed.l3_offset;
+    l4  = parsed.l4_offset;
 
     // IPv4 and L4
     if (parsed.ipv4 && !parsed.key.flags.header_malformed) begin
@@ -435,17 +438,17 @@ package inv_model_pkg;
 
   // one version of a rule, live for versions add_ver <= v < del_ver
   class inv_rule;
-    int unsigned          add_ver;
-    int unsigned          del_ver;
-    int                   unit;      // bank, or -1 for the ternary unit
-    int                   slot;
-    logic [RULE_ID_W-1:0] rule_id;
-    logic [PRIO_W-1:0]    prio;
-    inv_action_t          action;
-    logic [TIMEOUT_W-1:0] timeout;
-    inv_key_t             value;
-    inv_key_t             mask;
-    inv_counter           counter;
+    int unsigned                 add_ver;
+    int unsigned                 del_ver;
+    int                          unit;  // bank, or -1 for the ternary unit
+    int                          slot;
+    logic        [RULE_ID_W-1:0] rule_id;
+    logic        [   PRIO_W-1:0] prio;
+    inv_action_t                 action;
+    logic        [TIMEOUT_W-1:0] timeout;
+    inv_key_t                    value;
+    inv_key_t                    mask;
+    inv_counter                  counter;
 
     function bit live_at(int unsigned version);
       return add_ver <= version && version < del_ver;
@@ -464,28 +467,28 @@ package inv_model_pkg;
 
   // expected completion of a command: the statuses the specification allows
   typedef struct {
-    bit [15:0]   allowed;    // one bit per inv_status_e value
-    inv_status_e likely;
-    bit          has_data;
+    bit [15:0]       allowed;   // one bit per inv_status_e value
+    inv_status_e     likely;
+    bit              has_data;
     longint unsigned data0;
     longint unsigned data1;
   } inv_expect_t;
 
   class inv_model;
-    int unsigned num_banks;
-    int unsigned bank_entries;
-    int unsigned tcam_entries;
-    int unsigned rule_ids;
+    int unsigned  num_banks;
+    int unsigned  bank_entries;
+    int unsigned  tcam_entries;
+    int unsigned  rule_ids;
     // occupancy of a bank at which a FULL completion becomes acceptable
-    int unsigned full_percent;
+    int unsigned  full_percent;
 
-    int unsigned version;
+    int unsigned  version;
 
-    inv_profile_t profile_hist[int][$];
-    int unsigned  profile_ver[int][$];
-    inv_rule      exact_tab[int][inv_key_t][$];
+    inv_profile_t profile_hist[int]   [        $];
+    int unsigned  profile_ver[int]    [        $];
+    inv_rule      exact_tab[int]      [inv_key_t] [$];
     int unsigned  occupancy[int];
-    inv_rule      tcam_tab[int][$];
+    inv_rule      tcam_tab[int]       [        $];
     inv_counter   counters[int];
 
     // insert applied at a version, so a refused insert can be undone
@@ -654,7 +657,7 @@ package inv_model_pkg;
             return expect_only(ST_BAD_ARG);
           end
           masked = masked_key(bank, cmd.key, version);
-          entry = exact_find(bank, masked, version);
+          entry  = exact_find(bank, masked, version);
           if (cmd.opcode == CMD_EXACT_INSERT) begin
             if (entry != null) return expect_only(ST_EXISTS);
             result = expect_only(ST_OK);
@@ -663,7 +666,7 @@ package inv_model_pkg;
             end
             entry = new_rule(cmd, bank, 0);
             entry.value = masked;
-            entry.mask  = profile_mask(profile_at(bank, version));
+            entry.mask = profile_mask(profile_at(bank, version));
             entry.counter = new();
             counters[cmd.rule_id] = entry.counter;
             exact_tab[bank][masked].push_back(entry);
@@ -773,13 +776,13 @@ package inv_model_pkg;
 
   // one AXI4-Lite access handed to the bus-functional model
   class inv_bus_req;
-    bit          write;
-    logic [11:0] addr;
-    logic [31:0] data;
-    logic [1:0]  resp;
-    longint      accepted;
-    longint      done;
-    bit          finished;
+    bit            write;
+    logic   [11:0] addr;
+    logic   [31:0] data;
+    logic   [ 1:0] resp;
+    longint        accepted;
+    longint        done;
+    bit            finished;
 
     function new(bit is_write, logic [11:0] address, logic [31:0] value);
       write    = is_write;
@@ -794,22 +797,22 @@ package inv_model_pkg;
 
   // command as issued by the host and its completion
   class inv_cmd_rec;
-    inv_cmd_t        cmd;
-    inv_expect_t     expected;
-    int unsigned     version;     // model version the command creates
-    longint          doorbell_cycle;
-    longint          accept_cycle;
-    longint          done_cycle;  // completion read from CPL_HEAD
-    bit              done;
-    inv_status_e     status;
-    longint unsigned data0;
-    longint unsigned data1;
-    bit              rung;        // doorbell answered
-    logic [1:0]      doorbell_resp;
-    bit              expect_ok;   // a refused doorbell is an error
-    bit              finished;    // completed, refused or timed out
-    bit              timed_out;
-    longint          limit;       // cycles allowed from doorbell to completion
+    inv_cmd_t              cmd;
+    inv_expect_t           expected;
+    int unsigned           version;  // model version the command creates
+    longint                doorbell_cycle;
+    longint                accept_cycle;
+    longint                done_cycle;  // completion read from CPL_HEAD
+    bit                    done;
+    inv_status_e           status;
+    longint unsigned       data0;
+    longint unsigned       data1;
+    bit                    rung;  // doorbell answered
+    logic            [1:0] doorbell_resp;
+    bit                    expect_ok;  // a refused doorbell is an error
+    bit                    finished;  // completed, refused or timed out
+    bit                    timed_out;
+    longint                limit;  // cycles allowed from doorbell to completion
 
     function new(inv_cmd_t command);
       cmd            = command;
@@ -849,13 +852,13 @@ package inv_model_pkg;
 
   // what one classification result does to a frame
   class inv_outcome;
-    inv_rule         rule;        // null on a miss
-    inv_fate_e       fate;
-    byte_q_t         data;        // forwarded frame
-    logic [QUEUE_W-1:0]  queue;
-    logic [TUSER_W-1:0]  tuser;
-    bit              record;      // an exception record is raised
-    inv_exc_reason_e reason;
+    inv_rule                       rule;  // null on a miss
+    inv_fate_e                     fate;
+    byte_q_t                       data;  // forwarded frame
+    logic            [QUEUE_W-1:0] queue;
+    logic            [TUSER_W-1:0] tuser;
+    bit                            record;  // an exception record is raised
+    inv_exc_reason_e               reason;
 
     function bit forwards();
       return fate == FATE_FORWARD || fate == FATE_MISS_QUEUE || fate == FATE_TO_HOST;
@@ -948,27 +951,27 @@ package inv_model_pkg;
     int unsigned port;
     byte_q_t     data;
     bit          mac_error;
-    bit          burst;       // start without line-rate spacing
-    int unsigned gap;         // extra idle cycles before the first beat
+    bit          burst;  // start without line-rate spacing
+    int unsigned gap;  // extra idle cycles before the first beat
     longint      not_before;  // cycle before which the first beat may not come
     longint      first_cycle;
     longint      last_cycle;
     bit          sent;
-    bit          resync;         // may fall in the post-reset resynchronization
+    bit          resync;  // may fall in the post-reset resynchronization
     bit          may_not_ready;  // may arrive before the sweep ends
 
     function new(int unsigned frame_id, int unsigned frame_port, byte_q_t bytes);
-      id          = frame_id;
-      port        = frame_port;
-      data        = bytes;
-      mac_error   = 1'b0;
-      burst       = 1'b0;
-      gap         = 0;
-      not_before  = -1;
-      first_cycle = -1;
-      last_cycle  = -1;
-      sent        = 1'b0;
-      resync      = 1'b0;
+      id            = frame_id;
+      port          = frame_port;
+      data          = bytes;
+      mac_error     = 1'b0;
+      burst         = 1'b0;
+      gap           = 0;
+      not_before    = -1;
+      first_cycle   = -1;
+      last_cycle    = -1;
+      sent          = 1'b0;
+      resync        = 1'b0;
       may_not_ready = 1'b0;
     endfunction
 
@@ -979,15 +982,15 @@ package inv_model_pkg;
 
   // key of the lookup variant and, once seen, its result
   class inv_key_item;
-    inv_key_t             key;
-    logic [META_W-1:0]    meta;
-    logic [LEN_W-1:0]     length;
-    longint               accept_cycle;
-    longint               result_cycle;
-    logic                 hit;
-    logic [RULE_ID_W-1:0] rule_id;
-    logic [PRIO_W-1:0]    prio;
-    inv_action_t          action;
+    inv_key_t                    key;
+    logic        [   META_W-1:0] meta;
+    logic        [    LEN_W-1:0] length;
+    longint                      accept_cycle;
+    longint                      result_cycle;
+    logic                        hit;
+    logic        [RULE_ID_W-1:0] rule_id;
+    logic        [   PRIO_W-1:0] prio;
+    inv_action_t                 action;
 
     function new();
       key          = '0;
@@ -1006,17 +1009,17 @@ package inv_model_pkg;
   class inv_rec_expect;
     inv_frame   frame;
     inv_key_t   key;
-    inv_outcome options[$];
+    inv_outcome options  [$];
     bit         required;
   endclass
 
   // frame leaving a stream
   class inv_out_frame;
-    byte_q_t            data;
-    logic [QUEUE_W-1:0] tdest;
-    logic [TUSER_W-1:0] tuser;
-    longint             first_cycle;
-    longint             last_cycle;
+    byte_q_t               data;
+    logic    [QUEUE_W-1:0] tdest;
+    logic    [TUSER_W-1:0] tuser;
+    longint                first_cycle;
+    longint                last_cycle;
   endclass
 
   // ===========================================================================
@@ -1026,13 +1029,13 @@ package inv_model_pkg;
   typedef struct {
     bit [47:0] eth_dst;
     bit [47:0] eth_src;
-    int        tags;          // 0, 1 or 2
+    int        tags;            // 0, 1 or 2
     bit [15:0] outer_tpid;
     bit [15:0] outer_tci;
     bit [15:0] inner_tci;
-    bit [15:0] ether_type;    // after the tags
+    bit [15:0] ether_type;      // after the tags
     bit        ipv4;
-    int        ip_options;    // bytes, multiple of 4, at most 40
+    int        ip_options;      // bytes, multiple of 4, at most 40
     bit [7:0]  tos;
     bit [7:0]  ttl;
     bit [7:0]  proto;
@@ -1044,7 +1047,7 @@ package inv_model_pkg;
     bit [15:0] l4_src;
     bit [15:0] l4_dst;
     bit        udp_zero_check;
-    int        length;        // whole frame, payload padded to reach it
+    int        length;          // whole frame, payload padded to reach it
     bit [31:0] payload_seed;
   } inv_frame_spec_t;
 
@@ -1052,19 +1055,19 @@ package inv_model_pkg;
 
     /* verilator no_inline_task */
     inv_frame_spec_t spec;
-    spec = '{default: 0};
-    spec.eth_dst    = 48'h02_00_00_00_00_01;
-    spec.eth_src    = 48'h02_00_00_00_00_02;
-    spec.outer_tpid = TPID_CTAG;
-    spec.ether_type = ETYPE_IPV4;
-    spec.ipv4       = 1'b1;
-    spec.ttl        = 8'd64;
-    spec.proto      = PROTO_TCP;
-    spec.ip_src     = 32'h0A00_0001;
-    spec.ip_dst     = 32'h0A00_0002;
-    spec.l4_src     = 16'd1024;
-    spec.l4_dst     = 16'd80;
-    spec.length     = 64;
+    spec              = '{default: 0};
+    spec.eth_dst      = 48'h02_00_00_00_00_01;
+    spec.eth_src      = 48'h02_00_00_00_00_02;
+    spec.outer_tpid   = TPID_CTAG;
+    spec.ether_type   = ETYPE_IPV4;
+    spec.ipv4         = 1'b1;
+    spec.ttl          = 8'd64;
+    spec.proto        = PROTO_TCP;
+    spec.ip_src       = 32'h0A00_0001;
+    spec.ip_dst       = 32'h0A00_0002;
+    spec.l4_src       = 16'd1024;
+    spec.l4_dst       = 16'd80;
+    spec.length       = 64;
     spec.payload_seed = 32'h5EED_0001;
     return spec;
   endfunction
@@ -1191,14 +1194,18 @@ package inv_model_pkg;
     if (parsed.key.flags.ip_fragment) return 1'b1;
     segment = parsed.ip_total_len - parsed.ip_header_bytes;
     if (parsed.key.ip_proto == PROTO_TCP && segment >= 20) begin
-      if (l4_checksum(data, ip, parsed.l4_offset, segment, parsed.l4_offset + 16) !=
-          get16(data, parsed.l4_offset + 16)) begin
+      if (l4_checksum(
+              data, ip, parsed.l4_offset, segment, parsed.l4_offset + 16
+          ) != get16(
+              data, parsed.l4_offset + 16
+          )) begin
         why = "tcp checksum";
         return 1'b0;
       end
     end
-    if (parsed.key.ip_proto == PROTO_UDP && segment >= 8 &&
-        get16(data, parsed.l4_offset + 6) != 16'h0) begin
+    if (parsed.key.ip_proto == PROTO_UDP && segment >= 8 && get16(
+            data, parsed.l4_offset + 6
+        ) != 16'h0) begin
       bit [15:0] check;
       check = l4_checksum(data, ip, parsed.l4_offset, segment, parsed.l4_offset + 6);
       if (check == 16'h0) check = 16'hFFFF;
@@ -1226,7 +1233,7 @@ package inv_model_pkg;
     /* verilator no_inline_task */
     inv_action_t action;
     action = '0;
-    action.kind  = ACT_FORWARD;
+    action.kind = ACT_FORWARD;
     action.queue = QUEUE_W'(queue);
     return action;
   endfunction
@@ -1237,7 +1244,7 @@ package inv_model_pkg;
     /* verilator no_inline_task */
     inv_profile_t profile;
     profile = '0;
-    profile.field_en   = field_en;
+    profile.field_en = field_en;
     profile.src_prefix = 6'(src_prefix);
     profile.dst_prefix = 6'(dst_prefix);
     return profile_mask(profile);
@@ -1256,22 +1263,22 @@ package inv_model_pkg;
     profile.seed = 32'h9E37_79B9 * (bank + 1);
     if (bank == 0) begin
       profile.field_en[FLD_ETH_TYPE] = 1'b1;
-      profile.field_en[FLD_IP_SRC]   = 1'b1;
-      profile.field_en[FLD_IP_DST]   = 1'b1;
+      profile.field_en[FLD_IP_SRC] = 1'b1;
+      profile.field_en[FLD_IP_DST] = 1'b1;
       profile.field_en[FLD_IP_PROTO] = 1'b1;
-      profile.field_en[FLD_L4_SRC]   = 1'b1;
-      profile.field_en[FLD_L4_DST]   = 1'b1;
+      profile.field_en[FLD_L4_SRC] = 1'b1;
+      profile.field_en[FLD_L4_DST] = 1'b1;
       profile.src_prefix = 6'd32;
       profile.dst_prefix = 6'd32;
     end else if (bank == 1) begin
       profile.field_en[FLD_IN_PORT] = 1'b1;
-      profile.field_en[FLD_IP_DST]  = 1'b1;
+      profile.field_en[FLD_IP_DST] = 1'b1;
       profile.dst_prefix = 6'd24;
     end else if (bank == 2) begin
       profile.field_en[FLD_ETH_DST] = 1'b1;
       profile.field_en[FLD_VLAN_ID] = 1'b1;
     end else if (bank == 3) begin
-      profile.field_en[FLD_IP_SRC]   = 1'b1;
+      profile.field_en[FLD_IP_SRC] = 1'b1;
       profile.field_en[FLD_IP_PROTO] = 1'b1;
       profile.src_prefix = 6'd16;
     end else begin
@@ -1322,7 +1329,7 @@ package inv_model_pkg;
     // forward with a random set of rewrites, pushes only when allowed
     function inv_action_t random_action(bit allow_push);
       inv_action_t action;
-      action = forward_action(rng.below(256));
+      action             = forward_action(rng.below(256));
       action.set_eth_src = rng.chance(20);
       action.eth_src     = {16'h0200, rng.next()};
       action.set_eth_dst = rng.chance(20);
@@ -1339,7 +1346,9 @@ package inv_model_pkg;
       action.l4_dst      = 16'(rng.next());
       action.dec_ttl     = rng.chance(25);
       action.vlan_tci    = 16'(rng.next());
-      case (rng.below(allow_push ? 4 : 3))
+      case (rng.below(
+          allow_push ? 4 : 3
+      ))
         0: action.vlan_op = VLAN_SET;
         1: action.vlan_op = VLAN_POP;
         2: action.vlan_op = VLAN_KEEP;
@@ -1379,16 +1388,18 @@ package inv_model_pkg;
     function inv_key_t random_mask();
       logic [NUM_FIELDS-1:0] field_en;
       field_en = '0;
-      case (rng.below(4))
+      case (rng.below(
+          4
+      ))
         0: begin
           field_en[FLD_ETH_TYPE] = 1'b1;
-          field_en[FLD_IP_DST] = 1'b1;
+          field_en[FLD_IP_DST]   = 1'b1;
           return field_mask(field_en, 0, 16 + rng.below(17));
         end
         1: begin
-          field_en[FLD_IP_SRC] = 1'b1;
+          field_en[FLD_IP_SRC]   = 1'b1;
           field_en[FLD_IP_PROTO] = 1'b1;
-          field_en[FLD_L4_DST] = 1'b1;
+          field_en[FLD_L4_DST]   = 1'b1;
           return field_mask(field_en, 24, 0);
         end
         2: return full_mask();

@@ -3,28 +3,28 @@
 // =============================================================================
 
 module tb_fce_lookup #(
-  parameter int unsigned NUM_BANKS       = 4,
-  parameter int unsigned BANK_ENTRIES    = 8192,
-  parameter int unsigned TCAM_ENTRIES    = 512,
-  parameter int unsigned TCAM_SLICE_BITS = 8
+    parameter int unsigned NUM_BANKS       = 4,
+    parameter int unsigned BANK_ENTRIES    = 8192,
+    parameter int unsigned TCAM_ENTRIES    = 512,
+    parameter int unsigned TCAM_SLICE_BITS = 8
 );
 
   import inv_pkg::*;
   import inv_reg_pkg::*;
   import inv_model_pkg::*;
 
-  localparam int unsigned RULE_IDS       = NUM_BANKS * BANK_ENTRIES + TCAM_ENTRIES;
-  localparam int unsigned NUM_COUNTERS   = 15;
-  localparam int unsigned RESULT_DELAY   = LOOKUP_LATENCY + 1;
+  localparam int unsigned RULE_IDS = NUM_BANKS * BANK_ENTRIES + TCAM_ENTRIES;
+  localparam int unsigned NUM_COUNTERS = 15;
+  localparam int unsigned RESULT_DELAY = LOOKUP_LATENCY + 1;
   // bounds the specification leaves open, chosen here: a command other
   // than an insert that relocates completes within COMMAND_BOUND cycles of
   // its doorbell with the default reservation, polling included
-  localparam int unsigned COMMAND_BOUND  = 1024 + 64;
+  localparam int unsigned COMMAND_BOUND = 1024 + 64;
 
   localparam int C_FRAMES_IN = 0;
-  localparam int C_BYTES_IN  = 1;
-  localparam int C_HITS      = 2;
-  localparam int C_MISSES    = 3;
+  localparam int C_BYTES_IN = 1;
+  localparam int C_HITS = 2;
+  localparam int C_MISSES = 3;
 
   // ===========================================================================
   // Clock, reset and cycle count
@@ -40,124 +40,124 @@ module tb_fce_lookup #(
   // ===========================================================================
   // Design under test
   // ===========================================================================
-  logic                 key_valid;
-  logic                 key_ready;
-  inv_key_t             key;
-  logic [META_W-1:0]    key_meta;
-  logic [LEN_W-1:0]     key_len;
-  logic                 res_valid;
-  logic                 res_hit;
-  logic [RULE_ID_W-1:0] res_rule_id;
-  logic [PRIO_W-1:0]    res_prio;
-  inv_action_t          res_action;
-  logic [META_W-1:0]    res_meta;
+  logic                        key_valid;
+  logic                        key_ready;
+  inv_key_t                    key;
+  logic        [   META_W-1:0] key_meta;
+  logic        [    LEN_W-1:0] key_len;
+  logic                        res_valid;
+  logic                        res_hit;
+  logic        [RULE_ID_W-1:0] res_rule_id;
+  logic        [   PRIO_W-1:0] res_prio;
+  inv_action_t                 res_action;
+  logic        [   META_W-1:0] res_meta;
 
-  logic              axil_awvalid;
-  logic              axil_awready;
-  logic [ADDR_W-1:0] axil_awaddr;
-  logic [2:0]        axil_awprot;
-  logic              axil_wvalid;
-  logic              axil_wready;
-  logic [31:0]       axil_wdata;
-  logic [3:0]        axil_wstrb;
-  logic              axil_bvalid;
-  logic              axil_bready;
-  logic [1:0]        axil_bresp;
-  logic              axil_arvalid;
-  logic              axil_arready;
-  logic [ADDR_W-1:0] axil_araddr;
-  logic [2:0]        axil_arprot;
-  logic              axil_rvalid;
-  logic              axil_rready;
-  logic [31:0]       axil_rdata;
-  logic [1:0]        axil_rresp;
-  logic              irq;
+  logic                        axil_awvalid;
+  logic                        axil_awready;
+  logic        [   ADDR_W-1:0] axil_awaddr;
+  logic        [          2:0] axil_awprot;
+  logic                        axil_wvalid;
+  logic                        axil_wready;
+  logic        [         31:0] axil_wdata;
+  logic        [          3:0] axil_wstrb;
+  logic                        axil_bvalid;
+  logic                        axil_bready;
+  logic        [          1:0] axil_bresp;
+  logic                        axil_arvalid;
+  logic                        axil_arready;
+  logic        [   ADDR_W-1:0] axil_araddr;
+  logic        [          2:0] axil_arprot;
+  logic                        axil_rvalid;
+  logic                        axil_rready;
+  logic        [         31:0] axil_rdata;
+  logic        [          1:0] axil_rresp;
+  logic                        irq;
 
   inv_fce_lookup #(
-    .NUM_BANKS       (NUM_BANKS),
-    .BANK_ENTRIES    (BANK_ENTRIES),
-    .TCAM_ENTRIES    (TCAM_ENTRIES),
-    .TCAM_SLICE_BITS (TCAM_SLICE_BITS)
+      .NUM_BANKS      (NUM_BANKS),
+      .BANK_ENTRIES   (BANK_ENTRIES),
+      .TCAM_ENTRIES   (TCAM_ENTRIES),
+      .TCAM_SLICE_BITS(TCAM_SLICE_BITS)
   ) u_dut (
-    .clk_i            (clk),
-    .rst_ni           (rst_n),
-    .key_valid_i      (key_valid),
-    .key_ready_o      (key_ready),
-    .key_i            (key),
-    .key_meta_i       (key_meta),
-    .key_len_i        (key_len),
-    .res_valid_o      (res_valid),
-    .res_hit_o        (res_hit),
-    .res_rule_id_o    (res_rule_id),
-    .res_prio_o       (res_prio),
-    .res_action_o     (res_action),
-    .res_meta_o       (res_meta),
-    .s_axil_awvalid_i (axil_awvalid),
-    .s_axil_awready_o (axil_awready),
-    .s_axil_awaddr_i  (axil_awaddr),
-    .s_axil_awprot_i  (axil_awprot),
-    .s_axil_wvalid_i  (axil_wvalid),
-    .s_axil_wready_o  (axil_wready),
-    .s_axil_wdata_i   (axil_wdata),
-    .s_axil_wstrb_i   (axil_wstrb),
-    .s_axil_bvalid_o  (axil_bvalid),
-    .s_axil_bready_i  (axil_bready),
-    .s_axil_bresp_o   (axil_bresp),
-    .s_axil_arvalid_i (axil_arvalid),
-    .s_axil_arready_o (axil_arready),
-    .s_axil_araddr_i  (axil_araddr),
-    .s_axil_arprot_i  (axil_arprot),
-    .s_axil_rvalid_o  (axil_rvalid),
-    .s_axil_rready_i  (axil_rready),
-    .s_axil_rdata_o   (axil_rdata),
-    .s_axil_rresp_o   (axil_rresp),
-    .irq_o            (irq)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .key_valid_i     (key_valid),
+      .key_ready_o     (key_ready),
+      .key_i           (key),
+      .key_meta_i      (key_meta),
+      .key_len_i       (key_len),
+      .res_valid_o     (res_valid),
+      .res_hit_o       (res_hit),
+      .res_rule_id_o   (res_rule_id),
+      .res_prio_o      (res_prio),
+      .res_action_o    (res_action),
+      .res_meta_o      (res_meta),
+      .s_axil_awvalid_i(axil_awvalid),
+      .s_axil_awready_o(axil_awready),
+      .s_axil_awaddr_i (axil_awaddr),
+      .s_axil_awprot_i (axil_awprot),
+      .s_axil_wvalid_i (axil_wvalid),
+      .s_axil_wready_o (axil_wready),
+      .s_axil_wdata_i  (axil_wdata),
+      .s_axil_wstrb_i  (axil_wstrb),
+      .s_axil_bvalid_o (axil_bvalid),
+      .s_axil_bready_i (axil_bready),
+      .s_axil_bresp_o  (axil_bresp),
+      .s_axil_arvalid_i(axil_arvalid),
+      .s_axil_arready_o(axil_arready),
+      .s_axil_araddr_i (axil_araddr),
+      .s_axil_arprot_i (axil_arprot),
+      .s_axil_rvalid_o (axil_rvalid),
+      .s_axil_rready_i (axil_rready),
+      .s_axil_rdata_o  (axil_rdata),
+      .s_axil_rresp_o  (axil_rresp),
+      .irq_o           (irq)
   );
 
   // ===========================================================================
   // Bus-functional models
   // ===========================================================================
   inv_key_driver_bfm #(
-    .SEED (32'h0003_0001)
+      .SEED(32'h0003_0001)
   ) u_keys (
-    .clk_i         (clk),
-    .rst_ni        (rst_n),
-    .cycle_i       (cycle),
-    .key_valid_o   (key_valid),
-    .key_ready_i   (key_ready),
-    .key_o         (key),
-    .key_meta_o    (key_meta),
-    .key_len_o     (key_len),
-    .res_valid_i   (res_valid),
-    .res_hit_i     (res_hit),
-    .res_rule_id_i (res_rule_id),
-    .res_prio_i    (res_prio),
-    .res_action_i  (res_action),
-    .res_meta_i    (res_meta)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .cycle_i      (cycle),
+      .key_valid_o  (key_valid),
+      .key_ready_i  (key_ready),
+      .key_o        (key),
+      .key_meta_o   (key_meta),
+      .key_len_o    (key_len),
+      .res_valid_i  (res_valid),
+      .res_hit_i    (res_hit),
+      .res_rule_id_i(res_rule_id),
+      .res_prio_i   (res_prio),
+      .res_action_i (res_action),
+      .res_meta_i   (res_meta)
   );
 
   inv_host_bfm u_host (
-    .clk_i     (clk),
-    .cycle_i   (cycle),
-    .awvalid_o (axil_awvalid),
-    .awready_i (axil_awready),
-    .awaddr_o  (axil_awaddr),
-    .awprot_o  (axil_awprot),
-    .wvalid_o  (axil_wvalid),
-    .wready_i  (axil_wready),
-    .wdata_o   (axil_wdata),
-    .wstrb_o   (axil_wstrb),
-    .bvalid_i  (axil_bvalid),
-    .bready_o  (axil_bready),
-    .bresp_i   (axil_bresp),
-    .arvalid_o (axil_arvalid),
-    .arready_i (axil_arready),
-    .araddr_o  (axil_araddr),
-    .arprot_o  (axil_arprot),
-    .rvalid_i  (axil_rvalid),
-    .rready_o  (axil_rready),
-    .rdata_i   (axil_rdata),
-    .rresp_i   (axil_rresp)
+      .clk_i    (clk),
+      .cycle_i  (cycle),
+      .awvalid_o(axil_awvalid),
+      .awready_i(axil_awready),
+      .awaddr_o (axil_awaddr),
+      .awprot_o (axil_awprot),
+      .wvalid_o (axil_wvalid),
+      .wready_i (axil_wready),
+      .wdata_o  (axil_wdata),
+      .wstrb_o  (axil_wstrb),
+      .bvalid_i (axil_bvalid),
+      .bready_o (axil_bready),
+      .bresp_i  (axil_bresp),
+      .arvalid_o(axil_arvalid),
+      .arready_i(axil_arready),
+      .araddr_o (axil_araddr),
+      .arprot_o (axil_arprot),
+      .rvalid_i (axil_rvalid),
+      .rready_o (axil_rready),
+      .rdata_i  (axil_rdata),
+      .rresp_i  (axil_rresp)
   );
 
   // ===========================================================================
@@ -201,21 +201,21 @@ module tb_fce_lookup #(
         if (last_low >= 0) begin
           checks++;
           if (cycle - last_low != reserve_expect) begin
-            fail($sformatf("key_ready low at %0d and %0d, RESERVE %0d", last_low, cycle,
-                           reserve_expect));
+            fail($sformatf(
+                 "key_ready low at %0d and %0d, RESERVE %0d", last_low, cycle, reserve_expect));
           end
         end
         last_low = cycle;
       end else if (reserve_expect >= 1 && last_low >= 0 && cycle - last_low > reserve_expect) begin
-        fail($sformatf("key_ready high from %0d to %0d, RESERVE %0d", last_low + 1, cycle,
-                       reserve_expect));
+        fail($sformatf(
+             "key_ready high from %0d to %0d, RESERVE %0d", last_low + 1, cycle, reserve_expect));
         last_low = cycle;
       end
     end
   end
 
   task automatic watch_reserve(input int unsigned value);
-    reserve_watch  = 1'b0;
+    reserve_watch = 1'b0;
     u_host.reg_write(REG_RESERVE, value);
     reserve_expect = value;
     repeat (4) @(posedge clk);
@@ -231,8 +231,8 @@ module tb_fce_lookup #(
   inv_model    model;
   inv_rng      rng;
   int unsigned floor_ver;
-  longint      exp_low[NUM_COUNTERS];
-  longint      exp_high[NUM_COUNTERS];
+  longint      exp_low      [NUM_COUNTERS];
+  longint      exp_high     [NUM_COUNTERS];
   int unsigned next_meta;
   int unsigned next_rule_id;
 
@@ -265,8 +265,8 @@ module tb_fce_lookup #(
       u_host.reg_read(REG_STATUS, status);
     end while (!status[STATUS_READY] && cycle - start < 4 * RULE_IDS + 1000);
     check(status[STATUS_READY] == 1'b1, "STATUS.ready not set after the sweep");
-    check(cycle - start <= RULE_IDS + 64 + 64,
-          $sformatf("sweep took %0d cycles, limit RULE_IDS + 64", cycle - start));
+    check(cycle - start <= RULE_IDS + 64 + 64, $sformatf(
+          "sweep took %0d cycles, limit RULE_IDS + 64", cycle - start));
   endtask
 
   task automatic start_up();
@@ -314,9 +314,8 @@ module tb_fce_lookup #(
     int count;
     count = (u_keys.accepted.size() < u_keys.results.size()) ? u_keys.accepted.size() :
                                                                u_keys.results.size();
-    check(u_keys.accepted.size() == u_keys.results.size(),
-          $sformatf("%0d keys accepted, %0d results", u_keys.accepted.size(),
-                    u_keys.results.size()));
+    check(u_keys.accepted.size() == u_keys.results.size(), $sformatf(
+          "%0d keys accepted, %0d results", u_keys.accepted.size(), u_keys.results.size()));
     for (int idx = 0; idx < count; idx++) begin
       inv_key_item sent;
       inv_key_item seen;
@@ -329,8 +328,14 @@ module tb_fce_lookup #(
       seen = u_keys.results[idx];
       checks++;
       if (seen.result_cycle != sent.accept_cycle + RESULT_DELAY || seen.meta != sent.meta) begin
-        fail($sformatf("key meta %h accepted at %0d: result meta %h at %0d, %0d cycles expected",
-                       sent.meta, sent.accept_cycle, seen.meta, seen.result_cycle, RESULT_DELAY));
+        fail($sformatf(
+             "key meta %h accepted at %0d: result meta %h at %0d, %0d cycles expected",
+             sent.meta,
+             sent.accept_cycle,
+             seen.meta,
+             seen.result_cycle,
+             RESULT_DELAY
+             ));
       end
 
       low_ver = done_before(sent.accept_cycle);
@@ -340,7 +345,7 @@ module tb_fce_lookup #(
       for (int unsigned at_ver = low_ver; at_ver <= high_ver; at_ver++) begin
         inv_rule rule;
         bit known;
-        rule = model.lookup(sent.key, at_ver);
+        rule  = model.lookup(sent.key, at_ver);
         known = 1'b0;
         foreach (candidates[other]) if (candidates[other] == rule) known = 1'b1;
         if (!known) begin
@@ -349,15 +354,27 @@ module tb_fce_lookup #(
         end
       end
       chosen = -1;
-      foreach (candidates[other]) if (chosen < 0 && result_is(seen, candidates[other])) chosen = other;
+      foreach (candidates[other])
+      if (chosen < 0 && result_is(seen, candidates[other])) chosen = other;
       if (chosen < 0) begin
         inv_rule want;
         want = candidates[0];
-        fail($sformatf({"key meta %h accepted at %0d (versions %0d..%0d): result hit %0d rule %0d ",
-                        "prio %0d action %h, expected %s action %h"}, sent.meta, sent.accept_cycle,
-                       low_ver, high_ver, seen.hit, seen.rule_id, seen.prio, seen.action,
-                       (want == null) ? "miss" : want.describe(),
-                       (want == null) ? '0 : want.action));
+        fail($sformatf(
+             {
+               "key meta %h accepted at %0d (versions %0d..%0d): result hit %0d rule %0d ",
+               "prio %0d action %h, expected %s action %h"
+             },
+             sent.meta,
+             sent.accept_cycle,
+             low_ver,
+             high_ver,
+             seen.hit,
+             seen.rule_id,
+             seen.prio,
+             seen.action,
+             (want == null) ? "miss" : want.describe(),
+             (want == null) ? '0 : want.action
+             ));
         continue;
       end
 
@@ -398,14 +415,15 @@ module tb_fce_lookup #(
     u_host.read_counters(0, counts);
     for (int idx = 0; idx < NUM_COUNTERS; idx++) begin
       check(longint'(counts[idx]) >= exp_low[idx] && longint'(counts[idx]) <= exp_high[idx],
-            $sformatf("counter %0d = %0d, model %0d..%0d", idx, counts[idx], exp_low[idx],
-                      exp_high[idx]));
+            $sformatf(
+            "counter %0d = %0d, model %0d..%0d", idx, counts[idx], exp_low[idx], exp_high[idx]));
     end
-    check(longint'(counts[C_HITS]) + counts[C_MISSES] == longint'(counts[C_FRAMES_IN]),
-          $sformatf("hits %0d + misses %0d, keys in %0d", counts[C_HITS], counts[C_MISSES],
-                    counts[C_FRAMES_IN]));
-    note($sformatf("keys %0d hits %0d misses %0d", counts[C_FRAMES_IN], counts[C_HITS],
-                   counts[C_MISSES]));
+    check(
+        longint'(counts[C_HITS]) + counts[C_MISSES] == longint'(counts[C_FRAMES_IN]), $sformatf(
+        "hits %0d + misses %0d, keys in %0d", counts[C_HITS], counts[C_MISSES], counts[C_FRAMES_IN]
+        ));
+    note($sformatf(
+         "keys %0d hits %0d misses %0d", counts[C_FRAMES_IN], counts[C_HITS], counts[C_MISSES]));
   endtask
 
   task automatic drain();
@@ -461,10 +479,10 @@ module tb_fce_lookup #(
   task automatic set_profile(input int unsigned bank, input logic [NUM_FIELDS-1:0] field_en,
                              input int unsigned src_prefix, input int unsigned dst_prefix,
                              input logic [31:0] seed);
-    inv_cmd_t cmd;
+    inv_cmd_t   cmd;
     inv_cmd_rec rec;
-    cmd = blank_cmd(CMD_PROFILE_SET);
-    cmd.bank = BANK_W'(bank);
+    cmd                    = blank_cmd(CMD_PROFILE_SET);
+    cmd.bank               = BANK_W'(bank);
     cmd.profile.field_en   = field_en;
     cmd.profile.src_prefix = 6'(src_prefix);
     cmd.profile.dst_prefix = 6'(dst_prefix);
@@ -504,7 +522,7 @@ module tb_fce_lookup #(
     inv_cmd_t cmd;
     cmd = blank_cmd(CMD_STATS_READ);
     cmd.rule_id = RULE_ID_W'(rule_id);
-    cmd.clear   = clear;
+    cmd.clear = clear;
     u_host.run(cmd, rec);
   endtask
 
@@ -513,12 +531,20 @@ module tb_fce_lookup #(
     inv_counter counter;
     counter = model.counter_of(rule_id);
     stats_read(rule_id, 1'b0, rec);
-    check(rec.status == ST_OK && rec.data0 >= counter.packets_low &&
+    check(
+        rec.status == ST_OK && rec.data0 >= counter.packets_low &&
           rec.data0 <= counter.packets_high && rec.data1 >= counter.bytes_low &&
           rec.data1 <= counter.bytes_high,
-          $sformatf("rule %0d counters %0d packets %0d bytes, model %0d..%0d and %0d..%0d",
-                    rule_id, rec.data0, rec.data1, counter.packets_low, counter.packets_high,
-                    counter.bytes_low, counter.bytes_high));
+        $sformatf(
+        "rule %0d counters %0d packets %0d bytes, model %0d..%0d and %0d..%0d",
+        rule_id,
+        rec.data0,
+        rec.data1,
+        counter.packets_low,
+        counter.packets_high,
+        counter.bytes_low,
+        counter.bytes_high
+        ));
   endtask
 
   task automatic read_events(output inv_evt_t events[$], output longint seen[$]);
@@ -531,7 +557,8 @@ module tb_fce_lookup #(
       if (!head[0]) break;
       u_host.reg_read(REG_EVT_RULE, rule);
       u_host.reg_read(REG_EVT_INFO, info);
-      events.push_back('{kind: inv_evt_kind_e'(head[7:4]), rule_id: RULE_ID_W'(rule), info: info});
+      events.push_back('{kind: inv_evt_kind_e'(head[7:4]), rule_id: RULE_ID_W'(rule), info: info
+                       });
       seen.push_back(done);
       u_host.reg_write(REG_EVT_POP, 32'h1);
     end
@@ -558,8 +585,14 @@ module tb_fce_lookup #(
     rng = stim.rng;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("cycles=%d", watchdog_limit)) watchdog_limit = 6_000_000;
-    note($sformatf("test %s, %0d banks of %0d, %0d ternary, slice %0d", test_name, NUM_BANKS,
-                   BANK_ENTRIES, TCAM_ENTRIES, TCAM_SLICE_BITS));
+    note($sformatf(
+         "test %s, %0d banks of %0d, %0d ternary, slice %0d",
+         test_name,
+         NUM_BANKS,
+         BANK_ENTRIES,
+         TCAM_ENTRIES,
+         TCAM_SLICE_BITS
+         ));
     if (test_exists(test_name)) begin
       start_test = 1'b1;
       wait (test_finished);

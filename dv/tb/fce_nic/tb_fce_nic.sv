@@ -3,48 +3,48 @@
 // =============================================================================
 
 module tb_fce_nic #(
-  parameter int unsigned NUM_BANKS       = 4,
-  parameter int unsigned BANK_ENTRIES    = 8192,
-  parameter int unsigned TCAM_ENTRIES    = 512,
-  parameter int unsigned TCAM_SLICE_BITS = 8
+    parameter int unsigned NUM_BANKS       = 4,
+    parameter int unsigned BANK_ENTRIES    = 8192,
+    parameter int unsigned TCAM_ENTRIES    = 512,
+    parameter int unsigned TCAM_SLICE_BITS = 8
 );
 
   import inv_pkg::*;
   import inv_reg_pkg::*;
   import inv_model_pkg::*;
 
-  localparam int unsigned RULE_IDS     = NUM_BANKS * BANK_ENTRIES + TCAM_ENTRIES;
+  localparam int unsigned RULE_IDS = NUM_BANKS * BANK_ENTRIES + TCAM_ENTRIES;
   localparam int unsigned NUM_COUNTERS = 15;
   // a frame is looked up before its first beat is due on tx
   localparam int unsigned LOOKUP_BOUND = 48;
-  localparam int unsigned MAX_LATENCY  = 48;
+  localparam int unsigned MAX_LATENCY = 48;
   // beats arriving within this many cycles are always cut through
-  localparam int unsigned CUT_SPAN     = 16;
-  localparam int unsigned BYTES_LIMIT  = 9280;
+  localparam int unsigned CUT_SPAN = 16;
+  localparam int unsigned BYTES_LIMIT = 9280;
   // bounds the specification leaves open, chosen here: completion polling
   // adds up to POLL_SLACK cycles to a command, records are offered within
   // PASS_SLACK cycles of their frame, and a STATS_READ completes within
   // STATS_READ_BOUND cycles of its doorbell at line rate
-  localparam int unsigned POLL_SLACK       = 64;
-  localparam int unsigned PASS_SLACK       = 48;
+  localparam int unsigned POLL_SLACK = 64;
+  localparam int unsigned PASS_SLACK = 48;
   localparam int unsigned STATS_READ_BOUND = 256;
 
   // counter indices, offset / 4 in a counter block
   localparam int C_FRAMES_IN = 0;
-  localparam int C_BYTES_IN  = 1;
-  localparam int C_HITS      = 2;
-  localparam int C_MISSES    = 3;
-  localparam int C_RUNT      = 4;
-  localparam int C_MAC_ERR   = 5;
-  localparam int C_OVERSIZE  = 6;
+  localparam int C_BYTES_IN = 1;
+  localparam int C_HITS = 2;
+  localparam int C_MISSES = 3;
+  localparam int C_RUNT = 4;
+  localparam int C_MAC_ERR = 5;
+  localparam int C_OVERSIZE = 6;
   localparam int C_NOT_READY = 7;
-  localparam int C_LATE      = 8;
-  localparam int C_OUT_FULL  = 9;
-  localparam int C_ACTION    = 10;
-  localparam int C_TTL       = 11;
+  localparam int C_LATE = 8;
+  localparam int C_OUT_FULL = 9;
+  localparam int C_ACTION = 10;
+  localparam int C_TTL = 11;
   localparam int C_MISS_DROP = 12;
-  localparam int C_EXC_SENT  = 13;
-  localparam int C_EXC_REF   = 14;
+  localparam int C_EXC_SENT = 13;
+  localparam int C_EXC_REF = 14;
 
   // ===========================================================================
   // Clock, reset and cycle count
@@ -70,15 +70,15 @@ module tb_fce_nic #(
   // Reset released at a planned cycle, with a frame started in that same
   // cycle. Both are set up one edge ahead from clocked processes, so the
   // order of processes at an edge does not matter.
-  bit       release_request = 1'b0;
-  bit       release_pending = 1'b0;
-  longint   release_cycle = -1;
-  inv_model_pkg::inv_frame release_frames[2];
+  bit                      release_request = 1'b0;
+  bit                      release_pending = 1'b0;
+  longint                  release_cycle = -1;
+  inv_model_pkg::inv_frame release_frames         [2];
 
   always @(posedge clk) begin
     if (release_request) begin
       release_request = 1'b0;
-      release_cycle = cycle + 2;
+      release_cycle   = cycle + 2;
       foreach (release_frames[port]) begin
         if (release_frames[port] != null) release_frames[port].not_before = release_cycle;
       end
@@ -92,206 +92,206 @@ module tb_fce_nic #(
   // ===========================================================================
   // Design under test
   // ===========================================================================
-  logic [1:0]             rx_tvalid;
-  logic [1:0][BEAT_W-1:0] rx_tdata;
-  logic [1:0][KEEP_W-1:0] rx_tkeep;
-  logic [1:0]             rx_tlast;
-  logic [1:0]             rx_tuser;
+  logic [       1:0]              rx_tvalid;
+  logic [       1:0][ BEAT_W-1:0] rx_tdata;
+  logic [       1:0][ KEEP_W-1:0] rx_tkeep;
+  logic [       1:0]              rx_tlast;
+  logic [       1:0]              rx_tuser;
 
-  logic [1:0]              tx_tvalid;
-  logic [1:0]              tx_tready;
-  logic [1:0][BEAT_W-1:0]  tx_tdata;
-  logic [1:0][KEEP_W-1:0]  tx_tkeep;
-  logic [1:0]              tx_tlast;
-  logic [1:0][QUEUE_W-1:0] tx_tdest;
-  logic [1:0][TUSER_W-1:0] tx_tuser;
+  logic [       1:0]              tx_tvalid;
+  logic [       1:0]              tx_tready;
+  logic [       1:0][ BEAT_W-1:0] tx_tdata;
+  logic [       1:0][ KEEP_W-1:0] tx_tkeep;
+  logic [       1:0]              tx_tlast;
+  logic [       1:0][QUEUE_W-1:0] tx_tdest;
+  logic [       1:0][TUSER_W-1:0] tx_tuser;
 
-  logic              exc_tvalid;
-  logic              exc_tready;
-  logic [BEAT_W-1:0] exc_tdata;
-  logic [KEEP_W-1:0] exc_tkeep;
-  logic              exc_tlast;
+  logic                           exc_tvalid;
+  logic                           exc_tready;
+  logic [BEAT_W-1:0]              exc_tdata;
+  logic [KEEP_W-1:0]              exc_tkeep;
+  logic                           exc_tlast;
 
-  logic              axil_awvalid;
-  logic              axil_awready;
-  logic [ADDR_W-1:0] axil_awaddr;
-  logic [2:0]        axil_awprot;
-  logic              axil_wvalid;
-  logic              axil_wready;
-  logic [31:0]       axil_wdata;
-  logic [3:0]        axil_wstrb;
-  logic              axil_bvalid;
-  logic              axil_bready;
-  logic [1:0]        axil_bresp;
-  logic              axil_arvalid;
-  logic              axil_arready;
-  logic [ADDR_W-1:0] axil_araddr;
-  logic [2:0]        axil_arprot;
-  logic              axil_rvalid;
-  logic              axil_rready;
-  logic [31:0]       axil_rdata;
-  logic [1:0]        axil_rresp;
-  logic              irq;
+  logic                           axil_awvalid;
+  logic                           axil_awready;
+  logic [ADDR_W-1:0]              axil_awaddr;
+  logic [       2:0]              axil_awprot;
+  logic                           axil_wvalid;
+  logic                           axil_wready;
+  logic [      31:0]              axil_wdata;
+  logic [       3:0]              axil_wstrb;
+  logic                           axil_bvalid;
+  logic                           axil_bready;
+  logic [       1:0]              axil_bresp;
+  logic                           axil_arvalid;
+  logic                           axil_arready;
+  logic [ADDR_W-1:0]              axil_araddr;
+  logic [       2:0]              axil_arprot;
+  logic                           axil_rvalid;
+  logic                           axil_rready;
+  logic [      31:0]              axil_rdata;
+  logic [       1:0]              axil_rresp;
+  logic                           irq;
 
   inv_fce_nic #(
-    .NUM_BANKS       (NUM_BANKS),
-    .BANK_ENTRIES    (BANK_ENTRIES),
-    .TCAM_ENTRIES    (TCAM_ENTRIES),
-    .TCAM_SLICE_BITS (TCAM_SLICE_BITS)
+      .NUM_BANKS      (NUM_BANKS),
+      .BANK_ENTRIES   (BANK_ENTRIES),
+      .TCAM_ENTRIES   (TCAM_ENTRIES),
+      .TCAM_SLICE_BITS(TCAM_SLICE_BITS)
   ) u_dut (
-    .clk_i               (clk),
-    .rst_ni              (rst_n),
-    .s_axis_rx0_tvalid_i (rx_tvalid[0]),
-    .s_axis_rx0_tdata_i  (rx_tdata[0]),
-    .s_axis_rx0_tkeep_i  (rx_tkeep[0]),
-    .s_axis_rx0_tlast_i  (rx_tlast[0]),
-    .s_axis_rx0_tuser_i  (rx_tuser[0]),
-    .s_axis_rx1_tvalid_i (rx_tvalid[1]),
-    .s_axis_rx1_tdata_i  (rx_tdata[1]),
-    .s_axis_rx1_tkeep_i  (rx_tkeep[1]),
-    .s_axis_rx1_tlast_i  (rx_tlast[1]),
-    .s_axis_rx1_tuser_i  (rx_tuser[1]),
-    .m_axis_tx0_tvalid_o (tx_tvalid[0]),
-    .m_axis_tx0_tready_i (tx_tready[0]),
-    .m_axis_tx0_tdata_o  (tx_tdata[0]),
-    .m_axis_tx0_tkeep_o  (tx_tkeep[0]),
-    .m_axis_tx0_tlast_o  (tx_tlast[0]),
-    .m_axis_tx0_tdest_o  (tx_tdest[0]),
-    .m_axis_tx0_tuser_o  (tx_tuser[0]),
-    .m_axis_tx1_tvalid_o (tx_tvalid[1]),
-    .m_axis_tx1_tready_i (tx_tready[1]),
-    .m_axis_tx1_tdata_o  (tx_tdata[1]),
-    .m_axis_tx1_tkeep_o  (tx_tkeep[1]),
-    .m_axis_tx1_tlast_o  (tx_tlast[1]),
-    .m_axis_tx1_tdest_o  (tx_tdest[1]),
-    .m_axis_tx1_tuser_o  (tx_tuser[1]),
-    .m_axis_exc_tvalid_o (exc_tvalid),
-    .m_axis_exc_tready_i (exc_tready),
-    .m_axis_exc_tdata_o  (exc_tdata),
-    .m_axis_exc_tkeep_o  (exc_tkeep),
-    .m_axis_exc_tlast_o  (exc_tlast),
-    .s_axil_awvalid_i    (axil_awvalid),
-    .s_axil_awready_o    (axil_awready),
-    .s_axil_awaddr_i     (axil_awaddr),
-    .s_axil_awprot_i     (axil_awprot),
-    .s_axil_wvalid_i     (axil_wvalid),
-    .s_axil_wready_o     (axil_wready),
-    .s_axil_wdata_i      (axil_wdata),
-    .s_axil_wstrb_i      (axil_wstrb),
-    .s_axil_bvalid_o     (axil_bvalid),
-    .s_axil_bready_i     (axil_bready),
-    .s_axil_bresp_o      (axil_bresp),
-    .s_axil_arvalid_i    (axil_arvalid),
-    .s_axil_arready_o    (axil_arready),
-    .s_axil_araddr_i     (axil_araddr),
-    .s_axil_arprot_i     (axil_arprot),
-    .s_axil_rvalid_o     (axil_rvalid),
-    .s_axil_rready_i     (axil_rready),
-    .s_axil_rdata_o      (axil_rdata),
-    .s_axil_rresp_o      (axil_rresp),
-    .irq_o               (irq)
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .s_axis_rx0_tvalid_i(rx_tvalid[0]),
+      .s_axis_rx0_tdata_i (rx_tdata[0]),
+      .s_axis_rx0_tkeep_i (rx_tkeep[0]),
+      .s_axis_rx0_tlast_i (rx_tlast[0]),
+      .s_axis_rx0_tuser_i (rx_tuser[0]),
+      .s_axis_rx1_tvalid_i(rx_tvalid[1]),
+      .s_axis_rx1_tdata_i (rx_tdata[1]),
+      .s_axis_rx1_tkeep_i (rx_tkeep[1]),
+      .s_axis_rx1_tlast_i (rx_tlast[1]),
+      .s_axis_rx1_tuser_i (rx_tuser[1]),
+      .m_axis_tx0_tvalid_o(tx_tvalid[0]),
+      .m_axis_tx0_tready_i(tx_tready[0]),
+      .m_axis_tx0_tdata_o (tx_tdata[0]),
+      .m_axis_tx0_tkeep_o (tx_tkeep[0]),
+      .m_axis_tx0_tlast_o (tx_tlast[0]),
+      .m_axis_tx0_tdest_o (tx_tdest[0]),
+      .m_axis_tx0_tuser_o (tx_tuser[0]),
+      .m_axis_tx1_tvalid_o(tx_tvalid[1]),
+      .m_axis_tx1_tready_i(tx_tready[1]),
+      .m_axis_tx1_tdata_o (tx_tdata[1]),
+      .m_axis_tx1_tkeep_o (tx_tkeep[1]),
+      .m_axis_tx1_tlast_o (tx_tlast[1]),
+      .m_axis_tx1_tdest_o (tx_tdest[1]),
+      .m_axis_tx1_tuser_o (tx_tuser[1]),
+      .m_axis_exc_tvalid_o(exc_tvalid),
+      .m_axis_exc_tready_i(exc_tready),
+      .m_axis_exc_tdata_o (exc_tdata),
+      .m_axis_exc_tkeep_o (exc_tkeep),
+      .m_axis_exc_tlast_o (exc_tlast),
+      .s_axil_awvalid_i   (axil_awvalid),
+      .s_axil_awready_o   (axil_awready),
+      .s_axil_awaddr_i    (axil_awaddr),
+      .s_axil_awprot_i    (axil_awprot),
+      .s_axil_wvalid_i    (axil_wvalid),
+      .s_axil_wready_o    (axil_wready),
+      .s_axil_wdata_i     (axil_wdata),
+      .s_axil_wstrb_i     (axil_wstrb),
+      .s_axil_bvalid_o    (axil_bvalid),
+      .s_axil_bready_i    (axil_bready),
+      .s_axil_bresp_o     (axil_bresp),
+      .s_axil_arvalid_i   (axil_arvalid),
+      .s_axil_arready_o   (axil_arready),
+      .s_axil_araddr_i    (axil_araddr),
+      .s_axil_arprot_i    (axil_arprot),
+      .s_axil_rvalid_o    (axil_rvalid),
+      .s_axil_rready_i    (axil_rready),
+      .s_axil_rdata_o     (axil_rdata),
+      .s_axil_rresp_o     (axil_rresp),
+      .irq_o              (irq)
   );
 
   // ===========================================================================
   // Bus-functional models
   // ===========================================================================
   inv_axis_source_bfm #(
-    .SEED (32'h0001_0001)
+      .SEED(32'h0001_0001)
   ) u_rx0 (
-    .clk_i    (clk),
-    .cycle_i  (cycle),
-    .tvalid_o (rx_tvalid[0]),
-    .tdata_o  (rx_tdata[0]),
-    .tkeep_o  (rx_tkeep[0]),
-    .tlast_o  (rx_tlast[0]),
-    .tuser_o  (rx_tuser[0])
+      .clk_i   (clk),
+      .cycle_i (cycle),
+      .tvalid_o(rx_tvalid[0]),
+      .tdata_o (rx_tdata[0]),
+      .tkeep_o (rx_tkeep[0]),
+      .tlast_o (rx_tlast[0]),
+      .tuser_o (rx_tuser[0])
   );
 
   inv_axis_source_bfm #(
-    .SEED (32'h0001_0002)
+      .SEED(32'h0001_0002)
   ) u_rx1 (
-    .clk_i    (clk),
-    .cycle_i  (cycle),
-    .tvalid_o (rx_tvalid[1]),
-    .tdata_o  (rx_tdata[1]),
-    .tkeep_o  (rx_tkeep[1]),
-    .tlast_o  (rx_tlast[1]),
-    .tuser_o  (rx_tuser[1])
+      .clk_i   (clk),
+      .cycle_i (cycle),
+      .tvalid_o(rx_tvalid[1]),
+      .tdata_o (rx_tdata[1]),
+      .tkeep_o (rx_tkeep[1]),
+      .tlast_o (rx_tlast[1]),
+      .tuser_o (rx_tuser[1])
   );
 
   inv_axis_sink_bfm #(
-    .SEED   (32'h0002_0001),
-    .DEST_W (QUEUE_W),
-    .USER_W (TUSER_W)
+      .SEED  (32'h0002_0001),
+      .DEST_W(QUEUE_W),
+      .USER_W(TUSER_W)
   ) u_tx0 (
-    .clk_i    (clk),
-    .rst_ni   (rst_n),
-    .cycle_i  (cycle),
-    .tvalid_i (tx_tvalid[0]),
-    .tdata_i  (tx_tdata[0]),
-    .tkeep_i  (tx_tkeep[0]),
-    .tlast_i  (tx_tlast[0]),
-    .tdest_i  (tx_tdest[0]),
-    .tuser_i  (tx_tuser[0]),
-    .tready_o (tx_tready[0])
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .cycle_i (cycle),
+      .tvalid_i(tx_tvalid[0]),
+      .tdata_i (tx_tdata[0]),
+      .tkeep_i (tx_tkeep[0]),
+      .tlast_i (tx_tlast[0]),
+      .tdest_i (tx_tdest[0]),
+      .tuser_i (tx_tuser[0]),
+      .tready_o(tx_tready[0])
   );
 
   inv_axis_sink_bfm #(
-    .SEED   (32'h0002_0002),
-    .DEST_W (QUEUE_W),
-    .USER_W (TUSER_W)
+      .SEED  (32'h0002_0002),
+      .DEST_W(QUEUE_W),
+      .USER_W(TUSER_W)
   ) u_tx1 (
-    .clk_i    (clk),
-    .rst_ni   (rst_n),
-    .cycle_i  (cycle),
-    .tvalid_i (tx_tvalid[1]),
-    .tdata_i  (tx_tdata[1]),
-    .tkeep_i  (tx_tkeep[1]),
-    .tlast_i  (tx_tlast[1]),
-    .tdest_i  (tx_tdest[1]),
-    .tuser_i  (tx_tuser[1]),
-    .tready_o (tx_tready[1])
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .cycle_i (cycle),
+      .tvalid_i(tx_tvalid[1]),
+      .tdata_i (tx_tdata[1]),
+      .tkeep_i (tx_tkeep[1]),
+      .tlast_i (tx_tlast[1]),
+      .tdest_i (tx_tdest[1]),
+      .tuser_i (tx_tuser[1]),
+      .tready_o(tx_tready[1])
   );
 
   inv_axis_sink_bfm #(
-    .SEED   (32'h0002_0003),
-    .DEST_W (1),
-    .USER_W (1)
+      .SEED  (32'h0002_0003),
+      .DEST_W(1),
+      .USER_W(1)
   ) u_exc (
-    .clk_i    (clk),
-    .rst_ni   (rst_n),
-    .cycle_i  (cycle),
-    .tvalid_i (exc_tvalid),
-    .tdata_i  (exc_tdata),
-    .tkeep_i  (exc_tkeep),
-    .tlast_i  (exc_tlast),
-    .tdest_i  (1'b0),
-    .tuser_i  (1'b0),
-    .tready_o (exc_tready)
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .cycle_i (cycle),
+      .tvalid_i(exc_tvalid),
+      .tdata_i (exc_tdata),
+      .tkeep_i (exc_tkeep),
+      .tlast_i (exc_tlast),
+      .tdest_i (1'b0),
+      .tuser_i (1'b0),
+      .tready_o(exc_tready)
   );
 
   inv_host_bfm u_host (
-    .clk_i     (clk),
-    .cycle_i   (cycle),
-    .awvalid_o (axil_awvalid),
-    .awready_i (axil_awready),
-    .awaddr_o  (axil_awaddr),
-    .awprot_o  (axil_awprot),
-    .wvalid_o  (axil_wvalid),
-    .wready_i  (axil_wready),
-    .wdata_o   (axil_wdata),
-    .wstrb_o   (axil_wstrb),
-    .bvalid_i  (axil_bvalid),
-    .bready_o  (axil_bready),
-    .bresp_i   (axil_bresp),
-    .arvalid_o (axil_arvalid),
-    .arready_i (axil_arready),
-    .araddr_o  (axil_araddr),
-    .arprot_o  (axil_arprot),
-    .rvalid_i  (axil_rvalid),
-    .rready_o  (axil_rready),
-    .rdata_i   (axil_rdata),
-    .rresp_i   (axil_rresp)
+      .clk_i    (clk),
+      .cycle_i  (cycle),
+      .awvalid_o(axil_awvalid),
+      .awready_i(axil_awready),
+      .awaddr_o (axil_awaddr),
+      .awprot_o (axil_awprot),
+      .wvalid_o (axil_wvalid),
+      .wready_i (axil_wready),
+      .wdata_o  (axil_wdata),
+      .wstrb_o  (axil_wstrb),
+      .bvalid_i (axil_bvalid),
+      .bready_o (axil_bready),
+      .bresp_i  (axil_bresp),
+      .arvalid_o(axil_arvalid),
+      .arready_i(axil_arready),
+      .araddr_o (axil_araddr),
+      .arprot_o (axil_arprot),
+      .rvalid_i (axil_rvalid),
+      .rready_o (axil_rready),
+      .rdata_i  (axil_rdata),
+      .rresp_i  (axil_rresp)
   );
 
   // ===========================================================================
@@ -321,23 +321,23 @@ module tb_fce_nic #(
   // ===========================================================================
   inv_model      model;
   inv_rng        rng;
-  inv_frame      frames[2][$];
-  inv_rec_expect rec_expect[2][$];
-  inv_port_cfg_t port_cfg[2];
-  bit            allow_out_full[2];
-  bit            allow_late[2];
-  bit            tokens_ample[2];
+  inv_frame      frames          [2] [           $];
+  inv_rec_expect rec_expect      [2] [           $];
+  inv_port_cfg_t port_cfg        [2];
+  bit            allow_out_full  [2];
+  bit            allow_late      [2];
+  bit            tokens_ample    [2];
   bit            check_latency;
   bit            check_checksums;
-  longint        latency_ref[2];
-  int unsigned   latency_count[2];
-  int unsigned   floor_ver[2];
-  longint        exp_low[2][NUM_COUNTERS];
-  longint        exp_high[2][NUM_COUNTERS];
-  longint        rec_low[2];
-  longint        rec_high[2];
-  longint        tx_total[2];
-  longint        exc_total[2];
+  longint        latency_ref     [2];
+  int unsigned   latency_count   [2];
+  int unsigned   floor_ver       [2];
+  longint        exp_low         [2] [NUM_COUNTERS];
+  longint        exp_high        [2] [NUM_COUNTERS];
+  longint        rec_low         [2];
+  longint        rec_high        [2];
+  longint        tx_total        [2];
+  longint        exc_total       [2];
   int unsigned   next_frame_id;
   int unsigned   next_rule_id;
   int unsigned   next_slot;
@@ -352,16 +352,16 @@ module tb_fce_nic #(
       rec_expect[port].delete();
       port_cfg[port].miss_to_queue = 1'b1;
       port_cfg[port].miss_queue    = '0;
-      allow_out_full[port] = 1'b0;
-      allow_late[port]     = 1'b0;
-      tokens_ample[port]   = 1'b0;
-      latency_ref[port]    = -1;
-      latency_count[port]  = 0;
-      floor_ver[port]      = 0;
-      rec_low[port]        = 0;
-      rec_high[port]       = 0;
-      tx_total[port]       = 0;
-      exc_total[port]      = 0;
+      allow_out_full[port]         = 1'b0;
+      allow_late[port]             = 1'b0;
+      tokens_ample[port]           = 1'b0;
+      latency_ref[port]            = -1;
+      latency_count[port]          = 0;
+      floor_ver[port]              = 0;
+      rec_low[port]                = 0;
+      rec_high[port]               = 0;
+      tx_total[port]               = 0;
+      exc_total[port]              = 0;
       for (int idx = 0; idx < NUM_COUNTERS; idx++) begin
         exp_low[port][idx]  = 0;
         exp_high[port][idx] = 0;
@@ -389,8 +389,8 @@ module tb_fce_nic #(
       u_host.reg_read(REG_STATUS, status);
     end while (!status[STATUS_READY] && cycle - start < 4 * RULE_IDS + 1000);
     check(status[STATUS_READY] == 1'b1, "STATUS.ready not set after the sweep");
-    check(cycle - start <= RULE_IDS + 64 + 64,
-          $sformatf("sweep took %0d cycles, limit RULE_IDS + 64", cycle - start));
+    check(cycle - start <= RULE_IDS + 64 + 64, $sformatf(
+          "sweep took %0d cycles, limit RULE_IDS + 64", cycle - start));
   endtask
 
   // After reset each port discards everything up to its first tlast, so a
@@ -432,8 +432,7 @@ module tb_fce_nic #(
 
   task automatic set_tokens(input int unsigned port, input int unsigned period,
                             input int unsigned burst);
-    u_host.reg_write(port == 0 ? REG_TOKEN_CFG0 : REG_TOKEN_CFG1,
-                     {12'h0, 4'(burst), 16'(period)});
+    u_host.reg_write(port == 0 ? REG_TOKEN_CFG0 : REG_TOKEN_CFG1, {12'h0, 4'(burst), 16'(period)});
     tokens_ample[port] = (burst >= 1) && (period <= 8);
   endtask
 
@@ -471,7 +470,7 @@ module tb_fce_nic #(
                               input inv_action_t action, input int unsigned timeout,
                               output inv_cmd_rec rec);
     inv_cmd_t cmd;
-    cmd = blank_cmd(CMD_EXACT_INSERT);
+    cmd         = blank_cmd(CMD_EXACT_INSERT);
     cmd.bank    = BANK_W'(bank);
     cmd.key     = key;
     cmd.rule_id = RULE_ID_W'(rule_id);
@@ -486,7 +485,7 @@ module tb_fce_nic #(
                             input inv_action_t action, input bit retire_en,
                             input int unsigned retire_slot, output inv_cmd_rec rec);
     inv_cmd_t cmd;
-    cmd = blank_cmd(CMD_TCAM_WRITE);
+    cmd             = blank_cmd(CMD_TCAM_WRITE);
     cmd.slot        = TSLOT_W'(slot);
     cmd.key         = value;
     cmd.mask        = mask;
@@ -502,7 +501,7 @@ module tb_fce_nic #(
     inv_cmd_t cmd;
     cmd = blank_cmd(CMD_STATS_READ);
     cmd.rule_id = RULE_ID_W'(rule_id);
-    cmd.clear   = clear;
+    cmd.clear = clear;
     u_host.run(cmd, rec);
   endtask
 
@@ -512,12 +511,20 @@ module tb_fce_nic #(
     inv_counter counter;
     counter = model.counter_of(rule_id);
     stats_read(rule_id, 1'b0, rec);
-    check(rec.status == ST_OK && rec.data0 >= counter.packets_low &&
+    check(
+        rec.status == ST_OK && rec.data0 >= counter.packets_low &&
           rec.data0 <= counter.packets_high && rec.data1 >= counter.bytes_low &&
           rec.data1 <= counter.bytes_high,
-          $sformatf("rule %0d counters %0d packets %0d bytes, model %0d..%0d and %0d..%0d",
-                    rule_id, rec.data0, rec.data1, counter.packets_low, counter.packets_high,
-                    counter.bytes_low, counter.bytes_high));
+        $sformatf(
+        "rule %0d counters %0d packets %0d bytes, model %0d..%0d and %0d..%0d",
+        rule_id,
+        rec.data0,
+        rec.data1,
+        counter.packets_low,
+        counter.packets_high,
+        counter.bytes_low,
+        counter.bytes_high
+        ));
   endtask
 
   // ===========================================================================
@@ -617,23 +624,45 @@ module tb_fce_nic #(
 
   function automatic bit output_matches(inv_outcome outcome, inv_out_frame out);
     if (!outcome.forwards()) return 1'b0;
-    return first_difference(outcome.data, out.data) < 0 && out.tdest == outcome.queue &&
-        out.tuser == outcome.tuser;
+    return first_difference(
+        outcome.data, out.data
+    ) < 0 && out.tdest == outcome.queue && out.tuser == outcome.tuser;
   endfunction
 
   function automatic string mismatch_text(inv_frame frame, inv_outcome outcome, inv_out_frame out);
     int diff;
     if (out == null) begin
-      return $sformatf("frame %0d port %0d len %0d: expected %s, nothing seen", frame.id,
-                       frame.port, frame.data.size(), outcome.describe());
+      return $sformatf(
+          "frame %0d port %0d len %0d: expected %s, nothing seen",
+          frame.id,
+          frame.port,
+          frame.data.size(),
+          outcome.describe()
+      );
     end
     diff = first_difference(outcome.data, out.data);
-    return $sformatf({"frame %0d port %0d len %0d in at %0d: expected %s tuser %h, seen len %0d ",
-                      "tdest %0d tuser %h, first byte difference at %0d (expected %s seen %s)"},
-                     frame.id, frame.port, frame.data.size(), frame.first_cycle,
-                     outcome.describe(), outcome.tuser, out.data.size(), out.tdest, out.tuser,
-                     diff, hex_bytes(outcome.data, (diff > 8) ? diff - 8 : 0, 16),
-                     hex_bytes(out.data, (diff > 8) ? diff - 8 : 0, 16));
+    return $sformatf(
+        {
+          "frame %0d port %0d len %0d in at %0d: expected %s tuser %h, seen len %0d ",
+          "tdest %0d tuser %h, first byte difference at %0d (expected %s seen %s)"
+        },
+        frame.id,
+        frame.port,
+        frame.data.size(),
+        frame.first_cycle,
+        outcome.describe(),
+        outcome.tuser,
+        out.data.size(),
+        out.tdest,
+        out.tuser,
+        diff,
+        hex_bytes(
+            outcome.data, (diff > 8) ? diff - 8 : 0, 16
+        ),
+        hex_bytes(
+            out.data, (diff > 8) ? diff - 8 : 0, 16
+        )
+    );
   endfunction
 
   // bookkeeping of one classified frame whose possible outcomes are known
@@ -699,12 +728,12 @@ module tb_fce_nic #(
     end
 
     // records
-    rec_low[port]  += (all_record && !vanish) ? 1 : 0;
+    rec_low[port] += (all_record && !vanish) ? 1 : 0;
     rec_high[port] += any_record ? 1 : 0;
     if (any_record) begin
       expect_rec = new();
       expect_rec.frame = frame;
-      expect_rec.key   = parse_frame(frame.data, port).key;
+      expect_rec.key = parse_frame(frame.data, port).key;
       foreach (set[idx]) if (set[idx].record) expect_rec.options.push_back(set[idx]);
       expect_rec.required = all_record && !vanish && tokens_ample[port];
       rec_expect[port].push_back(expect_rec);
@@ -763,7 +792,7 @@ module tb_fce_nic #(
       end
 
       // versions the lookup may have seen
-      parsed = parse_frame(frame.data, port);
+      parsed  = parse_frame(frame.data, port);
       low_ver = done_before(frame.first_cycle);
       if (low_ver < floor_ver[port]) low_ver = floor_ver[port];
       high_ver = rung_before(frame.first_cycle + LOOKUP_BOUND);
@@ -782,7 +811,7 @@ module tb_fce_nic #(
       end
 
       // delivered as one of the outcomes
-      delivered = 1'b0;
+      delivered  = 1'b0;
       chosen_ver = high_ver;
       if (out_index < outs.size()) begin
         foreach (outcomes[idx]) begin
@@ -803,8 +832,9 @@ module tb_fce_nic #(
           string why;
           checks++;
           if (!checksums_ok(out.data, why)) begin
-            fail($sformatf("frame %0d port %0d: %s wrong on tx, recomputed from scratch",
-                           frame.id, port, why));
+            fail($sformatf(
+                 "frame %0d port %0d: %s wrong on tx, recomputed from scratch", frame.id, port, why
+                 ));
           end
         end
         if (check_latency && frame.last_cycle - frame.first_cycle <= CUT_SPAN) begin
@@ -813,8 +843,14 @@ module tb_fce_nic #(
           checks++;
           if (latency_ref[port] < 0) latency_ref[port] = latency;
           if (latency != latency_ref[port] || latency > MAX_LATENCY) begin
-            fail($sformatf("frame %0d port %0d latency %0d, earlier frames %0d (limit %0d)",
-                           frame.id, port, latency, latency_ref[port], MAX_LATENCY));
+            fail($sformatf(
+                 "frame %0d port %0d latency %0d, earlier frames %0d (limit %0d)",
+                 frame.id,
+                 port,
+                 latency,
+                 latency_ref[port],
+                 MAX_LATENCY
+                 ));
           end
           latency_count[port]++;
         end
@@ -840,7 +876,8 @@ module tb_fce_nic #(
           if (!may_drop) floor_ver[port] = kept_ver;
           realize(port, frame, kept, 1'b0, allow_late[port], frame.may_not_ready);
         end else begin
-          fail(mismatch_text(frame, outcomes[0], (out_index < outs.size()) ? outs[out_index] : null));
+          fail(mismatch_text(frame, outcomes[0], (out_index < outs.size()) ? outs[out_index] : null
+               ));
           if (out_index < outs.size()) out_index++;
           realize(port, frame, outcomes, 1'b1, 1'b0, 1'b0);
         end
@@ -848,9 +885,14 @@ module tb_fce_nic #(
     end
 
     while (out_index < outs.size()) begin
-      fail($sformatf("port %0d: output frame len %0d tdest %0d tuser %h at %0d matches no frame",
-                     port, outs[out_index].data.size(), outs[out_index].tdest,
-                     outs[out_index].tuser, outs[out_index].first_cycle));
+      fail($sformatf(
+           "port %0d: output frame len %0d tdest %0d tuser %h at %0d matches no frame",
+           port,
+           outs[out_index].data.size(),
+           outs[out_index].tdest,
+           outs[out_index].tuser,
+           outs[out_index].first_cycle
+           ));
       out_index++;
     end
     frames[port].delete();
@@ -861,8 +903,8 @@ module tb_fce_nic #(
                                         inv_out_frame out);
     byte_q_t want;
     inv_exc_hdr_t header;
-    header = exc_header(option, expect_rec.frame.port, expect_rec.frame.data.size(),
-                        expect_rec.key);
+    header =
+        exc_header(option, expect_rec.frame.port, expect_rec.frame.data.size(), expect_rec.key);
     want = exc_record_bytes(expect_rec.frame.data, header);
     if (want.size() != out.data.size()) return 1'b0;
     for (int idx = 0; idx < want.size(); idx++) begin
@@ -880,7 +922,7 @@ module tb_fce_nic #(
     foreach (u_exc.frames[idx]) begin
       inv_out_frame out;
       int port;
-      out = u_exc.frames[idx];
+      out  = u_exc.frames[idx];
       port = (out.data.size() > 37) ? int'(out.data[37][1]) : 0;
       per_port[port].push_back(out);
     end
@@ -896,7 +938,9 @@ module tb_fce_nic #(
         found = 1'b0;
         if (rec_index < per_port[port].size()) begin
           foreach (expect_rec.options[option]) begin
-            if (record_matches(expect_rec, expect_rec.options[option], per_port[port][rec_index])) begin
+            if (record_matches(
+                    expect_rec, expect_rec.options[option], per_port[port][rec_index]
+                )) begin
               found = 1'b1;
             end
           end
@@ -905,14 +949,22 @@ module tb_fce_nic #(
           rec_index++;
           checks++;
         end else if (expect_rec.required) begin
-          fail($sformatf("port %0d frame %0d: record %s missing or wrong (next record len %0d)",
-                         port, expect_rec.frame.id, expect_rec.options[0].reason.name(),
-                         (rec_index < per_port[port].size()) ? per_port[port][rec_index].data.size() : 0));
+          fail($sformatf(
+               "port %0d frame %0d: record %s missing or wrong (next record len %0d)",
+               port,
+               expect_rec.frame.id,
+               expect_rec.options[0].reason.name(),
+               (rec_index < per_port[port].size()) ? per_port[port][rec_index].data.size() : 0
+               ));
         end
       end
       while (rec_index < per_port[port].size()) begin
-        fail($sformatf("port %0d: record len %0d at %0d matches no frame", port,
-                       per_port[port][rec_index].data.size(), per_port[port][rec_index].first_cycle));
+        fail($sformatf(
+             "port %0d: record len %0d at %0d matches no frame",
+             port,
+             per_port[port][rec_index].data.size(),
+             per_port[port][rec_index].first_cycle
+             ));
         rec_index++;
       end
       rec_expect[port].delete();
@@ -923,9 +975,23 @@ module tb_fce_nic #(
   task automatic check_counters();
     logic [31:0] value[2][NUM_COUNTERS];
     string names[NUM_COUNTERS];
-    names = '{"FRAMES_IN", "BYTES_IN", "HITS", "MISSES", "DROP_RUNT", "DROP_MAC_ERR",
-              "DROP_OVERSIZE", "DROP_NOT_READY", "DROP_LATE", "DROP_OUT_FULL", "DROP_ACTION",
-              "DROP_TTL", "DROP_MISS", "EXC_SENT", "EXC_REFUSED"};
+    names = '{
+        "FRAMES_IN",
+        "BYTES_IN",
+        "HITS",
+        "MISSES",
+        "DROP_RUNT",
+        "DROP_MAC_ERR",
+        "DROP_OVERSIZE",
+        "DROP_NOT_READY",
+        "DROP_LATE",
+        "DROP_OUT_FULL",
+        "DROP_ACTION",
+        "DROP_TTL",
+        "DROP_MISS",
+        "EXC_SENT",
+        "EXC_REFUSED"
+    };
     for (int port = 0; port < 2; port++) begin
       logic [31:0] counts[NUM_COUNTERS];
       u_host.read_counters(port, counts);
@@ -935,39 +1001,62 @@ module tb_fce_nic #(
       longint in_sum;
       longint tx_sum;
       for (int idx = 0; idx < C_EXC_SENT; idx++) begin
-        check(longint'(value[port][idx]) >= exp_low[port][idx] &&
+        check(
+            longint'(value[port][idx]) >= exp_low[port][idx] &&
               longint'(value[port][idx]) <= exp_high[port][idx],
-              $sformatf("port %0d %s = %0d, model %0d..%0d", port, names[idx], value[port][idx],
-                        exp_low[port][idx], exp_high[port][idx]));
+            $sformatf(
+            "port %0d %s = %0d, model %0d..%0d",
+            port,
+            names[idx],
+            value[port][idx],
+            exp_low[port][idx],
+            exp_high[port][idx]
+            ));
       end
       in_sum = longint'(value[port][C_HITS]) + value[port][C_MISSES] + value[port][C_RUNT] +
                value[port][C_MAC_ERR] + value[port][C_OVERSIZE] + value[port][C_NOT_READY] +
                value[port][C_LATE];
-      check(in_sum == longint'(value[port][C_FRAMES_IN]),
-            $sformatf("port %0d: hits %0d + misses %0d + ingress drops + late = %0d, frames in %0d",
-                      port, value[port][C_HITS], value[port][C_MISSES], in_sum,
-                      value[port][C_FRAMES_IN]));
+      check(in_sum == longint'(value[port][C_FRAMES_IN]), $sformatf(
+            "port %0d: hits %0d + misses %0d + ingress drops + late = %0d, frames in %0d",
+            port,
+            value[port][C_HITS],
+            value[port][C_MISSES],
+            in_sum,
+            value[port][C_FRAMES_IN]
+            ));
       tx_sum = longint'(value[port][C_HITS]) + value[port][C_MISSES] - value[port][C_ACTION] -
                value[port][C_TTL] - value[port][C_MISS_DROP] - value[port][C_OUT_FULL];
-      check(tx_sum == tx_total[port],
-            $sformatf("port %0d: %0d frames on tx, counters give %0d", port, tx_total[port],
-                      tx_sum));
-      check(longint'(value[port][C_EXC_SENT]) == exc_total[port],
-            $sformatf("port %0d: EXC_SENT %0d, %0d records seen", port, value[port][C_EXC_SENT],
-                      exc_total[port]));
-      check(longint'(value[port][C_EXC_SENT]) + value[port][C_EXC_REF] >= rec_low[port] &&
+      check(tx_sum == tx_total[port], $sformatf(
+            "port %0d: %0d frames on tx, counters give %0d", port, tx_total[port], tx_sum));
+      check(
+          longint'(value[port][C_EXC_SENT]) == exc_total[port], $sformatf(
+          "port %0d: EXC_SENT %0d, %0d records seen", port, value[port][C_EXC_SENT], exc_total[port]
+          ));
+      check(
+          longint'(value[port][C_EXC_SENT]) + value[port][C_EXC_REF] >= rec_low[port] &&
             longint'(value[port][C_EXC_SENT]) + value[port][C_EXC_REF] <= rec_high[port],
-            $sformatf("port %0d: EXC_SENT %0d + EXC_REFUSED %0d, model %0d..%0d records", port,
-                      value[port][C_EXC_SENT], value[port][C_EXC_REF], rec_low[port],
-                      rec_high[port]));
+          $sformatf(
+          "port %0d: EXC_SENT %0d + EXC_REFUSED %0d, model %0d..%0d records",
+          port,
+          value[port][C_EXC_SENT],
+          value[port][C_EXC_REF],
+          rec_low[port],
+          rec_high[port]
+          ));
       if (tokens_ample[port]) begin
-        check(value[port][C_EXC_REF] == 0,
-              $sformatf("port %0d: %0d records refused with tokens to spare", port,
-                        value[port][C_EXC_REF]));
+        check(value[port][C_EXC_REF] == 0, $sformatf(
+              "port %0d: %0d records refused with tokens to spare", port, value[port][C_EXC_REF]));
       end
-      note($sformatf("port %0d: in %0d hits %0d misses %0d tx %0d records %0d refused %0d", port,
-                     value[port][C_FRAMES_IN], value[port][C_HITS], value[port][C_MISSES],
-                     tx_total[port], value[port][C_EXC_SENT], value[port][C_EXC_REF]));
+      note($sformatf(
+           "port %0d: in %0d hits %0d misses %0d tx %0d records %0d refused %0d",
+           port,
+           value[port][C_FRAMES_IN],
+           value[port][C_HITS],
+           value[port][C_MISSES],
+           tx_total[port],
+           value[port][C_EXC_SENT],
+           value[port][C_EXC_REF]
+           ));
     end
   endtask
 
@@ -1025,8 +1114,14 @@ module tb_fce_nic #(
     check_checksums = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("cycles=%d", watchdog_limit)) watchdog_limit = 4_000_000;
-    note($sformatf("test %s, %0d banks of %0d, %0d ternary, slice %0d", test_name, NUM_BANKS,
-                   BANK_ENTRIES, TCAM_ENTRIES, TCAM_SLICE_BITS));
+    note($sformatf(
+         "test %s, %0d banks of %0d, %0d ternary, slice %0d",
+         test_name,
+         NUM_BANKS,
+         BANK_ENTRIES,
+         TCAM_ENTRIES,
+         TCAM_SLICE_BITS
+         ));
     if (test_exists(test_name)) begin
       start_test = 1'b1;
       wait (test_finished);

@@ -2,1557 +2,1613 @@
 // tb_fce_nic_tests.svh : test sequences of the nic testbench
 // =============================================================================
 
-  // ===========================================================================
-  // Rule helpers
-  // ===========================================================================
-  typedef struct {
-    inv_frame_spec_t spec;
-    int unsigned     rule_id;
-    int              unit;      // bank, -1 for ternary, -2 for none
-    int unsigned     slot;
-    inv_cmd_rec      rec;
-  } flow_t;
+// =============================================================================
+// Rule helpers
+// =============================================================================
+typedef struct {
+  inv_frame_spec_t spec;
+  int unsigned     rule_id;
+  int              unit;     // bank, -1 for ternary, -2 for none
+  int unsigned     slot;
+  inv_cmd_rec      rec;
+} flow_t;
 
-  flow_t flow_pool[$];
-
-
+flow_t flow_pool[$];
 
 
 
-  function automatic int unsigned alloc_rule();
-    int unsigned rule_id;
-    rule_id = next_rule_id;
-    next_rule_id++;
-    if (next_rule_id >= RULE_IDS) next_rule_id = 1;
-    return rule_id;
-  endfunction
 
-  function automatic int unsigned alloc_slot();
-    int unsigned slot;
-    slot = next_slot;
-    next_slot = (next_slot + 1) % TCAM_ENTRIES;
-    return slot;
-  endfunction
 
-  // one rule for a flow: in a bank, or in the ternary table with a mask
-  // chosen among the 5-tuple, the destination /16 and all fields but in_port
-  task automatic add_flow_rule(input inv_frame_spec_t spec, input int unit,
-                               input inv_action_t action, input int unsigned prio,
-                               output flow_t flow);
-    inv_cmd_rec rec;
-    inv_key_t key;
-    key = key_of(spec, 0);
-    flow.spec    = spec;
-    flow.unit    = unit;
-    flow.rule_id = alloc_rule();
-    flow.slot    = 0;
-    if (unit >= 0) begin
-      exact_insert(unit, key, flow.rule_id, prio, action, 0, rec);
-      flow.rec = rec;
-    end else begin
-      inv_key_t mask;
-      case (rng.below(3))
-        0: mask = field_mask(fields('{FLD_ETH_TYPE, FLD_IP_SRC, FLD_IP_DST, FLD_IP_PROTO,
-                                      FLD_L4_SRC, FLD_L4_DST}), 32, 32);
-        1: mask = field_mask(fields('{FLD_ETH_TYPE, FLD_IP_DST}), 0, 16);
-        default: begin
-          mask = full_mask();
-          mask.in_port = '0;
-        end
-      endcase
-      flow.slot = alloc_slot();
-      tcam_write(flow.slot, key, mask, flow.rule_id, prio, action, 1'b0, 0, rec);
-      flow.rec = rec;
-    end
-  endtask
+function automatic int unsigned alloc_rule();
+  int unsigned rule_id;
+  rule_id = next_rule_id;
+  next_rule_id++;
+  if (next_rule_id >= RULE_IDS) next_rule_id = 1;
+  return rule_id;
+endfunction
 
-  // a pool of flows with rules spread over the banks and the ternary table
-  task automatic install_flows(input int unsigned count, input bit allow_push,
-                               input int unsigned tcam_percent);
-    for (int idx = 0; idx < int'(count); idx++) begin
-      flow_t flow;
-      int unit;
-      unit = rng.chance(tcam_percent) ? -1 : int'(rng.below(NUM_BANKS));
-      add_flow_rule(random_flow(30), unit, random_action(allow_push), 1 + rng.below(1000), flow);
-      flow_pool.push_back(flow);
-      if (u_host.outstanding.size() > 4) u_host.wait_all(100000);
-    end
-    u_host.wait_all(100000);
-  endtask
+function automatic int unsigned alloc_slot();
+  int unsigned slot;
+  slot = next_slot;
+  next_slot = (next_slot + 1) % TCAM_ENTRIES;
+  return slot;
+endfunction
 
-  // counters of every rule that was installed
-  task automatic check_flow_stats();
-    foreach (flow_pool[idx]) begin
-      if (flow_pool[idx].unit != -2 && flow_pool[idx].rec != null && flow_pool[idx].rec.done &&
-          flow_pool[idx].rec.status == ST_OK) begin
-        check_stats(flow_pool[idx].rule_id);
+// one rule for a flow: in a bank, or in the ternary table with a mask
+// chosen among the 5-tuple, the destination /16 and all fields but in_port
+task automatic add_flow_rule(input inv_frame_spec_t spec, input int unit, input inv_action_t action,
+                             input int unsigned prio, output flow_t flow);
+  inv_cmd_rec rec;
+  inv_key_t   key;
+  key = key_of(spec, 0);
+  flow.spec    = spec;
+  flow.unit    = unit;
+  flow.rule_id = alloc_rule();
+  flow.slot    = 0;
+  if (unit >= 0) begin
+    exact_insert(unit, key, flow.rule_id, prio, action, 0, rec);
+    flow.rec = rec;
+  end else begin
+    inv_key_t mask;
+    case (rng.below(
+        3
+    ))
+      0:
+      mask = field_mask(
+          fields(
+              '{FLD_ETH_TYPE, FLD_IP_SRC, FLD_IP_DST, FLD_IP_PROTO, FLD_L4_SRC, FLD_L4_DST}
+          ),
+          32,
+          32
+      );
+      1: mask = field_mask(fields('{FLD_ETH_TYPE, FLD_IP_DST}), 0, 16);
+      default: begin
+        mask = full_mask();
+        mask.in_port = '0;
       end
-    end
-  endtask
+    endcase
+    flow.slot = alloc_slot();
+    tcam_write(flow.slot, key, mask, flow.rule_id, prio, action, 1'b0, 0, rec);
+    flow.rec = rec;
+  end
+endtask
 
-  // frames from the pool, with unknown flows mixed in, back to back
-  task automatic offer_traffic(input int unsigned port, input int unsigned count,
-                               input int unsigned lengths[$], input int unsigned miss_percent);
-    for (int idx = 0; idx < int'(count); idx++) begin
-      inv_frame_spec_t spec;
-      if (flow_pool.size() == 0 || rng.chance(miss_percent)) spec = random_flow(30);
-      else spec = flow_pool[rng.below(flow_pool.size())].spec;
-      spec.length = int'(lengths[rng.below(lengths.size())]);
-      send_frame(make_frame(port, spec));
-    end
-  endtask
-
-  task automatic print_latency();
-    for (int port = 0; port < 2; port++) begin
-      check(latency_count[port] > 0, $sformatf("port %0d: no latency measured", port));
-      $display("port %0d latency=%0d over %0d frames", port, latency_ref[port],
-               latency_count[port]);
-    end
-  endtask
-
-  task automatic read_events(output inv_evt_t events[$], output longint seen[$]);
-    logic [31:0] head;
-    logic [31:0] rule;
-    logic [31:0] info;
-    longint done;
-    forever begin
-      u_host.reg_read_timed(REG_EVT_HEAD, head, done);
-      if (!head[0]) break;
-      u_host.reg_read(REG_EVT_RULE, rule);
-      u_host.reg_read(REG_EVT_INFO, info);
-      events.push_back('{kind: inv_evt_kind_e'(head[7:4]), rule_id: RULE_ID_W'(rule), info: info});
-      seen.push_back(done);
-      u_host.reg_write(REG_EVT_POP, 32'h1);
-    end
-  endtask
-
-  // ===========================================================================
-  // smoke
-  // ===========================================================================
-  task automatic test_smoke();
-    inv_cmd_rec rec;
-    logic [31:0] value;
-    int unsigned accepted;
-    logic [1:0] resp;
-    start_up();
-
-    // identity and build
-    reg_check(REG_ID, ID_VALUE, "ID");
-    reg_check(REG_CONFIG, {15'h0, 1'b0, 4'(TCAM_SLICE_BITS), 4'($clog2(TCAM_ENTRIES)),
-                           4'($clog2(BANK_ENTRIES)), 4'(NUM_BANKS)}, "CONFIG");
-    reg_check(REG_MISS_CFG, 32'h0100_0100, "MISS_CFG reset");
-    reg_check(REG_TOKEN_CFG0, 32'h0008_0010, "TOKEN_CFG0 reset");
-    reg_check(REG_RESERVE, 32'h3, "RESERVE reset");
-    u_host.u_master.read_resp(12'h034, value, resp);
-    check(resp == 2'b10 && value == 0, "unmapped read must give SLVERR and 0");
-    u_host.u_master.write_resp(12'h17C, 32'hFFFF_FFFF, resp);
-    check(resp == 2'b10, "unmapped write must give SLVERR");
-
-    // a few rules and frames
-    setup_profiles();
-    install_flows(8, 1'b1, 30);
-    offer_traffic(0, 20, '{60, 64, 65, 128, 200}, 20);
-    offer_traffic(1, 20, '{60, 61, 100, 300}, 20);
-    settle();
-    check_flow_stats();
-
-    // a doorbell into a full command FIFO: completions are left in their
-    // queue so commands stop starting, then the FIFO fills
-    u_host.poll_enable = 1'b0;
-    accepted = 0;
-    for (int idx = 0; idx < 40; idx++) begin
-      u_host.reg_read(REG_STATUS, value);
-      if (value[STATUS_CMD_FULL]) break;
-      u_host.issue(blank_cmd(CMD_NOP), rec, resp);
-      check(resp == 2'b00, $sformatf("doorbell %0d refused before cmd_full", idx));
-      accepted++;
-      repeat (20) @(posedge clk);
-    end
-    check(accepted == 16 + 8 || accepted == 16 + 9,
-          $sformatf("%0d doorbells accepted before cmd_full, 24 or 25 expected", accepted));
-    u_host.reg_read(REG_STATUS, value);
-    check(value[STATUS_CPL_LEVEL+:5] == 16, $sformatf("cpl_level %0d, 16 expected",
-                                                       value[STATUS_CPL_LEVEL+:5]));
-    u_host.reg_write(REG_IRQ_ENABLE, 32'h4);
-    u_host.issue(blank_cmd(CMD_NOP), rec, resp);
-    check(resp == 2'b10, "doorbell with the FIFO full must get SLVERR");
-    reg_check(REG_DB_REFUSED, 32'h1, "DB_REFUSED");
-    reg_check(REG_ERROR, 32'h1, "ERROR.doorbell_full");
-    repeat (4) @(posedge clk);
-    check(irq == 1'b1, "irq_o low with the error cause enabled");
-    u_host.reg_write(REG_ERROR, 32'h1);
-    reg_check(REG_ERROR, 32'h0, "ERROR after write one to clear");
-    repeat (4) @(posedge clk);
-    check(irq == 1'b0, "irq_o high after the error was cleared");
-    u_host.reg_write(REG_IRQ_ENABLE, 32'h1);
-    repeat (4) @(posedge clk);
-    check(irq == 1'b1, "irq_o low with completions queued and the cpl cause enabled");
-    u_host.poll_enable = 1'b1;
-    u_host.wait_all(20000);
-    u_host.reg_read(REG_STATUS, value);
-    check(value[STATUS_CPL_LEVEL+:5] == 0 && !value[STATUS_CMD_BUSY],
-          $sformatf("STATUS %h after every completion was taken", value));
-    u_host.reg_write(REG_IRQ_ENABLE, 32'h0);
-    settle();
-  endtask
-
-  // ===========================================================================
-  // line_rate
-  // ===========================================================================
-  task automatic test_line_rate();
-    int unsigned count;
-    int unsigned first_future;
-    bit traffic_done;
-    if (!$value$plusargs("frames=%d", count)) count = 3000;
-    start_up();
-    setup_profiles();
-    install_flows(6 * NUM_BANKS + 8, 1'b1, 25);
-    check_latency = 1'b1;
-
-    // flows that the traffic carries before their rules are inserted
-    first_future = flow_pool.size();
-    for (int idx = 0; idx < int'(count * 4 / 500) + 2; idx++) begin
-      flow_t flow;
-      flow.spec = random_flow(30);
-      flow.unit = -2;
-      flow.rule_id = 0;
-      flow.rec = null;
-      flow_pool.push_back(flow);
-    end
-
-    traffic_done = 1'b0;
-    fork
-      begin
-        offer_traffic(0, count, '{60, 61, 64, 65}, 5);
-        offer_traffic(1, count, '{60, 61, 64, 65}, 5);
-        wait_sources();
-        traffic_done = 1'b1;
-      end
-      begin
-        // one insert every 500 cycles
-        int unsigned next;
-        next = first_future;
-        while (!traffic_done && next < flow_pool.size()) begin
-          flow_t flow;
-          longint start;
-          start = cycle;
-          add_flow_rule(flow_pool[next].spec, int'(rng.below(NUM_BANKS)), random_action(1'b1),
-                        1 + rng.below(1000), flow);
-          flow_pool[next] = flow;
-          next++;
-          while (cycle - start < 500 && !traffic_done) @(posedge clk);
-        end
-      end
-    join
-    settle();
-    print_latency();
-    check_flow_stats();
-  endtask
-
-  // ===========================================================================
-  // accounting
-  // ===========================================================================
-  task automatic test_accounting();
-    inv_action_t action;
+// a pool of flows with rules spread over the banks and the ternary table
+task automatic install_flows(input int unsigned count, input bit allow_push,
+                             input int unsigned tcam_percent);
+  for (int idx = 0; idx < int'(count); idx++) begin
     flow_t flow;
-    start_up();
-    setup_profiles();
-    install_flows(4 * NUM_BANKS, 1'b1, 25);
+    int unit;
+    unit = rng.chance(tcam_percent) ? -1 : int'(rng.below(NUM_BANKS));
+    add_flow_rule(random_flow(30), unit, random_action(allow_push), 1 + rng.below(1000), flow);
+    flow_pool.push_back(flow);
+    if (u_host.outstanding.size() > 4) u_host.wait_all(100000);
+  end
+  u_host.wait_all(100000);
+endtask
 
-    // one rule of each disposition
-    action = forward_to(3);
-    action.kind = ACT_DROP;
-    add_flow_rule(random_flow(0), 0, action, 2000, flow);
-    flow_pool.push_back(flow);
-    action = random_action(1'b0);
-    action.kind = ACT_TO_HOST;
-    add_flow_rule(random_flow(0), -1, action, 2000, flow);
-    flow_pool.push_back(flow);
-    action = forward_to(5);
-    action.dec_ttl = 1'b1;
-    add_flow_rule(random_flow(0), -1, action, 2000, flow);
-    flow.spec.ttl = 8'd1;
-    flow_pool.push_back(flow);
-    u_host.wait_all(10000);
+// counters of every rule that was installed
+task automatic check_flow_stats();
+  foreach (flow_pool[idx]) begin
+    if (flow_pool[idx].unit != -2 && flow_pool[idx].rec != null && flow_pool[idx].rec.done &&
+          flow_pool[idx].rec.status == ST_OK) begin
+      check_stats(flow_pool[idx].rule_id);
+    end
+  end
+endtask
 
-    // misses delivered on port 0 and dropped on port 1
-    set_miss_cfg(1'b1, 8'd7, 1'b0, 8'd9);
-    set_tokens(0, 1, 8);
-    set_tokens(1, 1, 8);
-    tokens_ample[0] = 1'b0;
-    tokens_ample[1] = 1'b0;
-    for (int port = 0; port < 2; port++) begin
-      for (int idx = 0; idx < 300; idx++) begin
-        inv_frame frame;
-        inv_frame_spec_t spec;
-        spec = rng.chance(25) ? random_flow(30) : flow_pool[rng.below(flow_pool.size())].spec;
-        spec.length = 60 + rng.below(200);
-        frame = make_frame(port, spec);
-        case (rng.below(20))
-          0: frame.data = frame.data[0:rng.below(59)];
-          1: frame.mac_error = 1'b1;
-          default: ;
-        endcase
-        send_frame(frame);
+// frames from the pool, with unknown flows mixed in, back to back
+task automatic offer_traffic(input int unsigned port, input int unsigned count,
+                             input int unsigned lengths[$], input int unsigned miss_percent);
+  for (int idx = 0; idx < int'(count); idx++) begin
+    inv_frame_spec_t spec;
+    if (flow_pool.size() == 0 || rng.chance(miss_percent)) spec = random_flow(30);
+    else spec = flow_pool[rng.below(flow_pool.size())].spec;
+    spec.length = int'(lengths[rng.below(lengths.size())]);
+    send_frame(make_frame(port, spec));
+  end
+endtask
+
+task automatic print_latency();
+  for (int port = 0; port < 2; port++) begin
+    check(latency_count[port] > 0, $sformatf("port %0d: no latency measured", port));
+    $display("port %0d latency=%0d over %0d frames", port, latency_ref[port], latency_count[port]);
+  end
+endtask
+
+task automatic read_events(output inv_evt_t events[$], output longint seen[$]);
+  logic [31:0] head;
+  logic [31:0] rule;
+  logic [31:0] info;
+  longint done;
+  forever begin
+    u_host.reg_read_timed(REG_EVT_HEAD, head, done);
+    if (!head[0]) break;
+    u_host.reg_read(REG_EVT_RULE, rule);
+    u_host.reg_read(REG_EVT_INFO, info);
+    events.push_back('{kind: inv_evt_kind_e'(head[7:4]), rule_id: RULE_ID_W'(rule), info: info});
+    seen.push_back(done);
+    u_host.reg_write(REG_EVT_POP, 32'h1);
+  end
+endtask
+
+// =============================================================================
+// smoke
+// =============================================================================
+task automatic test_smoke();
+  inv_cmd_rec rec;
+  logic [31:0] value;
+  int unsigned accepted;
+  logic [1:0] resp;
+  start_up();
+
+  // identity and build
+  reg_check(REG_ID, ID_VALUE, "ID");
+  reg_check(REG_CONFIG, {
+            15'h0,
+            1'b0,
+            4'(TCAM_SLICE_BITS),
+            4'($clog2(TCAM_ENTRIES)),
+            4'($clog2(BANK_ENTRIES)),
+            4'(NUM_BANKS)
+            }, "CONFIG");
+  reg_check(REG_MISS_CFG, 32'h0100_0100, "MISS_CFG reset");
+  reg_check(REG_TOKEN_CFG0, 32'h0008_0010, "TOKEN_CFG0 reset");
+  reg_check(REG_RESERVE, 32'h3, "RESERVE reset");
+  u_host.u_master.read_resp(12'h034, value, resp);
+  check(resp == 2'b10 && value == 0, "unmapped read must give SLVERR and 0");
+  u_host.u_master.write_resp(12'h17C, 32'hFFFF_FFFF, resp);
+  check(resp == 2'b10, "unmapped write must give SLVERR");
+
+  // a few rules and frames
+  setup_profiles();
+  install_flows(8, 1'b1, 30);
+  offer_traffic(0, 20, '{60, 64, 65, 128, 200}, 20);
+  offer_traffic(1, 20, '{60, 61, 100, 300}, 20);
+  settle();
+  check_flow_stats();
+
+  // a doorbell into a full command FIFO: completions are left in their
+  // queue so commands stop starting, then the FIFO fills
+  u_host.poll_enable = 1'b0;
+  accepted = 0;
+  for (int idx = 0; idx < 40; idx++) begin
+    u_host.reg_read(REG_STATUS, value);
+    if (value[STATUS_CMD_FULL]) break;
+    u_host.issue(blank_cmd(CMD_NOP), rec, resp);
+    check(resp == 2'b00, $sformatf("doorbell %0d refused before cmd_full", idx));
+    accepted++;
+    repeat (20) @(posedge clk);
+  end
+  check(accepted == 16 + 8 || accepted == 16 + 9, $sformatf(
+        "%0d doorbells accepted before cmd_full, 24 or 25 expected", accepted));
+  u_host.reg_read(REG_STATUS, value);
+  check(value[STATUS_CPL_LEVEL+:5] == 16, $sformatf(
+        "cpl_level %0d, 16 expected", value[STATUS_CPL_LEVEL+:5]));
+  u_host.reg_write(REG_IRQ_ENABLE, 32'h4);
+  u_host.issue(blank_cmd(CMD_NOP), rec, resp);
+  check(resp == 2'b10, "doorbell with the FIFO full must get SLVERR");
+  reg_check(REG_DB_REFUSED, 32'h1, "DB_REFUSED");
+  reg_check(REG_ERROR, 32'h1, "ERROR.doorbell_full");
+  repeat (4) @(posedge clk);
+  check(irq == 1'b1, "irq_o low with the error cause enabled");
+  u_host.reg_write(REG_ERROR, 32'h1);
+  reg_check(REG_ERROR, 32'h0, "ERROR after write one to clear");
+  repeat (4) @(posedge clk);
+  check(irq == 1'b0, "irq_o high after the error was cleared");
+  u_host.reg_write(REG_IRQ_ENABLE, 32'h1);
+  repeat (4) @(posedge clk);
+  check(irq == 1'b1, "irq_o low with completions queued and the cpl cause enabled");
+  u_host.poll_enable = 1'b1;
+  u_host.wait_all(20000);
+  u_host.reg_read(REG_STATUS, value);
+  check(value[STATUS_CPL_LEVEL+:5] == 0 && !value[STATUS_CMD_BUSY], $sformatf(
+        "STATUS %h after every completion was taken", value));
+  u_host.reg_write(REG_IRQ_ENABLE, 32'h0);
+  settle();
+endtask
+
+// =============================================================================
+// line_rate
+// =============================================================================
+task automatic test_line_rate();
+  int unsigned count;
+  int unsigned first_future;
+  bit traffic_done;
+  if (!$value$plusargs("frames=%d", count)) count = 3000;
+  start_up();
+  setup_profiles();
+  install_flows(6 * NUM_BANKS + 8, 1'b1, 25);
+  check_latency = 1'b1;
+
+  // flows that the traffic carries before their rules are inserted
+  first_future  = flow_pool.size();
+  for (int idx = 0; idx < int'(count * 4 / 500) + 2; idx++) begin
+    flow_t flow;
+    flow.spec = random_flow(30);
+    flow.unit = -2;
+    flow.rule_id = 0;
+    flow.rec = null;
+    flow_pool.push_back(flow);
+  end
+
+  traffic_done = 1'b0;
+  fork
+    begin
+      offer_traffic(0, count, '{60, 61, 64, 65}, 5);
+      offer_traffic(1, count, '{60, 61, 64, 65}, 5);
+      wait_sources();
+      traffic_done = 1'b1;
+    end
+    begin
+      // one insert every 500 cycles
+      int unsigned next;
+      next = first_future;
+      while (!traffic_done && next < flow_pool.size()) begin
+        flow_t  flow;
+        longint start;
+        start = cycle;
+        add_flow_rule(flow_pool[next].spec, int'(rng.below(NUM_BANKS)), random_action(1'b1),
+                      1 + rng.below(1000), flow);
+        flow_pool[next] = flow;
+        next++;
+        while (cycle - start < 500 && !traffic_done) @(posedge clk);
       end
     end
-    settle();
-    check_flow_stats();
+  join
+  settle();
+  print_latency();
+  check_flow_stats();
+endtask
 
-    // slower misses with tokens to spare: every record must arrive
-    set_tokens(0, 6, 8);
-    set_tokens(1, 6, 8);
-    for (int idx = 0; idx < 40; idx++) begin
+// =============================================================================
+// accounting
+// =============================================================================
+task automatic test_accounting();
+  inv_action_t action;
+  flow_t flow;
+  start_up();
+  setup_profiles();
+  install_flows(4 * NUM_BANKS, 1'b1, 25);
+
+  // one rule of each disposition
+  action = forward_to(3);
+  action.kind = ACT_DROP;
+  add_flow_rule(random_flow(0), 0, action, 2000, flow);
+  flow_pool.push_back(flow);
+  action = random_action(1'b0);
+  action.kind = ACT_TO_HOST;
+  add_flow_rule(random_flow(0), -1, action, 2000, flow);
+  flow_pool.push_back(flow);
+  action = forward_to(5);
+  action.dec_ttl = 1'b1;
+  add_flow_rule(random_flow(0), -1, action, 2000, flow);
+  flow.spec.ttl = 8'd1;
+  flow_pool.push_back(flow);
+  u_host.wait_all(10000);
+
+  // misses delivered on port 0 and dropped on port 1
+  set_miss_cfg(1'b1, 8'd7, 1'b0, 8'd9);
+  set_tokens(0, 1, 8);
+  set_tokens(1, 1, 8);
+  tokens_ample[0] = 1'b0;
+  tokens_ample[1] = 1'b0;
+  for (int port = 0; port < 2; port++) begin
+    for (int idx = 0; idx < 300; idx++) begin
       inv_frame frame;
       inv_frame_spec_t spec;
-      spec = random_flow(30);
-      spec.length = 60 + rng.below(100);
-      frame = make_frame(idx % 2, spec);
-      frame.gap = 30;
+      spec = rng.chance(25) ? random_flow(30) : flow_pool[rng.below(flow_pool.size())].spec;
+      spec.length = 60 + rng.below(200);
+      frame = make_frame(port, spec);
+      case (rng.below(
+          20
+      ))
+        0: frame.data = frame.data[0:rng.below(59)];
+        1: frame.mac_error = 1'b1;
+        default: ;
+      endcase
       send_frame(frame);
     end
-    settle();
-  endtask
+  end
+  settle();
+  check_flow_stats();
 
-  // ===========================================================================
-  // drops
-  // ===========================================================================
-  task automatic test_drops();
-    start_up();
-    setup_profiles();
-    install_flows(4 * NUM_BANKS, 1'b1, 25);
-    u_tx0.set_ready_percent(8);
-    u_tx1.set_ready_percent(40);
-    allow_out_full[0] = 1'b1;
-    allow_out_full[1] = 1'b1;
-    for (int port = 0; port < 2; port++) begin
-      for (int idx = 0; idx < 600; idx++) begin
-        inv_frame frame;
-        inv_frame_spec_t spec;
-        spec = flow_pool[rng.below(flow_pool.size())].spec;
-        spec.length = rng.chance(50) ? 60 + rng.below(8) : 64 + rng.below(1500);
-        frame = make_frame(port, spec);
-        case (rng.below(12))
-          // runts of one beat
-          0: frame.data = frame.data[0:rng.below(59)];
-          // MAC errors, short and long
-          1: frame.mac_error = 1'b1;
-          2: begin
-            spec.length = 200 + rng.below(1200);
-            frame = make_frame(port, spec);
-            frame.mac_error = 1'b1;
-          end
-          // a runt with a MAC error counts as a MAC error
-          3: begin
-            frame.data = frame.data[0:20];
-            frame.mac_error = 1'b1;
-          end
-          default: ;
-        endcase
-        send_frame(frame);
-      end
-    end
-    wait_sources();
-    settle();
-    check(exp_high[0][C_OUT_FULL] > 0, "backpressure caused no output-full drop");
-    check_flow_stats();
-  endtask
-
-  // ===========================================================================
-  // parse_directed
-  // ===========================================================================
-  function automatic void directed_frames(ref inv_frame list[$]);
-    inv_frame_spec_t spec;
+  // slower misses with tokens to spare: every record must arrive
+  set_tokens(0, 6, 8);
+  set_tokens(1, 6, 8);
+  for (int idx = 0; idx < 40; idx++) begin
     inv_frame frame;
-    int unsigned variant;
-    variant = 0;
+    inv_frame_spec_t spec;
+    spec = random_flow(30);
+    spec.length = 60 + rng.below(100);
+    frame = make_frame(idx % 2, spec);
+    frame.gap = 30;
+    send_frame(frame);
+  end
+  settle();
+endtask
 
-    // options push the L4 ports into the second beat
-    for (int tags = 0; tags <= 2; tags++) begin
-      for (int options = 0; options <= 40; options += 20) begin
-        spec = default_spec();
-        spec.eth_src = 48'h0200_0000_0100 + variant++;
-        spec.tags = tags;
-        spec.outer_tpid = (tags == 2) ? TPID_STAG : TPID_CTAG;
-        spec.outer_tci = 16'hA00 + 16'(tags);
-        spec.inner_tci = 16'h0123;
-        spec.ip_options = options;
-        spec.proto = (options == 20) ? PROTO_UDP : PROTO_TCP;
-        spec.l4_src = 16'h1000 + 16'(options);
-        spec.l4_dst = 16'h2000 + 16'(tags);
-        spec.length = 60 + 4 * tags + options;
-        list.push_back(make_frame(variant % 2, spec));
-      end
+// =============================================================================
+// drops
+// =============================================================================
+task automatic test_drops();
+  start_up();
+  setup_profiles();
+  install_flows(4 * NUM_BANKS, 1'b1, 25);
+  u_tx0.set_ready_percent(8);
+  u_tx1.set_ready_percent(40);
+  allow_out_full[0] = 1'b1;
+  allow_out_full[1] = 1'b1;
+  for (int port = 0; port < 2; port++) begin
+    for (int idx = 0; idx < 600; idx++) begin
+      inv_frame frame;
+      inv_frame_spec_t spec;
+      spec = flow_pool[rng.below(flow_pool.size())].spec;
+      spec.length = rng.chance(50) ? 60 + rng.below(8) : 64 + rng.below(1500);
+      frame = make_frame(port, spec);
+      case (rng.below(
+          12
+      ))
+        // runts of one beat
+        0: frame.data = frame.data[0:rng.below(59)];
+        // MAC errors, short and long
+        1: frame.mac_error = 1'b1;
+        2: begin
+          spec.length = 200 + rng.below(1200);
+          frame = make_frame(port, spec);
+          frame.mac_error = 1'b1;
+        end
+        // a runt with a MAC error counts as a MAC error
+        3: begin
+          frame.data = frame.data[0:20];
+          frame.mac_error = 1'b1;
+        end
+        default: ;
+      endcase
+      send_frame(frame);
     end
+  end
+  wait_sources();
+  settle();
+  check(exp_high[0][C_OUT_FULL] > 0, "backpressure caused no output-full drop");
+  check_flow_stats();
+endtask
 
-    // three tags: eth_type is the third TPID, not IPv4
-    spec = default_spec();
-    spec.eth_src = 48'h0200_0000_0200;
-    spec.tags = 2;
-    spec.ether_type = TPID_CTAG;
-    spec.ipv4 = 1'b0;
-    spec.length = 80;
-    list.push_back(make_frame(0, spec));
+// =============================================================================
+// parse_directed
+// =============================================================================
+function automatic void directed_frames(ref inv_frame list[$]);
+  inv_frame_spec_t spec;
+  inv_frame frame;
+  int unsigned variant;
+  variant = 0;
 
-    // fragments: first, middle, last
-    for (int part = 0; part < 3; part++) begin
+  // options push the L4 ports into the second beat
+  for (int tags = 0; tags <= 2; tags++) begin
+    for (int options = 0; options <= 40; options += 20) begin
       spec = default_spec();
-      spec.eth_src = 48'h0200_0000_0300 + part;
-      spec.more_fragments = (part < 2);
-      spec.frag_offset = (part == 0) ? 0 : 13'(100 * part);
-      spec.proto = (part == 1) ? PROTO_UDP : PROTO_TCP;
-      spec.length = 90;
-      list.push_back(make_frame(part % 2, spec));
+      spec.eth_src = 48'h0200_0000_0100 + variant++;
+      spec.tags = tags;
+      spec.outer_tpid = (tags == 2) ? TPID_STAG : TPID_CTAG;
+      spec.outer_tci = 16'hA00 + 16'(tags);
+      spec.inner_tci = 16'h0123;
+      spec.ip_options = options;
+      spec.proto = (options == 20) ? PROTO_UDP : PROTO_TCP;
+      spec.l4_src = 16'h1000 + 16'(options);
+      spec.l4_dst = 16'h2000 + 16'(tags);
+      spec.length = 60 + 4 * tags + options;
+      list.push_back(make_frame(variant % 2, spec));
     end
+  end
 
-    // ICMP type and code
-    spec = default_spec();
-    spec.eth_src = 48'h0200_0000_0400;
-    spec.proto = PROTO_ICMP;
-    spec.l4_src = 16'd8;
-    spec.l4_dst = 16'd0;
-    list.push_back(make_frame(0, spec));
-    spec.eth_src = 48'h0200_0000_0401;
-    spec.l4_src = 16'd3;
-    spec.l4_dst = 16'd1;
-    spec.tags = 1;
-    spec.outer_tci = 16'hE005;
-    list.push_back(make_frame(1, spec));
+  // three tags: eth_type is the third TPID, not IPv4
+  spec = default_spec();
+  spec.eth_src = 48'h0200_0000_0200;
+  spec.tags = 2;
+  spec.ether_type = TPID_CTAG;
+  spec.ipv4 = 1'b0;
+  spec.length = 80;
+  list.push_back(make_frame(0, spec));
 
-    // other EtherTypes
+  // fragments: first, middle, last
+  for (int part = 0; part < 3; part++) begin
     spec = default_spec();
-    spec.eth_src = 48'h0200_0000_0500;
-    spec.ipv4 = 1'b0;
-    spec.ether_type = 16'h0806;
-    list.push_back(make_frame(0, spec));
-    spec.eth_src = 48'h0200_0000_0501;
-    spec.ether_type = 16'h86DD;
-    spec.tags = 1;
-    list.push_back(make_frame(1, spec));
+    spec.eth_src = 48'h0200_0000_0300 + part;
+    spec.more_fragments = (part < 2);
+    spec.frag_offset = (part == 0) ? 0 : 13'(100 * part);
+    spec.proto = (part == 1) ? PROTO_UDP : PROTO_TCP;
+    spec.length = 90;
+    list.push_back(make_frame(part % 2, spec));
+  end
 
-    // malformed: version 6 behind 0x0800
+  // ICMP type and code
+  spec = default_spec();
+  spec.eth_src = 48'h0200_0000_0400;
+  spec.proto = PROTO_ICMP;
+  spec.l4_src = 16'd8;
+  spec.l4_dst = 16'd0;
+  list.push_back(make_frame(0, spec));
+  spec.eth_src = 48'h0200_0000_0401;
+  spec.l4_src = 16'd3;
+  spec.l4_dst = 16'd1;
+  spec.tags = 1;
+  spec.outer_tci = 16'hE005;
+  list.push_back(make_frame(1, spec));
+
+  // other EtherTypes
+  spec = default_spec();
+  spec.eth_src = 48'h0200_0000_0500;
+  spec.ipv4 = 1'b0;
+  spec.ether_type = 16'h0806;
+  list.push_back(make_frame(0, spec));
+  spec.eth_src = 48'h0200_0000_0501;
+  spec.ether_type = 16'h86DD;
+  spec.tags = 1;
+  list.push_back(make_frame(1, spec));
+
+  // malformed: version 6 behind 0x0800
+  spec = default_spec();
+  spec.eth_src = 48'h0200_0000_0600;
+  frame = make_frame(0, spec);
+  frame.data[14] = 8'h65;
+  list.push_back(frame);
+  // IHL below 5
+  spec.eth_src = 48'h0200_0000_0601;
+  frame = make_frame(1, spec);
+  frame.data[14] = 8'h44;
+  list.push_back(frame);
+  // IPv4 header cut by the frame end: IHL 15 in a 60-byte frame
+  spec.eth_src = 48'h0200_0000_0602;
+  spec.tags = 2;
+  frame = make_frame(0, spec);
+  frame.data = frame.data[0:59];
+  frame.data[22] = 8'h4F;
+  list.push_back(frame);
+  // TCP, UDP and ICMP headers cut by the frame end
+  for (int proto = 0; proto < 3; proto++) begin
     spec = default_spec();
-    spec.eth_src = 48'h0200_0000_0600;
-    frame = make_frame(0, spec);
-    frame.data[14] = 8'h65;
-    list.push_back(frame);
-    // IHL below 5
-    spec.eth_src = 48'h0200_0000_0601;
-    frame = make_frame(1, spec);
-    frame.data[14] = 8'h44;
-    list.push_back(frame);
-    // IPv4 header cut by the frame end: IHL 15 in a 60-byte frame
-    spec.eth_src = 48'h0200_0000_0602;
-    spec.tags = 2;
-    frame = make_frame(0, spec);
-    frame.data = frame.data[0:59];
-    frame.data[22] = 8'h4F;
-    list.push_back(frame);
-    // TCP, UDP and ICMP headers cut by the frame end
-    for (int proto = 0; proto < 3; proto++) begin
-      spec = default_spec();
-      spec.eth_src = 48'h0200_0000_0610 + proto;
-      spec.tags = 2;
-      spec.ip_options = 40;
-      spec.proto = (proto == 0) ? PROTO_TCP : (proto == 1) ? PROTO_UDP : PROTO_ICMP;
-      frame = make_frame(proto % 2, spec);
-      // L4 starts at 82
-      frame.data = frame.data[0:((proto == 0) ? 100 : (proto == 1) ? 88 : 84)];
-      list.push_back(frame);
-    end
-    // the deepest field: TCP ending exactly at byte 101
-    spec = default_spec();
-    spec.eth_src = 48'h0200_0000_0620;
+    spec.eth_src = 48'h0200_0000_0610 + proto;
     spec.tags = 2;
     spec.ip_options = 40;
-    frame = make_frame(1, spec);
-    frame.data = frame.data[0:101];
+    spec.proto = (proto == 0) ? PROTO_TCP : (proto == 1) ? PROTO_UDP : PROTO_ICMP;
+    frame = make_frame(proto % 2, spec);
+    // L4 starts at 82
+    frame.data = frame.data[0:((proto==0)?100 : (proto==1)?88 : 84)];
     list.push_back(frame);
-    // minimum frame, untagged TCP
-    spec = default_spec();
-    spec.eth_src = 48'h0200_0000_0700;
-    spec.length = 60;
-    list.push_back(make_frame(0, spec));
-  endfunction
+  end
+  // the deepest field: TCP ending exactly at byte 101
+  spec = default_spec();
+  spec.eth_src = 48'h0200_0000_0620;
+  spec.tags = 2;
+  spec.ip_options = 40;
+  frame = make_frame(1, spec);
+  frame.data = frame.data[0:101];
+  list.push_back(frame);
+  // minimum frame, untagged TCP
+  spec = default_spec();
+  spec.eth_src = 48'h0200_0000_0700;
+  spec.length = 60;
+  list.push_back(make_frame(0, spec));
+endfunction
 
-  task automatic test_parse_directed();
-    inv_frame list[$];
-    inv_frame copies[$];
-    inv_cmd_rec rec;
-    start_up();
-    setup_profiles();
-    set_tokens(0, 6, 8);
-    set_tokens(1, 6, 8);
-    set_miss_cfg(1'b1, 8'd1, 1'b1, 8'd2);
+task automatic test_parse_directed();
+  inv_frame   list  [$];
+  inv_frame   copies[$];
+  inv_cmd_rec rec;
+  start_up();
+  setup_profiles();
+  set_tokens(0, 6, 8);
+  set_tokens(1, 6, 8);
+  set_miss_cfg(1'b1, 8'd1, 1'b1, 8'd2);
 
-    // every frame misses: its record carries the key as parsed
-    directed_frames(list);
-    foreach (list[idx]) begin
-      list[idx].gap = 24;
-      send_frame(list[idx]);
-    end
-    settle();
-    check(exc_total[0] + exc_total[1] == list.size(),
-          $sformatf("%0d records for %0d missed frames", exc_total[0] + exc_total[1],
-                    list.size()));
+  // every frame misses: its record carries the key as parsed
+  directed_frames(list);
+  foreach (list[idx]) begin
+    list[idx].gap = 24;
+    send_frame(list[idx]);
+  end
+  settle();
+  check(exc_total[0] + exc_total[1] == list.size(), $sformatf(
+        "%0d records for %0d missed frames", exc_total[0] + exc_total[1], list.size()));
 
-    // then each frame hits a ternary rule on its own full key
-    foreach (list[idx]) begin
+  // then each frame hits a ternary rule on its own full key
+  foreach (list[idx]) begin
+    inv_parse_t parsed;
+    parsed = parse_frame(list[idx].data, list[idx].port);
+    tcam_write(idx % TCAM_ENTRIES, parsed.key, full_mask(), 1000 + idx, 10 + idx, forward_to(idx),
+               1'b0, 0, rec);
+    if (u_host.outstanding.size() > 4) u_host.wait_all(100000);
+  end
+  u_host.wait_all(100000);
+  foreach (list[idx]) begin
+    inv_frame frame;
+    frame = raw_frame(list[idx].port, list[idx].data);
+    frame.gap = 24;
+    send_frame(frame);
+    copies.push_back(frame);
+  end
+  settle();
+  foreach (list[idx]) check_stats(1000 + idx);
+endtask
+
+// =============================================================================
+// rewrite
+// =============================================================================
+task automatic test_rewrite();
+  inv_frame_spec_t shapes[$];
+  inv_action_t actions[$];
+  inv_action_t action;
+  inv_frame_spec_t spec;
+  int unsigned cases;
+  inv_cmd_rec rec;
+  start_up();
+  setup_profiles();
+  set_tokens(0, 6, 8);
+  set_tokens(1, 6, 8);
+  // every input has correct checksums, so every output must as well
+  check_checksums = 1'b1;
+
+  // frame shapes
+  spec = default_spec();
+  spec.length = 100;
+  shapes.push_back(spec);  // TCP
+  spec.proto = PROTO_UDP;
+  shapes.push_back(spec);  // UDP
+  spec.udp_zero_check = 1'b1;
+  shapes.push_back(spec);  // UDP without checksum
+  spec = default_spec();
+  spec.tags = 1;
+  spec.outer_tci = 16'h2064;
+  spec.ip_options = 12;
+  shapes.push_back(spec);  // tagged TCP with options
+  spec.tags = 2;
+  spec.outer_tpid = TPID_STAG;
+  spec.proto = PROTO_UDP;
+  shapes.push_back(spec);  // two tags, UDP
+  spec = default_spec();
+  spec.proto = PROTO_ICMP;
+  spec.l4_src = 8;
+  shapes.push_back(spec);  // ICMP
+  spec = default_spec();
+  spec.more_fragments = 1'b1;
+  spec.length = 120;
+  shapes.push_back(spec);  // first fragment
+  spec.frag_offset = 13'd64;
+  shapes.push_back(spec);  // later fragment
+  spec = default_spec();
+  spec.ipv4 = 1'b0;
+  spec.ether_type = 16'h0806;
+  spec.tags = 1;
+  shapes.push_back(spec);  // ARP, tagged
+  spec = default_spec();
+  spec.ttl = 8'd1;
+  shapes.push_back(spec);  // TTL of one
+  spec.ttl = 8'd0;
+  shapes.push_back(spec);  // TTL of zero
+  spec = default_spec();
+  spec.ttl = 8'd2;
+  spec.length = 60;
+  shapes.push_back(spec);  // TTL of two, minimum frame
+
+  // one action per rewrite, then combinations
+  action = forward_to(10);
+  action.set_eth_src = 1'b1;
+  action.eth_src = 48'h0A0B_0C0D_0E0F;
+  actions.push_back(action);
+  action = forward_to(11);
+  action.set_eth_dst = 1'b1;
+  action.eth_dst = 48'h1A1B_1C1D_1E1F;
+  actions.push_back(action);
+  action = forward_to(12);
+  action.set_ip_src = 1'b1;
+  action.ip_src = 32'hC0A8_0102;
+  actions.push_back(action);
+  action = forward_to(13);
+  action.set_ip_dst = 1'b1;
+  action.ip_dst = 32'hAC10_FFFE;
+  actions.push_back(action);
+  action = forward_to(14);
+  action.set_dscp = 1'b1;
+  action.dscp = 6'd46;
+  actions.push_back(action);
+  action = forward_to(15);
+  action.set_l4_src = 1'b1;
+  action.l4_src = 16'hFFFF;
+  actions.push_back(action);
+  action = forward_to(16);
+  action.set_l4_dst = 1'b1;
+  action.l4_dst = 16'h0000;
+  actions.push_back(action);
+  action = forward_to(17);
+  action.dec_ttl = 1'b1;
+  actions.push_back(action);
+  action = forward_to(18);
+  action.vlan_op = VLAN_SET;
+  action.vlan_tci = 16'hB00F;
+  actions.push_back(action);
+  action = forward_to(19);
+  action.vlan_op = VLAN_PUSH;
+  action.vlan_tci = 16'h4321;
+  actions.push_back(action);
+  action = forward_to(20);
+  action.vlan_op = VLAN_POP;
+  actions.push_back(action);
+  action = forward_to(21);
+  action.set_eth_src = 1'b1;
+  action.set_eth_dst = 1'b1;
+  action.set_ip_src = 1'b1;
+  action.set_ip_dst = 1'b1;
+  action.set_dscp = 1'b1;
+  action.set_l4_src = 1'b1;
+  action.set_l4_dst = 1'b1;
+  action.dec_ttl = 1'b1;
+  action.vlan_op = VLAN_PUSH;
+  action.eth_src = 48'h0200_AAAA_BBBB;
+  action.eth_dst = 48'h0200_CCCC_DDDD;
+  action.ip_src = 32'h0102_0304;
+  action.ip_dst = 32'h0506_0708;
+  action.dscp = 6'h3F;
+  action.l4_src = 16'd443;
+  action.l4_dst = 16'd8443;
+  action.vlan_tci = 16'hFFFF;
+  actions.push_back(action);
+  action.kind = ACT_TO_HOST;
+  action.vlan_op = VLAN_POP;
+  actions.push_back(action);
+
+  // every shape with every action, one ternary rule each, in rounds that
+  // fit the table
+  cases = 0;
+  foreach (shapes[shape]) begin
+    foreach (actions[act]) begin
       inv_parse_t parsed;
-      parsed = parse_frame(list[idx].data, list[idx].port);
-      tcam_write(idx % TCAM_ENTRIES, parsed.key, full_mask(), 1000 + idx, 10 + idx,
-                 forward_to(idx), 1'b0, 0, rec);
-      if (u_host.outstanding.size() > 4) u_host.wait_all(100000);
-    end
-    u_host.wait_all(100000);
-    foreach (list[idx]) begin
-      inv_frame frame;
-      frame = raw_frame(list[idx].port, list[idx].data);
+      inv_frame   frame;
+      spec = shapes[shape];
+      spec.eth_src = 48'h0200_0000_0000 + 48'(cases);
+      frame = make_frame(cases % 2, spec);
+      parsed = parse_frame(frame.data, frame.port);
+      tcam_write(cases % TCAM_ENTRIES, parsed.key, full_mask(), 1 + cases, 1, actions[act], 1'b0, 0,
+                 rec);
+      // the frame goes once its rule is in
+      u_host.wait_all(100000);
+      check(rec.status == ST_OK, $sformatf("rewrite rule %0d: %s", cases, rec.status.name()));
       frame.gap = 24;
       send_frame(frame);
-      copies.push_back(frame);
-    end
-    settle();
-    foreach (list[idx]) check_stats(1000 + idx);
-  endtask
-
-  // ===========================================================================
-  // rewrite
-  // ===========================================================================
-  task automatic test_rewrite();
-    inv_frame_spec_t shapes[$];
-    inv_action_t actions[$];
-    inv_action_t action;
-    inv_frame_spec_t spec;
-    int unsigned cases;
-    inv_cmd_rec rec;
-    start_up();
-    setup_profiles();
-    set_tokens(0, 6, 8);
-    set_tokens(1, 6, 8);
-    // every input has correct checksums, so every output must as well
-    check_checksums = 1'b1;
-
-    // frame shapes
-    spec = default_spec();
-    spec.length = 100;
-    shapes.push_back(spec);                       // TCP
-    spec.proto = PROTO_UDP;
-    shapes.push_back(spec);                       // UDP
-    spec.udp_zero_check = 1'b1;
-    shapes.push_back(spec);                       // UDP without checksum
-    spec = default_spec();
-    spec.tags = 1;
-    spec.outer_tci = 16'h2064;
-    spec.ip_options = 12;
-    shapes.push_back(spec);                       // tagged TCP with options
-    spec.tags = 2;
-    spec.outer_tpid = TPID_STAG;
-    spec.proto = PROTO_UDP;
-    shapes.push_back(spec);                       // two tags, UDP
-    spec = default_spec();
-    spec.proto = PROTO_ICMP;
-    spec.l4_src = 8;
-    shapes.push_back(spec);                       // ICMP
-    spec = default_spec();
-    spec.more_fragments = 1'b1;
-    spec.length = 120;
-    shapes.push_back(spec);                       // first fragment
-    spec.frag_offset = 13'd64;
-    shapes.push_back(spec);                       // later fragment
-    spec = default_spec();
-    spec.ipv4 = 1'b0;
-    spec.ether_type = 16'h0806;
-    spec.tags = 1;
-    shapes.push_back(spec);                       // ARP, tagged
-    spec = default_spec();
-    spec.ttl = 8'd1;
-    shapes.push_back(spec);                       // TTL of one
-    spec.ttl = 8'd0;
-    shapes.push_back(spec);                       // TTL of zero
-    spec = default_spec();
-    spec.ttl = 8'd2;
-    spec.length = 60;
-    shapes.push_back(spec);                       // TTL of two, minimum frame
-
-    // one action per rewrite, then combinations
-    action = forward_to(10);
-    action.set_eth_src = 1'b1;
-    action.eth_src = 48'h0A0B_0C0D_0E0F;
-    actions.push_back(action);
-    action = forward_to(11);
-    action.set_eth_dst = 1'b1;
-    action.eth_dst = 48'h1A1B_1C1D_1E1F;
-    actions.push_back(action);
-    action = forward_to(12);
-    action.set_ip_src = 1'b1;
-    action.ip_src = 32'hC0A8_0102;
-    actions.push_back(action);
-    action = forward_to(13);
-    action.set_ip_dst = 1'b1;
-    action.ip_dst = 32'hAC10_FFFE;
-    actions.push_back(action);
-    action = forward_to(14);
-    action.set_dscp = 1'b1;
-    action.dscp = 6'd46;
-    actions.push_back(action);
-    action = forward_to(15);
-    action.set_l4_src = 1'b1;
-    action.l4_src = 16'hFFFF;
-    actions.push_back(action);
-    action = forward_to(16);
-    action.set_l4_dst = 1'b1;
-    action.l4_dst = 16'h0000;
-    actions.push_back(action);
-    action = forward_to(17);
-    action.dec_ttl = 1'b1;
-    actions.push_back(action);
-    action = forward_to(18);
-    action.vlan_op = VLAN_SET;
-    action.vlan_tci = 16'hB00F;
-    actions.push_back(action);
-    action = forward_to(19);
-    action.vlan_op = VLAN_PUSH;
-    action.vlan_tci = 16'h4321;
-    actions.push_back(action);
-    action = forward_to(20);
-    action.vlan_op = VLAN_POP;
-    actions.push_back(action);
-    action = forward_to(21);
-    action.set_eth_src = 1'b1;
-    action.set_eth_dst = 1'b1;
-    action.set_ip_src = 1'b1;
-    action.set_ip_dst = 1'b1;
-    action.set_dscp = 1'b1;
-    action.set_l4_src = 1'b1;
-    action.set_l4_dst = 1'b1;
-    action.dec_ttl = 1'b1;
-    action.vlan_op = VLAN_PUSH;
-    action.eth_src = 48'h0200_AAAA_BBBB;
-    action.eth_dst = 48'h0200_CCCC_DDDD;
-    action.ip_src = 32'h0102_0304;
-    action.ip_dst = 32'h0506_0708;
-    action.dscp = 6'h3F;
-    action.l4_src = 16'd443;
-    action.l4_dst = 16'd8443;
-    action.vlan_tci = 16'hFFFF;
-    actions.push_back(action);
-    action.kind = ACT_TO_HOST;
-    action.vlan_op = VLAN_POP;
-    actions.push_back(action);
-
-    // every shape with every action, one ternary rule each, in rounds that
-    // fit the table
-    cases = 0;
-    foreach (shapes[shape]) begin
-      foreach (actions[act]) begin
-        inv_parse_t parsed;
-        inv_frame frame;
-        spec = shapes[shape];
-        spec.eth_src = 48'h0200_0000_0000 + 48'(cases);
-        frame = make_frame(cases % 2, spec);
-        parsed = parse_frame(frame.data, frame.port);
-        tcam_write(cases % TCAM_ENTRIES, parsed.key, full_mask(), 1 + cases, 1,
-                   actions[act], 1'b0, 0, rec);
-        // the frame goes once its rule is in
-        u_host.wait_all(100000);
-        check(rec.status == ST_OK, $sformatf("rewrite rule %0d: %s", cases, rec.status.name()));
-        frame.gap = 24;
-        send_frame(frame);
-        cases++;
-        if (cases % TCAM_ENTRIES == 0) begin
-          settle();
-          for (int slot = 0; slot < int'(TCAM_ENTRIES); slot++) begin
-            inv_cmd_t cmd;
-            cmd = blank_cmd(CMD_TCAM_DELETE);
-            cmd.slot = TSLOT_W'(slot);
-            u_host.send(cmd, rec);
-            if (u_host.outstanding.size() > 4) u_host.wait_all(100000);
-          end
-          u_host.wait_all(100000);
-        end
-      end
-    end
-    settle();
-    note($sformatf("%0d rewrite cases", cases));
-  endtask
-
-  // ===========================================================================
-  // exc_both_ports
-  // ===========================================================================
-  task automatic test_exc_both_ports();
-    start_up();
-    setup_profiles();
-    set_tokens(0, 6, 8);
-    set_tokens(1, 6, 8);
-    for (int idx = 0; idx < 60; idx++) begin
-      inv_frame_spec_t spec;
-      inv_frame pair[2];
-      spec = random_flow(30);
-      spec.length = (idx % 3 == 0) ? 60 : (idx % 3 == 1) ? 100 + rng.below(100) : 400;
-      for (int port = 0; port < 2; port++) begin
-        pair[port] = make_frame(port, spec);
-        pair[port].gap = 30;
-        pair[port].burst = 1'b1;
-      end
-      // both ports' frames start in the same cycle
-      wait_sources();
-      send_frame(pair[0]);
-      send_frame(pair[1]);
-      wait_sources();
-      check(pair[0].first_cycle == pair[1].first_cycle, "pair did not start in one cycle");
-    end
-    settle();
-    check(exc_total[0] == 60 && exc_total[1] == 60,
-          $sformatf("records %0d and %0d, 60 each expected", exc_total[0], exc_total[1]));
-  endtask
-
-  // ===========================================================================
-  // exc_burst
-  // ===========================================================================
-  task automatic burst_of_misses(input int unsigned port, input int unsigned count,
-                                 output longint first, output longint last);
-    inv_frame burst[$];
-    for (int idx = 0; idx < int'(count); idx++) begin
-      inv_frame_spec_t spec;
-      spec = random_flow(0);
-      spec.length = 60;
-      burst.push_back(make_frame(port, spec));
-      send_frame(burst[idx]);
-    end
-    wait_sources();
-    first = burst[0].first_cycle;
-    last = burst[count-1].first_cycle;
-  endtask
-
-  task automatic exc_counts(input int unsigned port, output longint sent, output longint refused);
-    logic [31:0] counts[NUM_COUNTERS];
-    u_host.read_counters(port, counts);
-    sent = counts[C_EXC_SENT];
-    refused = counts[C_EXC_REF];
-  endtask
-
-  task automatic test_exc_burst();
-    longint first;
-    longint last;
-    longint sent;
-    longint refused;
-    longint sent_before;
-    longint refused_before;
-    localparam int unsigned PERIOD = 50;
-    localparam int unsigned BURST = 4;
-    start_up();
-    setup_profiles();
-
-    // a burst of misses drains the bucket, then it refills at its period
-    set_tokens(0, PERIOD, BURST);
-    set_tokens(1, 0, 0);
-    tokens_ample[0] = 1'b0;
-    burst_of_misses(0, 30, first, last);
-    settle();
-    exc_counts(0, sent, refused);
-    check(sent + refused == 30, $sformatf("sent %0d + refused %0d, 30 records offered", sent, refused));
-    check(sent >= BURST && sent <= BURST + (last - first + PASS_SLACK) / PERIOD + 1,
-          $sformatf("%0d records sent in %0d cycles, bucket %0d, period %0d", sent, last - first,
-                    BURST, PERIOD));
-    note($sformatf("first burst: %0d sent, %0d refused", sent, refused));
-
-    // after a long idle the bucket is full again
-    repeat (PERIOD * (BURST + 2)) @(posedge clk);
-    sent_before = sent;
-    refused_before = refused;
-    burst_of_misses(0, 12, first, last);
-    settle();
-    exc_counts(0, sent, refused);
-    check(sent - sent_before >= BURST && sent - sent_before <= BURST + (last - first + PASS_SLACK) / PERIOD + 1,
-          $sformatf("second burst: %0d sent", sent - sent_before));
-
-    // a burst size of zero refuses every record
-    burst_of_misses(1, 10, first, last);
-    settle();
-    exc_counts(1, sent, refused);
-    check(sent == 0 && refused == 10, $sformatf("port 1 with no bucket: %0d sent %0d refused",
-                                                sent, refused));
-
-    // rewriting TOKEN_CFG fills the bucket
-    burst_of_misses(0, 10, first, last);
-    repeat (200) @(posedge clk);
-    set_tokens(0, 10000, BURST);
-    tokens_ample[0] = 1'b0;
-    exc_counts(0, sent_before, refused_before);
-    burst_of_misses(0, 10, first, last);
-    settle();
-    exc_counts(0, sent, refused);
-    check(sent - sent_before == BURST,
-          $sformatf("%0d records after TOKEN_CFG write, bucket of %0d", sent - sent_before, BURST));
-  endtask
-
-  // ===========================================================================
-  // late_burst
-  // ===========================================================================
-  task automatic test_late_burst();
-    flow_t flow;
-    inv_cmd_rec rec;
-    inv_cmd_t cmd;
-    logic [31:0] counts[NUM_COUNTERS];
-    start_up();
-    setup_profiles();
-
-    // rules that push a tag, each with its own queue
-    for (int idx = 0; idx < 16; idx++) begin
-      inv_action_t action;
-      action = forward_to(100 + idx);
-      action.vlan_op = VLAN_PUSH;
-      action.vlan_tci = 16'(idx);
-      add_flow_rule(random_flow(0), -1, action, 100 + idx, flow);
-      flow_pool.push_back(flow);
-    end
-    u_host.wait_all(10000);
-
-    // one-beat frames in every cycle on both ports
-    allow_late[0] = 1'b1;
-    allow_late[1] = 1'b1;
-    for (int round = 0; round < 6; round++) begin
-      for (int port = 0; port < 2; port++) begin
-        for (int idx = 0; idx < 40; idx++) begin
-          inv_frame frame;
-          inv_frame_spec_t spec;
-          spec = flow_pool[(idx + round) % flow_pool.size()].spec;
-          spec.length = 60 + rng.below(5);
-          frame = make_frame(port, spec);
-          frame.burst = 1'b1;
-          send_frame(frame);
-        end
-      end
-      wait_sources();
-      repeat (200) @(posedge clk);
-    end
-    settle();
-    u_host.read_counters(0, counts);
-    check(counts[C_LATE] > 0, "frames in every cycle on both ports caused no late drop");
-    note($sformatf("late drops on port 0: %0d", counts[C_LATE]));
-
-    // line rate afterwards: every frame has its own result
-    allow_late[0] = 1'b0;
-    allow_late[1] = 1'b0;
-    offer_traffic(0, 400, '{60, 64, 65}, 0);
-    offer_traffic(1, 400, '{60, 64, 65}, 0);
-    settle();
-    check_flow_stats();
-
-    // a delete after the bursts still drains and completes
-    cmd = blank_cmd(CMD_TCAM_DELETE);
-    cmd.slot = TSLOT_W'(flow_pool[0].slot);
-    u_host.send(cmd, rec);
-    u_host.wait_done(rec, 5000);
-    check(rec.done && rec.status == ST_OK, "delete after late drops did not complete");
-  endtask
-
-  // ===========================================================================
-  // jumbo
-  // ===========================================================================
-  task automatic test_jumbo();
-    start_up();
-    setup_profiles();
-    install_flows(2 * NUM_BANKS, 1'b1, 25);
-    offer_traffic(0, 24, '{9216}, 10);
-    offer_traffic(1, 24, '{9216, 9216, 9000}, 10);
-    offer_traffic(0, 40, '{60, 9216, 1500}, 10);
-    offer_traffic(1, 40, '{64, 9216}, 10);
-    settle();
-    check_flow_stats();
-  endtask
-
-  // ===========================================================================
-  // oversize
-  // ===========================================================================
-  task automatic test_oversize();
-    int unsigned lengths[$];
-    start_up();
-    setup_profiles();
-    install_flows(2 * NUM_BANKS, 1'b1, 25);
-    lengths = '{9216, 9217, 9280, 9281, 9300, 12000, 9215, 16000};
-    foreach (lengths[idx]) begin
-      for (int port = 0; port < 2; port++) begin
-        inv_frame_spec_t spec;
-        inv_frame frame;
-        spec = flow_pool[rng.below(flow_pool.size())].spec;
-        spec.length = int'(lengths[idx]);
-        frame = make_frame(port, spec);
-        frame.mac_error = (idx == 5);
-        send_frame(frame);
-        spec.length = 64;
-        send_frame(make_frame(port, spec));
-      end
-    end
-    settle();
-    check(exp_low[0][C_OVERSIZE] == 6, "oversize frames not all counted by the model");
-    check_flow_stats();
-  endtask
-
-  // ===========================================================================
-  // push_burst
-  // ===========================================================================
-  task automatic test_push_burst();
-    start_up();
-    setup_profiles();
-    for (int idx = 0; idx < 12; idx++) begin
-      flow_t flow;
-      inv_action_t action;
-      action = random_action(1'b0);
-      action.vlan_op = VLAN_PUSH;
-      add_flow_rule(random_flow(40), (idx % 3 == 0) ? -1 : idx % NUM_BANKS, action,
-                    1 + rng.below(1000), flow);
-      flow_pool.push_back(flow);
-    end
-    u_host.wait_all(10000);
-    check_latency = 1'b1;
-    offer_traffic(0, 1500, '{61, 62, 63, 64, 125, 128}, 0);
-    offer_traffic(1, 1500, '{61, 62, 63, 64, 125, 128}, 0);
-    settle();
-    print_latency();
-    check_flow_stats();
-  endtask
-
-  // ===========================================================================
-  // hitless_update
-  // ===========================================================================
-  task automatic test_hitless_update();
-    int unsigned fill;
-    flow_t hot[$];
-    bit traffic_done;
-    inv_cmd_rec rec;
-    start_up();
-    setup_profiles();
-
-    // bank 0 filled so that inserts relocate entries
-    if (!$value$plusargs("fill=%d", fill)) fill = (BANK_ENTRIES <= 2048) ? 80 : 40;
-    u_host.poll_gap = 1;
-    for (int idx = 0; idx < int'(BANK_ENTRIES * fill / 100); idx++) begin
-      flow_t flow;
-      add_flow_rule(random_flow(0), 0, forward_to(1 + rng.below(200)), 1 + rng.below(1000),
-                    flow);
-      if (idx % 8 == 0 && hot.size() < 48) hot.push_back(flow);
-      while (u_host.outstanding.size() > 5) @(posedge clk);
-    end
-    u_host.wait_all(100000);
-    note($sformatf("bank 0 holds %0d entries", model.live_entries(0)));
-
-    // a ternary rule under every hot flow, lower or higher than the exact
-    for (int idx = 0; idx < 8; idx++) begin
-      flow_t flow;
-      add_flow_rule(hot[idx].spec, -1, random_action(1'b0), 500, flow);
-    end
-    u_host.wait_all(10000);
-    flow_pool = hot;
-
-    traffic_done = 1'b0;
-    fork
-      begin
-        offer_traffic(0, 4000, '{60, 64, 65, 128}, 5);
-        offer_traffic(1, 4000, '{60, 64, 65, 128}, 5);
-        wait_sources();
-        traffic_done = 1'b1;
-      end
-      begin
-        repeat (200) @(posedge clk);
-        while (!traffic_done) begin
+      cases++;
+      if (cases % TCAM_ENTRIES == 0) begin
+        settle();
+        for (int slot = 0; slot < int'(TCAM_ENTRIES); slot++) begin
           inv_cmd_t cmd;
-          flow_t target;
-          target = hot[rng.below(hot.size())];
-          cmd = '0;
-          cmd.bank = 0;
-          cmd.key = key_of(target.spec, 0);
-          case (rng.below(4))
-            0: begin
-              cmd.opcode = CMD_EXACT_MODIFY;
-              cmd.prio = PRIO_W'(rng.below(1000));
-              cmd.action = random_action(1'b1);
-            end
-            1: cmd.opcode = CMD_EXACT_DELETE;
-            2: begin
-              cmd.opcode = CMD_EXACT_INSERT;
-              cmd.rule_id = RULE_ID_W'(alloc_rule());
-              cmd.prio = PRIO_W'(rng.below(1000));
-              cmd.action = random_action(1'b1);
-            end
-            default: begin
-              // a new flow into the filled bank
-              flow_t flow;
-              cmd.opcode = CMD_EXACT_INSERT;
-              flow.spec = random_flow(0);
-              cmd.key = key_of(flow.spec, 0);
-              cmd.rule_id = RULE_ID_W'(alloc_rule());
-              cmd.prio = PRIO_W'(rng.below(1000));
-              cmd.action = forward_to(rng.below(256));
-            end
-          endcase
+          cmd = blank_cmd(CMD_TCAM_DELETE);
+          cmd.slot = TSLOT_W'(slot);
           u_host.send(cmd, rec);
-          u_host.wait_done(rec, 20000);
-          repeat (rng.below(100)) @(posedge clk);
+          if (u_host.outstanding.size() > 4) u_host.wait_all(100000);
         end
+        u_host.wait_all(100000);
       end
-    join
-    settle();
-  endtask
-
-  // ===========================================================================
-  // tcam_retire_hitless
-  // ===========================================================================
-  task automatic test_tcam_retire_hitless();
-    flow_t flow;
-    inv_frame_spec_t spec;
-    inv_key_t key;
-    inv_key_t mask;
-    inv_cmd_rec rec;
-    inv_cmd_t cmd;
-    bit traffic_done;
-    int unsigned slot_a;
-    int unsigned slot_b;
-    start_up();
-    setup_profiles();
-
-    // one ternary rule covers a /16 of destinations
-    spec = random_flow(0);
-    key = key_of(spec, 0);
-    mask = field_mask(fields('{FLD_ETH_TYPE, FLD_IP_DST}), 0, 16);
-    slot_a = 5;
-    slot_b = 9;
-    tcam_write(slot_a, key, mask, 300, 50, forward_to(1), 1'b0, 0, rec);
-    u_host.wait_done(rec, 5000);
-    for (int idx = 0; idx < 8; idx++) begin
-      flow.spec = spec;
-      flow.spec.ip_dst[15:0] = 16'(rng.next());
-      flow.spec.l4_src = 16'(rng.next());
-      flow.unit = -2;
-      flow_pool.push_back(flow);
     end
+  end
+  settle();
+  note($sformatf("%0d rewrite cases", cases));
+endtask
 
-    // a write into the valid slot is refused
-    tcam_write(slot_a, key, mask, 301, 60, forward_to(2), 1'b0, 0, rec);
-    u_host.wait_done(rec, 5000);
-    check(rec.status == ST_BUSY, $sformatf("write to a valid slot: %s", rec.status.name()));
-
-    traffic_done = 1'b0;
-    fork
-      begin
-        offer_traffic(0, 3000, '{60, 64, 65}, 0);
-        offer_traffic(1, 3000, '{60, 64, 65}, 0);
-        wait_sources();
-        traffic_done = 1'b1;
-      end
-      begin
-        repeat (300) @(posedge clk);
-        // modify in place
-        cmd = blank_cmd(CMD_TCAM_MODIFY);
-        cmd.slot = TSLOT_W'(slot_a);
-        cmd.prio = 70;
-        cmd.action = random_action(1'b1);
-        u_host.send(cmd, rec);
-        u_host.wait_done(rec, 5000);
-        repeat (500) @(posedge clk);
-
-        // a new slot without retire completes within 1,024 cycles
-        tcam_write(20, key_of(random_flow(0), 0), full_mask(), 310, 5, forward_to(9), 1'b0, 0,
-                   rec);
-        u_host.wait_done(rec, 5000);
-        check(rec.latency() <= 1024 + POLL_SLACK,
-              $sformatf("ternary write took %0d cycles under load", rec.latency()));
-        note($sformatf("ternary write under load: %0d cycles", rec.latency()));
-        repeat (300) @(posedge clk);
-
-        // the match moves to a new slot with the old one retired
-        tcam_write(slot_b, key, mask, 302, 40, random_action(1'b1), 1'b1, slot_a, rec);
-        u_host.wait_done(rec, 10000);
-        note($sformatf("ternary write with retire: %0d cycles", rec.latency()));
-        repeat (500) @(posedge clk);
-
-        // and back again
-        tcam_write(slot_a, key, mask, 303, 45, random_action(1'b1), 1'b1, slot_b, rec);
-        u_host.wait_done(rec, 10000);
-        while (!traffic_done) @(posedge clk);
-      end
-    join
-    settle();
-    check_stats(300);
-    check_stats(302);
-    check_stats(303);
-  endtask
-
-  // ===========================================================================
-  // retire_reuse
-  // ===========================================================================
-  task automatic test_retire_reuse();
+// =============================================================================
+// exc_both_ports
+// =============================================================================
+task automatic test_exc_both_ports();
+  start_up();
+  setup_profiles();
+  set_tokens(0, 6, 8);
+  set_tokens(1, 6, 8);
+  for (int idx = 0; idx < 60; idx++) begin
     inv_frame_spec_t spec;
-    inv_key_t key;
-    inv_key_t mask;
-    inv_cmd_rec rec;
-    inv_cmd_rec final_read;
-    inv_counter old_counter;
-    bit traffic_done;
-    flow_t flow;
-    localparam int unsigned REUSED = 77;
-    start_up();
-    setup_profiles();
+    inv_frame pair[2];
+    spec = random_flow(30);
+    spec.length = (idx % 3 == 0) ? 60 : (idx % 3 == 1) ? 100 + rng.below(100) : 400;
+    for (int port = 0; port < 2; port++) begin
+      pair[port] = make_frame(port, spec);
+      pair[port].gap = 30;
+      pair[port].burst = 1'b1;
+    end
+    // both ports' frames start in the same cycle
+    wait_sources();
+    send_frame(pair[0]);
+    send_frame(pair[1]);
+    wait_sources();
+    check(pair[0].first_cycle == pair[1].first_cycle, "pair did not start in one cycle");
+  end
+  settle();
+  check(exc_total[0] == 60 && exc_total[1] == 60, $sformatf(
+        "records %0d and %0d, 60 each expected", exc_total[0], exc_total[1]));
+endtask
 
+// =============================================================================
+// exc_burst
+// =============================================================================
+task automatic burst_of_misses(input int unsigned port, input int unsigned count,
+                               output longint first, output longint last);
+  inv_frame burst[$];
+  for (int idx = 0; idx < int'(count); idx++) begin
+    inv_frame_spec_t spec;
     spec = random_flow(0);
-    key = key_of(spec, 0);
-    mask = field_mask(fields('{FLD_ETH_TYPE, FLD_IP_DST}), 0, 16);
-    tcam_write(3, key, mask, REUSED, 50, forward_to(1), 1'b0, 0, rec);
-    u_host.wait_done(rec, 5000);
-    flow.spec = spec;
-    flow.unit = -2;
+    spec.length = 60;
+    burst.push_back(make_frame(port, spec));
+    send_frame(burst[idx]);
+  end
+  wait_sources();
+  first = burst[0].first_cycle;
+  last  = burst[count-1].first_cycle;
+endtask
+
+task automatic exc_counts(input int unsigned port, output longint sent, output longint refused);
+  logic [31:0] counts[NUM_COUNTERS];
+  u_host.read_counters(port, counts);
+  sent = counts[C_EXC_SENT];
+  refused = counts[C_EXC_REF];
+endtask
+
+task automatic test_exc_burst();
+  longint first;
+  longint last;
+  longint sent;
+  longint refused;
+  longint sent_before;
+  longint refused_before;
+  localparam int unsigned PERIOD = 50;
+  localparam int unsigned BURST = 4;
+  start_up();
+  setup_profiles();
+
+  // a burst of misses drains the bucket, then it refills at its period
+  set_tokens(0, PERIOD, BURST);
+  set_tokens(1, 0, 0);
+  tokens_ample[0] = 1'b0;
+  burst_of_misses(0, 30, first, last);
+  settle();
+  exc_counts(0, sent, refused);
+  check(sent + refused == 30, $sformatf("sent %0d + refused %0d, 30 records offered", sent, refused
+        ));
+  check(sent >= BURST && sent <= BURST + (last - first + PASS_SLACK) / PERIOD + 1, $sformatf(
+        "%0d records sent in %0d cycles, bucket %0d, period %0d", sent, last - first, BURST, PERIOD
+        ));
+  note($sformatf("first burst: %0d sent, %0d refused", sent, refused));
+
+  // after a long idle the bucket is full again
+  repeat (PERIOD * (BURST + 2)) @(posedge clk);
+  sent_before = sent;
+  refused_before = refused;
+  burst_of_misses(0, 12, first, last);
+  settle();
+  exc_counts(0, sent, refused);
+  check(
+      sent - sent_before >= BURST && sent - sent_before <= BURST + (last - first + PASS_SLACK) / PERIOD + 1,
+      $sformatf("second burst: %0d sent", sent - sent_before));
+
+  // a burst size of zero refuses every record
+  burst_of_misses(1, 10, first, last);
+  settle();
+  exc_counts(1, sent, refused);
+  check(sent == 0 && refused == 10, $sformatf(
+        "port 1 with no bucket: %0d sent %0d refused", sent, refused));
+
+  // rewriting TOKEN_CFG fills the bucket
+  burst_of_misses(0, 10, first, last);
+  repeat (200) @(posedge clk);
+  set_tokens(0, 10000, BURST);
+  tokens_ample[0] = 1'b0;
+  exc_counts(0, sent_before, refused_before);
+  burst_of_misses(0, 10, first, last);
+  settle();
+  exc_counts(0, sent, refused);
+  check(sent - sent_before == BURST, $sformatf(
+        "%0d records after TOKEN_CFG write, bucket of %0d", sent - sent_before, BURST));
+endtask
+
+// =============================================================================
+// late_burst
+// =============================================================================
+task automatic test_late_burst();
+  flow_t flow;
+  inv_cmd_rec rec;
+  inv_cmd_t cmd;
+  logic [31:0] counts[NUM_COUNTERS];
+  start_up();
+  setup_profiles();
+
+  // rules that push a tag, each with its own queue
+  for (int idx = 0; idx < 16; idx++) begin
+    inv_action_t action;
+    action = forward_to(100 + idx);
+    action.vlan_op = VLAN_PUSH;
+    action.vlan_tci = 16'(idx);
+    add_flow_rule(random_flow(0), -1, action, 100 + idx, flow);
     flow_pool.push_back(flow);
+  end
+  u_host.wait_all(10000);
 
-    traffic_done = 1'b0;
-    fork
-      begin
-        offer_traffic(0, 2500, '{60, 64, 65}, 0);
-        offer_traffic(1, 2500, '{60, 64, 65}, 0);
-        wait_sources();
-        traffic_done = 1'b1;
-      end
-      begin
-        repeat (1000) @(posedge clk);
-        old_counter = model.counter_of(REUSED);
-        // the match moves to another rule ID and the old one is retired
-        tcam_write(4, key, mask, 78, 50, forward_to(2), 1'b1, 3, rec);
-        u_host.wait_done(rec, 10000);
-        // its counters are final now
-        stats_read(REUSED, 1'b0, final_read);
-        // the retired ID goes at once to an exact rule on the same flow
-        exact_insert(0, key, REUSED, 60, forward_to(3), 0, rec);
-        u_host.wait_done(rec, 5000);
-        while (!traffic_done) @(posedge clk);
-      end
-    join
-    settle();
-    check(old_counter.exact() && final_read.data0 == old_counter.packets_low &&
-          final_read.data1 == old_counter.bytes_low,
-          $sformatf("retired rule read %0d packets %0d bytes, frames that hit it %0d and %0d",
-                    final_read.data0, final_read.data1, old_counter.packets_low,
-                    old_counter.bytes_low));
-    check(old_counter.packets_low > 0, "no frame hit the retired rule");
-    check_stats(REUSED);
-    check_stats(78);
-    check(model.counter_of(REUSED).packets_low > 0, "no frame hit the reused rule ID");
-  endtask
-
-  // ===========================================================================
-  // stats_under_load
-  // ===========================================================================
-  task automatic test_stats_under_load();
-    int unsigned tick;
-    flow_t flow;
-    inv_cmd_rec rec;
-    bit traffic_done;
-    longint read_sum[4];
-    longint byte_sum[4];
-    longint worst_read;
-    inv_evt_t events[$];
-    longint seen[$];
-    longint inserted_idle;
-    int unsigned idle_rules[3];
-    int unsigned idle_timeout[3];
-    longint pass_cycles;
-    longint traffic_end;
-    localparam int unsigned EVENT_POLL = 100;
-    start_up();
-    setup_profiles();
-    if (!$value$plusargs("tick=%d", tick)) tick = 8 * RULE_IDS;
-    u_host.reg_write(REG_AGE_TICK, tick);
-
-    // four hot rules, hit all the time, with short timeouts
-    for (int idx = 0; idx < 4; idx++) begin
-      inv_cmd_t cmd;
-      flow.spec = random_flow(30);
-      flow.unit = idx % NUM_BANKS;
-      flow.rule_id = 10 + idx;
-      cmd = blank_cmd(CMD_EXACT_INSERT);
-      cmd.bank = BANK_W'(flow.unit);
-      cmd.key = key_of(flow.spec, 0);
-      cmd.rule_id = RULE_ID_W'(flow.rule_id);
-      cmd.prio = PRIO_W'(100 + idx);
-      cmd.action = forward_to(idx);
-      cmd.timeout = 1;
-      u_host.run_expect(cmd, ST_OK, rec);
-      flow_pool.push_back(flow);
-    end
-
-    // idle rules at both ends of the rule ID space
-    idle_rules = '{1, RULE_IDS / 2, RULE_IDS - 1};
-    idle_timeout = '{1, 2, 1};
-    inserted_idle = cycle;
-    for (int idx = 0; idx < 3; idx++) begin
-      inv_cmd_t cmd;
-      cmd = blank_cmd(CMD_TCAM_WRITE);
-      cmd.slot = TSLOT_W'(idx + 1);
-      cmd.key = key_of(random_flow(0), 0);
-      cmd.mask = full_mask();
-      cmd.rule_id = RULE_ID_W'(idle_rules[idx]);
-      cmd.prio = 1;
-      cmd.action = forward_to(9);
-      cmd.timeout = TIMEOUT_W'(idle_timeout[idx]);
-      u_host.run_expect(cmd, ST_OK, rec);
-    end
-
-    foreach (read_sum[idx]) begin
-      read_sum[idx] = 0;
-      byte_sum[idx] = 0;
-    end
-    worst_read = 0;
-    traffic_done = 1'b0;
-    fork
-      begin
-        int unsigned per_port;
-        per_port = (3 * tick + 12 * RULE_IDS) / 3;
-        offer_traffic(0, per_port, '{60, 64, 65}, 0);
-        offer_traffic(1, per_port, '{60, 64, 65}, 0);
-        wait_sources();
-        traffic_done = 1'b1;
-      end
-      begin
-        // reads, half of them clearing, while the ports run at line rate
-        while (!traffic_done) begin
-          int unsigned which;
-          bit clear;
-          which = rng.below(4);
-          clear = rng.chance(50);
-          stats_read(10 + which, clear, rec);
-          if (rec.latency() > worst_read) worst_read = rec.latency();
-          if (clear) begin
-            read_sum[which] += rec.data0;
-            byte_sum[which] += rec.data1;
-          end
-          repeat (50 + rng.below(200)) @(posedge clk);
-        end
-      end
-      begin
-        while (!traffic_done) begin
-          read_events(events, seen);
-          repeat (EVENT_POLL) @(posedge clk);
-        end
-      end
-    join
-    traffic_end = cycle;
-    settle();
-    read_events(events, seen);
-
-    // nothing lost, nothing counted twice
-    for (int idx = 0; idx < 4; idx++) begin
-      inv_counter counter;
-      stats_read(10 + idx, 1'b0, rec);
-      counter = model.counter_of(10 + idx);
-      check(counter.exact() && rec.data0 + read_sum[idx] == counter.packets_low &&
-            rec.data1 + byte_sum[idx] == counter.bytes_low,
-            $sformatf("rule %0d: %0d cleared + %0d left = %0d packets, %0d hit it", 10 + idx,
-                      read_sum[idx], rec.data0, read_sum[idx] + rec.data0, counter.packets_low));
-    end
-    note($sformatf("worst STATS_READ at line rate: %0d cycles", worst_read));
-    check(worst_read <= STATS_READ_BOUND,
-          $sformatf("STATS_READ took %0d cycles at line rate, bound %0d", worst_read,
-                    STATS_READ_BOUND));
-
-    // expiry of the idle rules inside their windows, and of a hot rule only
-    // once the traffic has stopped
-    begin
-      longint expired[3];
-      expired = '{-1, -1, -1};
-      foreach (events[idx]) begin
-        int found;
-        bit hot;
-        found = -1;
-        hot = (events[idx].rule_id >= 10 && events[idx].rule_id < 14);
-        for (int rule = 0; rule < 3; rule++) if (events[idx].rule_id == idle_rules[rule]) found = rule;
-        check(events[idx].kind == EVT_EXPIRY && events[idx].info == 0 &&
-              (found >= 0 || (hot && seen[idx] > traffic_end)),
-              $sformatf("event kind %0d rule %0d info %0d at %0d, traffic ended at %0d",
-                        events[idx].kind, events[idx].rule_id, events[idx].info, seen[idx],
-                        traffic_end));
-        if (found >= 0) begin
-          longint age;
-          age = seen[idx] - inserted_idle;
-          check(expired[found] < 0, $sformatf("rule %0d expired twice", idle_rules[found]));
-          expired[found] = seen[idx];
-          check(age >= longint'(idle_timeout[found] - 1) * tick &&
-                age <= longint'(idle_timeout[found] + 1) * tick + 8 * RULE_IDS + EVENT_POLL + 200,
-                $sformatf("rule %0d timeout %0d expired after %0d cycles, tick %0d",
-                          idle_rules[found], idle_timeout[found], age, tick));
-        end
-      end
-      for (int rule = 0; rule < 3; rule++) begin
-        check(expired[rule] >= 0, $sformatf("idle rule %0d never expired", idle_rules[rule]));
-      end
-      if (events.size() == 0) begin
-        // whether the scanner was only starved: events once the ports stop
-        longint stopped;
-        inv_evt_t late_events[$];
-        longint late_seen[$];
-        stopped = cycle;
-        while (late_events.size() == 0 && cycle - stopped < 2 * tick + 8 * RULE_IDS) begin
-          repeat (EVENT_POLL) @(posedge clk);
-          read_events(late_events, late_seen);
-        end
-        note($sformatf("with the ports idle the first expiry came %s %0d cycles after they stopped",
-                       (late_events.size() == 0) ? "not even" : "", cycle - stopped));
-      end
-
-      // rules 1 and RULE_IDS - 1 share a timeout, so their expiries lie a
-      // pass apart, or a pass less a tick when the later ID went first
-      if (expired[0] >= 0 && expired[2] >= 0) begin
-        pass_cycles = expired[2] - expired[0];
-        if (pass_cycles < 0) pass_cycles += tick;
-        note($sformatf("age pass about %0d cycles for %0d rule IDs", pass_cycles, RULE_IDS));
-        check(pass_cycles + EVENT_POLL >= RULE_IDS / 2 && pass_cycles <= 8 * RULE_IDS,
-              $sformatf("age pass of %0d cycles outside %0d..%0d", pass_cycles, RULE_IDS / 2,
-                        8 * RULE_IDS));
-      end
-    end
-  endtask
-
-  // ===========================================================================
-  // reset_mid_traffic
-  // ===========================================================================
-  task automatic test_reset_mid_traffic();
-    bit id_read_done;
-    inv_frame first;
-    inv_frame second;
-    inv_frame_spec_t spec;
-    logic [31:0] value;
-    inv_cmd_rec rec;
-    longint ready_seen;
-    start_up();
-    setup_profiles();
-    install_flows(4 * NUM_BANKS, 1'b1, 25);
-    offer_traffic(0, 400, '{60, 64, 200, 1500}, 10);
-    offer_traffic(1, 400, '{60, 64, 200, 1500}, 10);
-
-    // reset in mid-frame on both ports
-    u_host.poll_enable = 1'b0;
-    while (!(rx_tvalid[0] && !rx_tlast[0] && rx_tvalid[1] && u_host.u_master.idle())) begin
-      @(posedge clk);
-    end
-    u_rx0.flush();
-    u_rx1.flush();
-    rst_n <= 1'b0;
-    repeat (5) @(posedge clk);
-    check(!tx_tvalid[0] && !tx_tvalid[1] && !exc_tvalid && !axil_awready && !axil_arready,
-          "a port is active in reset");
-    wait_sources();
-    scoreboard_reset();
-
-    // in the first cycle after reset a frame on each port, and a register
-    // read offered during reset that must wait and then complete
-    spec = default_spec();
-    spec.length = 6 * 64;
-    first = make_frame(0, spec);
-    first.resync = 1'b1;
-    first.burst = 1'b1;
-    first.not_before = 64'h7FFF_FFFF_FFFF;
-    second = make_frame(1, spec);
-    second.resync = 1'b1;
-    second.burst = 1'b1;
-    second.not_before = 64'h7FFF_FFFF_FFFF;
-    release_frames[0] = first;
-    release_frames[1] = second;
-    send_frame(first);
-    send_frame(second);
-    id_read_done = 1'b0;
-    fork
-      begin
-        reg_check(REG_ID, ID_VALUE, "ID read offered in reset");
-        id_read_done = 1'b1;
-      end
-    join_none
-    repeat (3) @(posedge clk);
-    release_request = 1'b1;
-    while (!id_read_done || rst_n !== 1'b1) @(posedge clk);
-    wait_sources();
-    check(first.first_cycle == reset_rise_cycle && second.first_cycle == reset_rise_cycle,
-          $sformatf("frames after reset started at %0d and %0d, reset rose at %0d",
-                    first.first_cycle, second.first_cycle, reset_rise_cycle));
-    release_frames[0] = null;
-    release_frames[1] = null;
-    reg_check(REG_IRQ_ENABLE, 32'h0, "IRQ_ENABLE after reset");
-    u_host.reg_write(REG_IRQ_ENABLE, 32'h2);
-    reg_check(REG_IRQ_ENABLE, 32'h2, "IRQ_ENABLE written after reset");
-
-    // frames during the sweep are dropped as not ready or classified
-    for (int idx = 0; idx < 20; idx++) begin
-      inv_frame frame;
-      spec = random_flow(30);
-      spec.length = 64;
-      frame = make_frame(idx % 2, spec);
-      frame.may_not_ready = 1'b1;
-      frame.gap = 10;
-      send_frame(frame);
-    end
-    do begin
-      u_host.reg_read_timed(REG_STATUS, value, ready_seen);
-    end while (!value[STATUS_READY]);
-    wait_sources();
-
-    // and at once after the sweep: a command and a frame, which is not dropped
-    u_host.poll_enable = 1'b1;
-    spec = random_flow(0);
-    spec.length = 64;
-    send_frame(make_frame(1, spec));
-    setup_profiles();
-    settle();
-    reg_check(REG_IRQ_ENABLE, 32'h2, "IRQ_ENABLE kept");
-
-    // tables were cleared: rules installed before the reset are gone
-    offer_traffic(0, 100, '{60, 64, 200}, 0);
-    offer_traffic(1, 100, '{60, 64, 200}, 0);
-    settle();
-
-    // normal operation with new rules
-    flow_pool.delete();
-    install_flows(4 * NUM_BANKS, 1'b1, 25);
-    offer_traffic(0, 400, '{60, 64, 200, 1500}, 10);
-    offer_traffic(1, 400, '{60, 64, 200, 1500}, 10);
-    settle();
-    check_flow_stats();
-  endtask
-
-  // ===========================================================================
-  // rule_hit_every_cycle
-  // ===========================================================================
-  task automatic test_rule_hit_every_cycle();
-    flow_t flow;
-    inv_cmd_rec rec;
-    bit traffic_done;
-    longint cleared;
-    logic [31:0] counts[2][NUM_COUNTERS];
-    localparam int unsigned RULE = 42;
-    start_up();
-    setup_profiles();
-    flow.spec = random_flow(0);
-    flow.unit = 0;
-    flow.rule_id = RULE;
-    exact_insert(0, key_of(flow.spec, 0), RULE, 10, forward_to(4), 0, rec);
-    u_host.wait_done(rec, 5000);
-    flow_pool.push_back(flow);
-
-    // line rate on both ports, read and clear meanwhile
-    cleared = 0;
-    traffic_done = 1'b0;
-    fork
-      begin
-        offer_traffic(0, 3000, '{60}, 0);
-        offer_traffic(1, 3000, '{60}, 0);
-        wait_sources();
-        traffic_done = 1'b1;
-      end
-      begin
-        while (!traffic_done) begin
-          stats_read(RULE, 1'b1, rec);
-          cleared += rec.data0;
-          repeat (300) @(posedge clk);
-        end
-      end
-    join
-    settle();
-    stats_read(RULE, 1'b1, rec);
-    cleared += rec.data0;
-    check(cleared == 6000, $sformatf("rule hit by 6000 frames counted %0d", cleared));
-
-    // then a frame in every cycle on both ports: the rule counts exactly the
-    // frames classified, whatever is dropped late
-    allow_late[0] = 1'b1;
-    allow_late[1] = 1'b1;
-    for (int port = 0; port < 2; port++) u_host.read_counters(port, counts[port]);
-    for (int idx = 0; idx < 2000; idx++) begin
-      for (int port = 0; port < 2; port++) begin
+  // one-beat frames in every cycle on both ports
+  allow_late[0] = 1'b1;
+  allow_late[1] = 1'b1;
+  for (int round = 0; round < 6; round++) begin
+    for (int port = 0; port < 2; port++) begin
+      for (int idx = 0; idx < 40; idx++) begin
         inv_frame frame;
         inv_frame_spec_t spec;
-        spec = flow.spec;
-        spec.length = 60;
+        spec = flow_pool[(idx+round)%flow_pool.size()].spec;
+        spec.length = 60 + rng.below(5);
         frame = make_frame(port, spec);
         frame.burst = 1'b1;
         send_frame(frame);
       end
     end
-    settle();
-    begin
-      logic [31:0] after[2][NUM_COUNTERS];
-      longint hits;
-      for (int port = 0; port < 2; port++) u_host.read_counters(port, after[port]);
-      hits = longint'(after[0][C_HITS] - counts[0][C_HITS]) + (after[1][C_HITS] - counts[1][C_HITS]);
-      stats_read(RULE, 1'b0, rec);
-      check(rec.data0 == hits, $sformatf("rule counted %0d packets, HITS grew by %0d", rec.data0,
-                                         hits));
-      check(rec.data1 == hits * 60, $sformatf("rule counted %0d bytes for %0d hits", rec.data1,
-                                              hits));
+    wait_sources();
+    repeat (200) @(posedge clk);
+  end
+  settle();
+  u_host.read_counters(0, counts);
+  check(counts[C_LATE] > 0, "frames in every cycle on both ports caused no late drop");
+  note($sformatf("late drops on port 0: %0d", counts[C_LATE]));
+
+  // line rate afterwards: every frame has its own result
+  allow_late[0] = 1'b0;
+  allow_late[1] = 1'b0;
+  offer_traffic(0, 400, '{60, 64, 65}, 0);
+  offer_traffic(1, 400, '{60, 64, 65}, 0);
+  settle();
+  check_flow_stats();
+
+  // a delete after the bursts still drains and completes
+  cmd = blank_cmd(CMD_TCAM_DELETE);
+  cmd.slot = TSLOT_W'(flow_pool[0].slot);
+  u_host.send(cmd, rec);
+  u_host.wait_done(rec, 5000);
+  check(rec.done && rec.status == ST_OK, "delete after late drops did not complete");
+endtask
+
+// =============================================================================
+// jumbo
+// =============================================================================
+task automatic test_jumbo();
+  start_up();
+  setup_profiles();
+  install_flows(2 * NUM_BANKS, 1'b1, 25);
+  offer_traffic(0, 24, '{9216}, 10);
+  offer_traffic(1, 24, '{9216, 9216, 9000}, 10);
+  offer_traffic(0, 40, '{60, 9216, 1500}, 10);
+  offer_traffic(1, 40, '{64, 9216}, 10);
+  settle();
+  check_flow_stats();
+endtask
+
+// =============================================================================
+// oversize
+// =============================================================================
+task automatic test_oversize();
+  int unsigned lengths[$];
+  start_up();
+  setup_profiles();
+  install_flows(2 * NUM_BANKS, 1'b1, 25);
+  lengths = '{9216, 9217, 9280, 9281, 9300, 12000, 9215, 16000};
+  foreach (lengths[idx]) begin
+    for (int port = 0; port < 2; port++) begin
+      inv_frame_spec_t spec;
+      inv_frame frame;
+      spec = flow_pool[rng.below(flow_pool.size())].spec;
+      spec.length = int'(lengths[idx]);
+      frame = make_frame(port, spec);
+      frame.mac_error = (idx == 5);
+      send_frame(frame);
+      spec.length = 64;
+      send_frame(make_frame(port, spec));
     end
-  endtask
+  end
+  settle();
+  check(exp_low[0][C_OVERSIZE] == 6, "oversize frames not all counted by the model");
+  check_flow_stats();
+endtask
 
-  // ===========================================================================
-  // delete_in_flight
-  // ===========================================================================
-  task automatic test_delete_in_flight();
+// =============================================================================
+// push_burst
+// =============================================================================
+task automatic test_push_burst();
+  start_up();
+  setup_profiles();
+  for (int idx = 0; idx < 12; idx++) begin
     flow_t flow;
-    inv_cmd_rec rec;
-    inv_cmd_rec final_read;
-    inv_cmd_t cmd;
-    inv_counter counter;
-    bit traffic_done;
-    inv_key_t mask;
-    localparam int unsigned RULE = 55;
-    start_up();
-    setup_profiles();
-    flow.spec = random_flow(0);
-    flow.unit = 0;
-    flow.rule_id = RULE;
-    exact_insert(0, key_of(flow.spec, 0), RULE, 100, forward_to(4), 0, rec);
-    u_host.wait_done(rec, 5000);
-    // a lower rule that takes over after the delete
-    mask = field_mask(fields('{FLD_ETH_TYPE, FLD_IP_DST}), 0, 16);
-    tcam_write(0, key_of(flow.spec, 0), mask, 56, 10, forward_to(5), 1'b0, 0, rec);
-    u_host.wait_done(rec, 5000);
+    inv_action_t action;
+    action = random_action(1'b0);
+    action.vlan_op = VLAN_PUSH;
+    add_flow_rule(random_flow(40), (idx % 3 == 0) ? -1 : idx % NUM_BANKS, action, 1 + rng.below(1000
+                  ), flow);
     flow_pool.push_back(flow);
+  end
+  u_host.wait_all(10000);
+  check_latency = 1'b1;
+  offer_traffic(0, 1500, '{61, 62, 63, 64, 125, 128}, 0);
+  offer_traffic(1, 1500, '{61, 62, 63, 64, 125, 128}, 0);
+  settle();
+  print_latency();
+  check_flow_stats();
+endtask
 
-    traffic_done = 1'b0;
-    fork
-      begin
-        offer_traffic(0, 2000, '{60, 64, 65, 300}, 0);
-        offer_traffic(1, 2000, '{60, 64, 65, 300}, 0);
-        wait_sources();
-        traffic_done = 1'b1;
-      end
-      begin
-        repeat (1500) @(posedge clk);
-        counter = model.counter_of(RULE);
-        cmd = blank_cmd(CMD_EXACT_DELETE);
+// =============================================================================
+// hitless_update
+// =============================================================================
+task automatic test_hitless_update();
+  int unsigned fill;
+  flow_t hot[$];
+  bit traffic_done;
+  inv_cmd_rec rec;
+  start_up();
+  setup_profiles();
+
+  // bank 0 filled so that inserts relocate entries
+  if (!$value$plusargs("fill=%d", fill)) fill = (BANK_ENTRIES <= 2048) ? 80 : 40;
+  u_host.poll_gap = 1;
+  for (int idx = 0; idx < int'(BANK_ENTRIES * fill / 100); idx++) begin
+    flow_t flow;
+    add_flow_rule(random_flow(0), 0, forward_to(1 + rng.below(200)), 1 + rng.below(1000), flow);
+    if (idx % 8 == 0 && hot.size() < 48) hot.push_back(flow);
+    while (u_host.outstanding.size() > 5) @(posedge clk);
+  end
+  u_host.wait_all(100000);
+  note($sformatf("bank 0 holds %0d entries", model.live_entries(0)));
+
+  // a ternary rule under every hot flow, lower or higher than the exact
+  for (int idx = 0; idx < 8; idx++) begin
+    flow_t flow;
+    add_flow_rule(hot[idx].spec, -1, random_action(1'b0), 500, flow);
+  end
+  u_host.wait_all(10000);
+  flow_pool = hot;
+
+  traffic_done = 1'b0;
+  fork
+    begin
+      offer_traffic(0, 4000, '{60, 64, 65, 128}, 5);
+      offer_traffic(1, 4000, '{60, 64, 65, 128}, 5);
+      wait_sources();
+      traffic_done = 1'b1;
+    end
+    begin
+      repeat (200) @(posedge clk);
+      while (!traffic_done) begin
+        inv_cmd_t cmd;
+        flow_t target;
+        target = hot[rng.below(hot.size())];
+        cmd = '0;
         cmd.bank = 0;
-        cmd.key = key_of(flow.spec, 0);
+        cmd.key = key_of(target.spec, 0);
+        case (rng.below(
+            4
+        ))
+          0: begin
+            cmd.opcode = CMD_EXACT_MODIFY;
+            cmd.prio   = PRIO_W'(rng.below(1000));
+            cmd.action = random_action(1'b1);
+          end
+          1: cmd.opcode = CMD_EXACT_DELETE;
+          2: begin
+            cmd.opcode = CMD_EXACT_INSERT;
+            cmd.rule_id = RULE_ID_W'(alloc_rule());
+            cmd.prio = PRIO_W'(rng.below(1000));
+            cmd.action = random_action(1'b1);
+          end
+          default: begin
+            // a new flow into the filled bank
+            flow_t flow;
+            cmd.opcode = CMD_EXACT_INSERT;
+            flow.spec = random_flow(0);
+            cmd.key = key_of(flow.spec, 0);
+            cmd.rule_id = RULE_ID_W'(alloc_rule());
+            cmd.prio = PRIO_W'(rng.below(1000));
+            cmd.action = forward_to(rng.below(256));
+          end
+        endcase
         u_host.send(cmd, rec);
-        u_host.wait_done(rec, 10000);
-        stats_read(RULE, 1'b0, final_read);
-        while (!traffic_done) @(posedge clk);
+        u_host.wait_done(rec, 20000);
+        repeat (rng.below(100)) @(posedge clk);
       end
-    join
-    settle();
-    check(counter.exact() && final_read.data0 == counter.packets_low &&
+    end
+  join
+  settle();
+endtask
+
+// =============================================================================
+// tcam_retire_hitless
+// =============================================================================
+task automatic test_tcam_retire_hitless();
+  flow_t flow;
+  inv_frame_spec_t spec;
+  inv_key_t key;
+  inv_key_t mask;
+  inv_cmd_rec rec;
+  inv_cmd_t cmd;
+  bit traffic_done;
+  int unsigned slot_a;
+  int unsigned slot_b;
+  start_up();
+  setup_profiles();
+
+  // one ternary rule covers a /16 of destinations
+  spec = random_flow(0);
+  key = key_of(spec, 0);
+  mask = field_mask(fields('{FLD_ETH_TYPE, FLD_IP_DST}), 0, 16);
+  slot_a = 5;
+  slot_b = 9;
+  tcam_write(slot_a, key, mask, 300, 50, forward_to(1), 1'b0, 0, rec);
+  u_host.wait_done(rec, 5000);
+  for (int idx = 0; idx < 8; idx++) begin
+    flow.spec = spec;
+    flow.spec.ip_dst[15:0] = 16'(rng.next());
+    flow.spec.l4_src = 16'(rng.next());
+    flow.unit = -2;
+    flow_pool.push_back(flow);
+  end
+
+  // a write into the valid slot is refused
+  tcam_write(slot_a, key, mask, 301, 60, forward_to(2), 1'b0, 0, rec);
+  u_host.wait_done(rec, 5000);
+  check(rec.status == ST_BUSY, $sformatf("write to a valid slot: %s", rec.status.name()));
+
+  traffic_done = 1'b0;
+  fork
+    begin
+      offer_traffic(0, 3000, '{60, 64, 65}, 0);
+      offer_traffic(1, 3000, '{60, 64, 65}, 0);
+      wait_sources();
+      traffic_done = 1'b1;
+    end
+    begin
+      repeat (300) @(posedge clk);
+      // modify in place
+      cmd = blank_cmd(CMD_TCAM_MODIFY);
+      cmd.slot = TSLOT_W'(slot_a);
+      cmd.prio = 70;
+      cmd.action = random_action(1'b1);
+      u_host.send(cmd, rec);
+      u_host.wait_done(rec, 5000);
+      repeat (500) @(posedge clk);
+
+      // a new slot without retire completes within 1,024 cycles
+      tcam_write(20, key_of(random_flow(0), 0), full_mask(), 310, 5, forward_to(9), 1'b0, 0, rec);
+      u_host.wait_done(rec, 5000);
+      check(rec.latency() <= 1024 + POLL_SLACK, $sformatf(
+            "ternary write took %0d cycles under load", rec.latency()));
+      note($sformatf("ternary write under load: %0d cycles", rec.latency()));
+      repeat (300) @(posedge clk);
+
+      // the match moves to a new slot with the old one retired
+      tcam_write(slot_b, key, mask, 302, 40, random_action(1'b1), 1'b1, slot_a, rec);
+      u_host.wait_done(rec, 10000);
+      note($sformatf("ternary write with retire: %0d cycles", rec.latency()));
+      repeat (500) @(posedge clk);
+
+      // and back again
+      tcam_write(slot_a, key, mask, 303, 45, random_action(1'b1), 1'b1, slot_b, rec);
+      u_host.wait_done(rec, 10000);
+      while (!traffic_done) @(posedge clk);
+    end
+  join
+  settle();
+  check_stats(300);
+  check_stats(302);
+  check_stats(303);
+endtask
+
+// =============================================================================
+// retire_reuse
+// =============================================================================
+task automatic test_retire_reuse();
+  inv_frame_spec_t spec;
+  inv_key_t key;
+  inv_key_t mask;
+  inv_cmd_rec rec;
+  inv_cmd_rec final_read;
+  inv_counter old_counter;
+  bit traffic_done;
+  flow_t flow;
+  localparam int unsigned REUSED = 77;
+  start_up();
+  setup_profiles();
+
+  spec = random_flow(0);
+  key  = key_of(spec, 0);
+  mask = field_mask(fields('{FLD_ETH_TYPE, FLD_IP_DST}), 0, 16);
+  tcam_write(3, key, mask, REUSED, 50, forward_to(1), 1'b0, 0, rec);
+  u_host.wait_done(rec, 5000);
+  flow.spec = spec;
+  flow.unit = -2;
+  flow_pool.push_back(flow);
+
+  traffic_done = 1'b0;
+  fork
+    begin
+      offer_traffic(0, 2500, '{60, 64, 65}, 0);
+      offer_traffic(1, 2500, '{60, 64, 65}, 0);
+      wait_sources();
+      traffic_done = 1'b1;
+    end
+    begin
+      repeat (1000) @(posedge clk);
+      old_counter = model.counter_of(REUSED);
+      // the match moves to another rule ID and the old one is retired
+      tcam_write(4, key, mask, 78, 50, forward_to(2), 1'b1, 3, rec);
+      u_host.wait_done(rec, 10000);
+      // its counters are final now
+      stats_read(REUSED, 1'b0, final_read);
+      // the retired ID goes at once to an exact rule on the same flow
+      exact_insert(0, key, REUSED, 60, forward_to(3), 0, rec);
+      u_host.wait_done(rec, 5000);
+      while (!traffic_done) @(posedge clk);
+    end
+  join
+  settle();
+  check(
+      old_counter.exact() && final_read.data0 == old_counter.packets_low &&
+          final_read.data1 == old_counter.bytes_low,
+      $sformatf(
+      "retired rule read %0d packets %0d bytes, frames that hit it %0d and %0d",
+      final_read.data0,
+      final_read.data1,
+      old_counter.packets_low,
+      old_counter.bytes_low
+      ));
+  check(old_counter.packets_low > 0, "no frame hit the retired rule");
+  check_stats(REUSED);
+  check_stats(78);
+  check(model.counter_of(REUSED).packets_low > 0, "no frame hit the reused rule ID");
+endtask
+
+// =============================================================================
+// stats_under_load
+// =============================================================================
+task automatic test_stats_under_load();
+  int unsigned tick;
+  int unsigned aging;
+  flow_t flow;
+  inv_cmd_rec rec;
+  bit traffic_done;
+  longint read_sum[4];
+  longint byte_sum[4];
+  longint worst_read;
+  inv_evt_t events[$];
+  longint seen[$];
+  longint inserted_idle;
+  int unsigned idle_rules[3];
+  int unsigned idle_timeout[3];
+  longint pass_cycles;
+  longint traffic_end;
+  localparam int unsigned EVENT_POLL = 100;
+  start_up();
+  setup_profiles();
+  if (!$value$plusargs("tick=%d", tick)) tick = 8 * RULE_IDS;
+  // the aging part needs a few passes at line rate, too long for the
+  // larger points, where +aging=0 leaves it out
+  if (!$value$plusargs("aging=%d", aging)) aging = 1;
+  u_host.reg_write(REG_AGE_TICK, aging ? tick : 0);
+
+  // four hot rules, hit all the time, with short timeouts
+  for (int idx = 0; idx < 4; idx++) begin
+    inv_cmd_t cmd;
+    flow.spec = random_flow(30);
+    flow.unit = idx % NUM_BANKS;
+    flow.rule_id = 10 + idx;
+    cmd = blank_cmd(CMD_EXACT_INSERT);
+    cmd.bank = BANK_W'(flow.unit);
+    cmd.key = key_of(flow.spec, 0);
+    cmd.rule_id = RULE_ID_W'(flow.rule_id);
+    cmd.prio = PRIO_W'(100 + idx);
+    cmd.action = forward_to(idx);
+    cmd.timeout = 1;
+    u_host.run_expect(cmd, ST_OK, rec);
+    flow_pool.push_back(flow);
+  end
+
+  // idle rules at both ends of the rule ID space
+  idle_rules = '{1, RULE_IDS / 2, RULE_IDS - 1};
+  idle_timeout = '{1, 2, 1};
+  inserted_idle = cycle;
+  for (int idx = 0; idx < 3; idx++) begin
+    inv_cmd_t cmd;
+    cmd = blank_cmd(CMD_TCAM_WRITE);
+    cmd.slot = TSLOT_W'(idx + 1);
+    cmd.key = key_of(random_flow(0), 0);
+    cmd.mask = full_mask();
+    cmd.rule_id = RULE_ID_W'(idle_rules[idx]);
+    cmd.prio = 1;
+    cmd.action = forward_to(9);
+    cmd.timeout = TIMEOUT_W'(idle_timeout[idx]);
+    u_host.run_expect(cmd, ST_OK, rec);
+  end
+
+  foreach (read_sum[idx]) begin
+    read_sum[idx] = 0;
+    byte_sum[idx] = 0;
+  end
+  worst_read   = 0;
+  traffic_done = 1'b0;
+  fork
+    begin
+      int unsigned per_port;
+      per_port = aging ? (3 * tick + 12 * RULE_IDS) / 3 : 10000;
+      offer_traffic(0, per_port, '{60, 64, 65}, 0);
+      offer_traffic(1, per_port, '{60, 64, 65}, 0);
+      wait_sources();
+      traffic_done = 1'b1;
+    end
+    begin
+      // reads, half of them clearing, while the ports run at line rate
+      while (!traffic_done) begin
+        int unsigned which;
+        bit clear;
+        which = rng.below(4);
+        clear = rng.chance(50);
+        stats_read(10 + which, clear, rec);
+        if (rec.latency() > worst_read) worst_read = rec.latency();
+        if (clear) begin
+          read_sum[which] += rec.data0;
+          byte_sum[which] += rec.data1;
+        end
+        repeat (50 + rng.below(200)) @(posedge clk);
+      end
+    end
+    begin
+      while (!traffic_done) begin
+        read_events(events, seen);
+        repeat (EVENT_POLL) @(posedge clk);
+      end
+    end
+  join
+  traffic_end = cycle;
+  settle();
+  read_events(events, seen);
+
+  // nothing lost, nothing counted twice
+  for (int idx = 0; idx < 4; idx++) begin
+    inv_counter counter;
+    stats_read(10 + idx, 1'b0, rec);
+    counter = model.counter_of(10 + idx);
+    check(
+        counter.exact() && rec.data0 + read_sum[idx] == counter.packets_low &&
+            rec.data1 + byte_sum[idx] == counter.bytes_low,
+        $sformatf(
+        "rule %0d: %0d cleared + %0d left = %0d packets, %0d hit it",
+        10 + idx,
+        read_sum[idx],
+        rec.data0,
+        read_sum[idx] + rec.data0,
+        counter.packets_low
+        ));
+  end
+  note($sformatf("worst STATS_READ at line rate: %0d cycles", worst_read));
+  check(worst_read <= STATS_READ_BOUND, $sformatf(
+        "STATS_READ took %0d cycles at line rate, bound %0d", worst_read, STATS_READ_BOUND));
+
+  // expiry of the idle rules inside their windows, and of a hot rule only
+  // once the traffic has stopped; with aging stopped, no event at all
+  if (!aging) begin
+    check(events.size() == 0, $sformatf("%0d events with AGE_TICK 0", events.size()));
+  end else begin
+    longint expired[3];
+    expired = '{-1, -1, -1};
+    foreach (events[idx]) begin
+      int found;
+      bit hot;
+      found = -1;
+      hot   = (events[idx].rule_id >= 10 && events[idx].rule_id < 14);
+      for (int rule = 0; rule < 3; rule++)
+      if (events[idx].rule_id == idle_rules[rule]) found = rule;
+      check(
+          events[idx].kind == EVT_EXPIRY && events[idx].info == 0 &&
+              (found >= 0 || (hot && seen[idx] > traffic_end)),
+          $sformatf(
+          "event kind %0d rule %0d info %0d at %0d, traffic ended at %0d",
+          events[idx].kind,
+          events[idx].rule_id,
+          events[idx].info,
+          seen[idx],
+          traffic_end
+          ));
+      if (found >= 0) begin
+        longint age;
+        age = seen[idx] - inserted_idle;
+        check(expired[found] < 0, $sformatf("rule %0d expired twice", idle_rules[found]));
+        expired[found] = seen[idx];
+        check(
+            age >= longint'(idle_timeout[found] - 1) * tick &&
+                age <= longint'(idle_timeout[found] + 1) * tick + 8 * RULE_IDS + EVENT_POLL + 200,
+            $sformatf(
+            "rule %0d timeout %0d expired after %0d cycles, tick %0d",
+            idle_rules[found],
+            idle_timeout[found],
+            age,
+            tick
+            ));
+      end
+    end
+    for (int rule = 0; rule < 3; rule++) begin
+      check(expired[rule] >= 0, $sformatf("idle rule %0d never expired", idle_rules[rule]));
+    end
+    if (events.size() == 0) begin
+      // whether the scanner was only starved: events once the ports stop
+      longint   stopped;
+      inv_evt_t late_events[$];
+      longint   late_seen  [$];
+      stopped = cycle;
+      while (late_events.size() == 0 && cycle - stopped < 2 * tick + 8 * RULE_IDS) begin
+        repeat (EVENT_POLL) @(posedge clk);
+        read_events(late_events, late_seen);
+      end
+      note($sformatf(
+           "with the ports idle the first expiry came %s %0d cycles after they stopped",
+           (late_events.size() == 0) ? "not even" : "",
+           cycle - stopped
+           ));
+    end
+
+    // rules 1 and RULE_IDS - 1 share a timeout, so their expiries lie a
+    // pass apart, or a pass less a tick when the later ID went first
+    if (expired[0] >= 0 && expired[2] >= 0) begin
+      pass_cycles = expired[2] - expired[0];
+      if (pass_cycles < 0) pass_cycles += tick;
+      note($sformatf("age pass about %0d cycles for %0d rule IDs", pass_cycles, RULE_IDS));
+      check(pass_cycles + EVENT_POLL >= RULE_IDS / 2 && pass_cycles <= 8 * RULE_IDS, $sformatf(
+            "age pass of %0d cycles outside %0d..%0d", pass_cycles, RULE_IDS / 2, 8 * RULE_IDS));
+    end
+  end
+endtask
+
+// =============================================================================
+// reset_mid_traffic
+// =============================================================================
+task automatic test_reset_mid_traffic();
+  bit id_read_done;
+  inv_frame first;
+  inv_frame second;
+  inv_frame_spec_t spec;
+  logic [31:0] value;
+  inv_cmd_rec rec;
+  longint ready_seen;
+  start_up();
+  setup_profiles();
+  install_flows(4 * NUM_BANKS, 1'b1, 25);
+  offer_traffic(0, 400, '{60, 64, 200, 1500}, 10);
+  offer_traffic(1, 400, '{60, 64, 200, 1500}, 10);
+
+  // reset in mid-frame on both ports
+  u_host.poll_enable = 1'b0;
+  while (!(rx_tvalid[0] && !rx_tlast[0] && rx_tvalid[1] && u_host.u_master.idle())) begin
+    @(posedge clk);
+  end
+  u_rx0.flush();
+  u_rx1.flush();
+  rst_n <= 1'b0;
+  repeat (5) @(posedge clk);
+  check(!tx_tvalid[0] && !tx_tvalid[1] && !exc_tvalid && !axil_awready && !axil_arready,
+        "a port is active in reset");
+  wait_sources();
+  scoreboard_reset();
+
+  // in the first cycle after reset a frame on each port, and a register
+  // read offered during reset that must wait and then complete
+  spec = default_spec();
+  spec.length = 6 * 64;
+  first = make_frame(0, spec);
+  first.resync = 1'b1;
+  first.burst = 1'b1;
+  first.not_before = 64'h7FFF_FFFF_FFFF;
+  second = make_frame(1, spec);
+  second.resync = 1'b1;
+  second.burst = 1'b1;
+  second.not_before = 64'h7FFF_FFFF_FFFF;
+  release_frames[0] = first;
+  release_frames[1] = second;
+  send_frame(first);
+  send_frame(second);
+  id_read_done = 1'b0;
+  fork
+    begin
+      reg_check(REG_ID, ID_VALUE, "ID read offered in reset");
+      id_read_done = 1'b1;
+    end
+  join_none
+  repeat (3) @(posedge clk);
+  release_request = 1'b1;
+  while (!id_read_done || rst_n !== 1'b1) @(posedge clk);
+  wait_sources();
+  check(first.first_cycle == reset_rise_cycle && second.first_cycle == reset_rise_cycle, $sformatf(
+        "frames after reset started at %0d and %0d, reset rose at %0d",
+        first.first_cycle,
+        second.first_cycle,
+        reset_rise_cycle
+        ));
+  release_frames[0] = null;
+  release_frames[1] = null;
+  reg_check(REG_IRQ_ENABLE, 32'h0, "IRQ_ENABLE after reset");
+  u_host.reg_write(REG_IRQ_ENABLE, 32'h2);
+  reg_check(REG_IRQ_ENABLE, 32'h2, "IRQ_ENABLE written after reset");
+
+  // frames during the sweep are dropped as not ready or classified
+  for (int idx = 0; idx < 20; idx++) begin
+    inv_frame frame;
+    spec = random_flow(30);
+    spec.length = 64;
+    frame = make_frame(idx % 2, spec);
+    frame.may_not_ready = 1'b1;
+    frame.gap = 10;
+    send_frame(frame);
+  end
+  do begin
+    u_host.reg_read_timed(REG_STATUS, value, ready_seen);
+  end while (!value[STATUS_READY]);
+  wait_sources();
+
+  // and at once after the sweep: a command and a frame, which is not dropped
+  u_host.poll_enable = 1'b1;
+  spec = random_flow(0);
+  spec.length = 64;
+  send_frame(make_frame(1, spec));
+  setup_profiles();
+  settle();
+  reg_check(REG_IRQ_ENABLE, 32'h2, "IRQ_ENABLE kept");
+
+  // tables were cleared: rules installed before the reset are gone
+  offer_traffic(0, 100, '{60, 64, 200}, 0);
+  offer_traffic(1, 100, '{60, 64, 200}, 0);
+  settle();
+
+  // normal operation with new rules
+  flow_pool.delete();
+  install_flows(4 * NUM_BANKS, 1'b1, 25);
+  offer_traffic(0, 400, '{60, 64, 200, 1500}, 10);
+  offer_traffic(1, 400, '{60, 64, 200, 1500}, 10);
+  settle();
+  check_flow_stats();
+endtask
+
+// =============================================================================
+// rule_hit_every_cycle
+// =============================================================================
+task automatic test_rule_hit_every_cycle();
+  flow_t flow;
+  inv_cmd_rec rec;
+  bit traffic_done;
+  longint cleared;
+  logic [31:0] counts[2][NUM_COUNTERS];
+  localparam int unsigned RULE = 42;
+  start_up();
+  setup_profiles();
+  flow.spec = random_flow(0);
+  flow.unit = 0;
+  flow.rule_id = RULE;
+  exact_insert(0, key_of(flow.spec, 0), RULE, 10, forward_to(4), 0, rec);
+  u_host.wait_done(rec, 5000);
+  flow_pool.push_back(flow);
+
+  // line rate on both ports, read and clear meanwhile
+  cleared = 0;
+  traffic_done = 1'b0;
+  fork
+    begin
+      offer_traffic(0, 3000, '{60}, 0);
+      offer_traffic(1, 3000, '{60}, 0);
+      wait_sources();
+      traffic_done = 1'b1;
+    end
+    begin
+      while (!traffic_done) begin
+        stats_read(RULE, 1'b1, rec);
+        cleared += rec.data0;
+        repeat (300) @(posedge clk);
+      end
+    end
+  join
+  settle();
+  stats_read(RULE, 1'b1, rec);
+  cleared += rec.data0;
+  check(cleared == 6000, $sformatf("rule hit by 6000 frames counted %0d", cleared));
+
+  // then a frame in every cycle on both ports: the rule counts exactly the
+  // frames classified, whatever is dropped late
+  allow_late[0] = 1'b1;
+  allow_late[1] = 1'b1;
+  for (int port = 0; port < 2; port++) u_host.read_counters(port, counts[port]);
+  for (int idx = 0; idx < 2000; idx++) begin
+    for (int port = 0; port < 2; port++) begin
+      inv_frame frame;
+      inv_frame_spec_t spec;
+      spec = flow.spec;
+      spec.length = 60;
+      frame = make_frame(port, spec);
+      frame.burst = 1'b1;
+      send_frame(frame);
+    end
+  end
+  settle();
+  begin
+    logic [31:0] after[2][NUM_COUNTERS];
+    longint hits;
+    for (int port = 0; port < 2; port++) u_host.read_counters(port, after[port]);
+    hits = longint'(after[0][C_HITS] - counts[0][C_HITS]) + (after[1][C_HITS] - counts[1][C_HITS]);
+    stats_read(RULE, 1'b0, rec);
+    check(rec.data0 == hits, $sformatf("rule counted %0d packets, HITS grew by %0d", rec.data0, hits
+          ));
+    check(rec.data1 == hits * 60, $sformatf("rule counted %0d bytes for %0d hits", rec.data1, hits
+          ));
+  end
+endtask
+
+// =============================================================================
+// delete_in_flight
+// =============================================================================
+task automatic test_delete_in_flight();
+  flow_t flow;
+  inv_cmd_rec rec;
+  inv_cmd_rec final_read;
+  inv_cmd_t cmd;
+  inv_counter counter;
+  bit traffic_done;
+  inv_key_t mask;
+  localparam int unsigned RULE = 55;
+  start_up();
+  setup_profiles();
+  flow.spec = random_flow(0);
+  flow.unit = 0;
+  flow.rule_id = RULE;
+  exact_insert(0, key_of(flow.spec, 0), RULE, 100, forward_to(4), 0, rec);
+  u_host.wait_done(rec, 5000);
+  // a lower rule that takes over after the delete
+  mask = field_mask(fields('{FLD_ETH_TYPE, FLD_IP_DST}), 0, 16);
+  tcam_write(0, key_of(flow.spec, 0), mask, 56, 10, forward_to(5), 1'b0, 0, rec);
+  u_host.wait_done(rec, 5000);
+  flow_pool.push_back(flow);
+
+  traffic_done = 1'b0;
+  fork
+    begin
+      offer_traffic(0, 2000, '{60, 64, 65, 300}, 0);
+      offer_traffic(1, 2000, '{60, 64, 65, 300}, 0);
+      wait_sources();
+      traffic_done = 1'b1;
+    end
+    begin
+      repeat (1500) @(posedge clk);
+      counter = model.counter_of(RULE);
+      cmd = blank_cmd(CMD_EXACT_DELETE);
+      cmd.bank = 0;
+      cmd.key = key_of(flow.spec, 0);
+      u_host.send(cmd, rec);
+      u_host.wait_done(rec, 10000);
+      stats_read(RULE, 1'b0, final_read);
+      while (!traffic_done) @(posedge clk);
+    end
+  join
+  settle();
+  check(
+      counter.exact() && final_read.data0 == counter.packets_low &&
           final_read.data1 == counter.bytes_low,
-          $sformatf("deleted rule read %0d packets right after its completion, %0d hit it",
-                    final_read.data0, counter.packets_low));
-    check(counter.packets_low > 0, "no frame hit the deleted rule");
-    check_stats(RULE);
-    check_stats(56);
-  endtask
+      $sformatf(
+      "deleted rule read %0d packets right after its completion, %0d hit it",
+      final_read.data0,
+      counter.packets_low
+      ));
+  check(counter.packets_low > 0, "no frame hit the deleted rule");
+  check_stats(RULE);
+  check_stats(56);
+endtask
 
-  // ===========================================================================
-  // Dispatch
-  // ===========================================================================
-  // Each test runs in a process of its own, which keeps every compiled
-  // process small.
-  bit start_test = 1'b0;
-  bit test_finished = 1'b0;
+// =============================================================================
+// Dispatch
+// =============================================================================
+// Each test runs in a process of its own, which keeps every compiled
+// process small.
+bit start_test = 1'b0;
+bit test_finished = 1'b0;
 
-  function automatic bit test_exists(string name);
-    case (name)
-      "smoke",
+function automatic bit test_exists(string name);
+  case (name)
+    "smoke",
       "line_rate",
       "accounting",
       "drops",
@@ -1570,159 +1626,160 @@
       "stats_under_load",
       "reset_mid_traffic",
       "rule_hit_every_cycle",
-      "delete_in_flight": return 1'b1;
-      default: return 1'b0;
-    endcase
-  endfunction
+      "delete_in_flight":
+    return 1'b1;
+    default: return 1'b0;
+  endcase
+endfunction
 
-  initial begin
-    wait (start_test);
-    if (test_name == "smoke") begin
-      test_smoke();
-      test_finished = 1'b1;
-    end
+initial begin
+  wait (start_test);
+  if (test_name == "smoke") begin
+    test_smoke();
+    test_finished = 1'b1;
   end
+end
 
-  initial begin
-    wait (start_test);
-    if (test_name == "line_rate") begin
-      test_line_rate();
-      test_finished = 1'b1;
-    end
+initial begin
+  wait (start_test);
+  if (test_name == "line_rate") begin
+    test_line_rate();
+    test_finished = 1'b1;
   end
+end
 
-  initial begin
-    wait (start_test);
-    if (test_name == "accounting") begin
-      test_accounting();
-      test_finished = 1'b1;
-    end
+initial begin
+  wait (start_test);
+  if (test_name == "accounting") begin
+    test_accounting();
+    test_finished = 1'b1;
   end
+end
 
-  initial begin
-    wait (start_test);
-    if (test_name == "drops") begin
-      test_drops();
-      test_finished = 1'b1;
-    end
+initial begin
+  wait (start_test);
+  if (test_name == "drops") begin
+    test_drops();
+    test_finished = 1'b1;
   end
+end
 
-  initial begin
-    wait (start_test);
-    if (test_name == "parse_directed") begin
-      test_parse_directed();
-      test_finished = 1'b1;
-    end
+initial begin
+  wait (start_test);
+  if (test_name == "parse_directed") begin
+    test_parse_directed();
+    test_finished = 1'b1;
   end
+end
 
-  initial begin
-    wait (start_test);
-    if (test_name == "rewrite") begin
-      test_rewrite();
-      test_finished = 1'b1;
-    end
+initial begin
+  wait (start_test);
+  if (test_name == "rewrite") begin
+    test_rewrite();
+    test_finished = 1'b1;
   end
+end
 
-  initial begin
-    wait (start_test);
-    if (test_name == "exc_both_ports") begin
-      test_exc_both_ports();
-      test_finished = 1'b1;
-    end
+initial begin
+  wait (start_test);
+  if (test_name == "exc_both_ports") begin
+    test_exc_both_ports();
+    test_finished = 1'b1;
   end
+end
 
-  initial begin
-    wait (start_test);
-    if (test_name == "exc_burst") begin
-      test_exc_burst();
-      test_finished = 1'b1;
-    end
+initial begin
+  wait (start_test);
+  if (test_name == "exc_burst") begin
+    test_exc_burst();
+    test_finished = 1'b1;
   end
+end
 
-  initial begin
-    wait (start_test);
-    if (test_name == "late_burst") begin
-      test_late_burst();
-      test_finished = 1'b1;
-    end
+initial begin
+  wait (start_test);
+  if (test_name == "late_burst") begin
+    test_late_burst();
+    test_finished = 1'b1;
   end
+end
 
-  initial begin
-    wait (start_test);
-    if (test_name == "jumbo") begin
-      test_jumbo();
-      test_finished = 1'b1;
-    end
+initial begin
+  wait (start_test);
+  if (test_name == "jumbo") begin
+    test_jumbo();
+    test_finished = 1'b1;
   end
+end
 
-  initial begin
-    wait (start_test);
-    if (test_name == "oversize") begin
-      test_oversize();
-      test_finished = 1'b1;
-    end
+initial begin
+  wait (start_test);
+  if (test_name == "oversize") begin
+    test_oversize();
+    test_finished = 1'b1;
   end
+end
 
-  initial begin
-    wait (start_test);
-    if (test_name == "push_burst") begin
-      test_push_burst();
-      test_finished = 1'b1;
-    end
+initial begin
+  wait (start_test);
+  if (test_name == "push_burst") begin
+    test_push_burst();
+    test_finished = 1'b1;
   end
+end
 
-  initial begin
-    wait (start_test);
-    if (test_name == "hitless_update") begin
-      test_hitless_update();
-      test_finished = 1'b1;
-    end
+initial begin
+  wait (start_test);
+  if (test_name == "hitless_update") begin
+    test_hitless_update();
+    test_finished = 1'b1;
   end
+end
 
-  initial begin
-    wait (start_test);
-    if (test_name == "tcam_retire_hitless") begin
-      test_tcam_retire_hitless();
-      test_finished = 1'b1;
-    end
+initial begin
+  wait (start_test);
+  if (test_name == "tcam_retire_hitless") begin
+    test_tcam_retire_hitless();
+    test_finished = 1'b1;
   end
+end
 
-  initial begin
-    wait (start_test);
-    if (test_name == "retire_reuse") begin
-      test_retire_reuse();
-      test_finished = 1'b1;
-    end
+initial begin
+  wait (start_test);
+  if (test_name == "retire_reuse") begin
+    test_retire_reuse();
+    test_finished = 1'b1;
   end
+end
 
-  initial begin
-    wait (start_test);
-    if (test_name == "stats_under_load") begin
-      test_stats_under_load();
-      test_finished = 1'b1;
-    end
+initial begin
+  wait (start_test);
+  if (test_name == "stats_under_load") begin
+    test_stats_under_load();
+    test_finished = 1'b1;
   end
+end
 
-  initial begin
-    wait (start_test);
-    if (test_name == "reset_mid_traffic") begin
-      test_reset_mid_traffic();
-      test_finished = 1'b1;
-    end
+initial begin
+  wait (start_test);
+  if (test_name == "reset_mid_traffic") begin
+    test_reset_mid_traffic();
+    test_finished = 1'b1;
   end
+end
 
-  initial begin
-    wait (start_test);
-    if (test_name == "rule_hit_every_cycle") begin
-      test_rule_hit_every_cycle();
-      test_finished = 1'b1;
-    end
+initial begin
+  wait (start_test);
+  if (test_name == "rule_hit_every_cycle") begin
+    test_rule_hit_every_cycle();
+    test_finished = 1'b1;
   end
+end
 
-  initial begin
-    wait (start_test);
-    if (test_name == "delete_in_flight") begin
-      test_delete_in_flight();
-      test_finished = 1'b1;
-    end
+initial begin
+  wait (start_test);
+  if (test_name == "delete_in_flight") begin
+    test_delete_in_flight();
+    test_finished = 1'b1;
   end
+end
