@@ -8,7 +8,9 @@ rule or queue, full queues, errors at the limits, and the cycle budgets.
 Each fault found is listed below with its failing case, its severity, the
 fix now in the design and the test that covers it. DR-1 to DR-10 come from
 the review of the first plan and DR-11 to DR-15 from the review of the
-revised plan. A test is named as ``testbench/test``.
+revised plan. A test is named as ``testbench/test``. Every named test
+passes except the aging checks of ``fce_lookup/reserve_updates`` and
+``fce_nic/stats_under_load``, which the known-issues list carries.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -153,4 +155,4 @@ revised plan. A test is named as ``testbench/test``.
      - The completion-ready and event-ready causes follow queue occupancy
        and cannot be cleared by a write. Only error causes are latched and
        cleared by writing one, and a new error in the clearing cycle wins.
-     - ``ctrl/irq_level_race``
+     - ``ctrl/irq``
