@@ -30,6 +30,10 @@ fce_nic/stats_under_load           Idle rules never expire under line-rate
                                    traffic on both ports, as above.
 =================================  ==========================================
 
+The two aging failures show at the minimum point. At the default and
+maximum points these tests skip their aging phase (``+aging=0``) to keep
+the run short, so aging under load is not checked there at all.
+
 2. Targets not met or not measured
 ==================================
 
