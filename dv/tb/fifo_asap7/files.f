@@ -7,4 +7,5 @@
 ../../../syn/models/fakeram7_2048x39.sv
 ../../../syn/models/fakeregfile_64x64.sv
 ../../../syn/models/fakeregfile_128x64.sv
+../fifo/tb_fifo.sv
 tb_fifo_asap7.sv

@@ -8,4 +8,5 @@
 ../../../syn/models/fakeregfile_64x64.sv
 ../../../syn/models/fakeregfile_128x64.sv
 ../ram/ram_check.sv
+../ram/tb_ram.sv
 tb_ram_asap7.sv

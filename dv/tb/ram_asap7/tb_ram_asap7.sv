@@ -4,47 +4,10 @@
 
 `timescale 1ns / 1ps
 
+// The RAM test as it is, built with INV_ASAP7 so that every shape above the
+// flop limit sits on the macro tiles.
 module tb_ram_asap7;
 
-  localparam int unsigned SHAPES = 4;
-
-  logic clk = 1'b0;
-
-  always #1 clk = ~clk;
-
-  logic        [SHAPES-1:0] done;
-  int unsigned              checks [SHAPES];
-  int unsigned              errors [SHAPES];
-
-  // flops, one 256-deep macro stack, narrow deep tiles, shallow wide tiles
-  ram_check #(.DEPTH(32),   .WIDTH(40))  u_small  (.clk(clk), .done(done[0]), .checks(checks[0]), .errors(errors[0]));
-  ram_check #(.DEPTH(256),  .WIDTH(300)) u_medium (.clk(clk), .done(done[1]), .checks(checks[1]), .errors(errors[1]));
-  ram_check #(.DEPTH(4096), .WIDTH(100)) u_deep   (.clk(clk), .done(done[2]), .checks(checks[2]), .errors(errors[2]));
-  ram_check #(.DEPTH(64),   .WIDTH(520)) u_wide   (.clk(clk), .done(done[3]), .checks(checks[3]), .errors(errors[3]));
-
-  initial begin
-    int unsigned total_checks;
-    int unsigned total_errors;
-    wait (&done);
-    total_checks = 0;
-    total_errors = 0;
-    for (int shape = 0; shape < SHAPES; shape++) begin
-      total_checks += checks[shape];
-      total_errors += errors[shape];
-    end
-    if (total_errors == 0) begin
-      $display("TEST PASSED checks=%0d", total_checks);
-    end else begin
-      $display("TEST FAILED errors=%0d checks=%0d", total_errors, total_checks);
-      $fatal(1);
-    end
-    $finish;
-  end
-
-  initial begin
-    #400000;
-    $display("TEST FAILED watchdog");
-    $fatal(1);
-  end
+  tb_ram u_test ();
 
 endmodule
