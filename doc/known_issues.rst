@@ -16,18 +16,24 @@ dv/known_failures.txt, so they are reported without failing the run.
 Test                               Reason
 =================================  ==========================================
 fce_lookup/random                  A TCAM_WRITE whose retire slot is invalid
-                                   completes NOT_FOUND, while the
-                                   specification (section 9.2) says such a
-                                   retire has no effect. The same test also
-                                   reads rule counters lower than the model's.
-                                   Neither cause is fixed yet.
-fce_lookup/reserve_updates         An idle rule never expires while keys
-                                   arrive on every free cycle. Either the
-                                   aging scans are starved by frame
-                                   operations or the test's bound is too
-                                   short. Not yet diagnosed.
-fce_nic/stats_under_load           Idle rules never expire under line-rate
-                                   traffic on both ports, as above.
+                                   completes NOT_FOUND and leaves its slot
+                                   unwritten, while the specification
+                                   (section 9.2) says such a retire has no
+                                   effect. The later result and counter
+                                   mismatches of the test all miss a ternary
+                                   rule the model holds and look like
+                                   knock-on effects.
+fce_lookup/reserve_updates         An idle rule with timeout 1 never expires
+                                   while a key is offered every cycle, and
+                                   still not three ticks after the keys
+                                   stop, so aging does not recover after
+                                   load.
+fce_nic/stats_under_load           Idle rules with timeout 1 or 2 are not
+                                   reported during 76,000 cycles of line
+                                   rate on both ports, where about 50,700
+                                   are allowed. The first expiry comes about
+                                   19,800 cycles after traffic stops, so the
+                                   aging scans are starved under load.
 =================================  ==========================================
 
 The two aging failures show at the minimum point. At the default and
@@ -99,6 +105,8 @@ by a failing test.
 - Statistics host reads and aging scans wait while a port sends a frame
   operation on every cycle, which only happens beyond line rate.
 - An action kind of 3 (reserved) is treated as DROP.
+- Event-queue overflow (EVT_DROPS and the overflow error bit) is not
+  driven by any top-level test.
 - The ternary update bound of 1,024 cycles was measured for constant and
   random keys only. A key pattern that keeps both halves of a slice busy
   could serialize them on their shared row buffer.
