@@ -84,6 +84,7 @@ formal:
 	done < formal/tasks.txt; \
 	[ $$((pass+fail)) -gt 0 ] || { echo "no formal jobs found"; fail=1; }; \
 	echo "$$pass passed, $$fail failed"; [ $$fail = 0 ]
+
 # -----------------------------------------------------------------------------
 # Rewrite check: tshark verifies the checksums of the frames that the edit
 # testbench delivered for the scapy cases (run after make test)

@@ -119,7 +119,9 @@ units where an operator of its fixed list applies. A line that names a
 valid, ready, state, count or similar signal counts as control logic, and
 each unit's draw takes half of its rows from such lines. Each fault is
 applied to a copy of the tree and run against the tests named in its row.
-A build error or a wall-clock time-out is not a kill. dv/mutants_waived.txt
+A build error or a wall-clock time-out is not a kill, and a kill counts
+only when the same tests passed on the unchanged tree in the preceding
+``make test``. dv/mutants_waived.txt
 holds the accepted survivors with their reasons.
 
 6. Coverage

@@ -118,6 +118,31 @@ def draw(args):
     print(f"{len(added)} rows added, {len(rows) + len(added)} in the table")
 
 
+def read_reasons(path):
+    reasons = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                ident, _, reason = line.partition(" ")
+                reasons[ident] = reason
+    return reasons
+
+
+def baseline_passes(test):
+    """A kill counts only if the same tests passed without the fault, in the
+    logs that make test left in build/sim."""
+    sys.path.insert(0, str(ROOT / "dv"))
+    import run_tests
+    selected = run_tests.read_tests([f"^({test})$"])
+    if not selected:
+        return False
+    for tb, name, point, _ in selected:
+        log = ROOT / "build" / "sim" / f"{tb}_{point}" / f"{name}.log"
+        if not log.exists() or not run_tests.PASS_RE.search(log.read_text()):
+            return False
+    return True
+
+
 def run_one(row, timeout):
     ident, unit, rel, number, kind, old, new, test = row
     work = ROOT / "build" / "mutants" / ident
@@ -160,24 +185,18 @@ def run(args):
         print("no mutants selected")
         print("0 passed, 1 failed")
         return 1
-    waived = {}
-    waiver_file = ROOT / "dv" / "mutants_waived.txt"
-    if waiver_file.exists():
-        for line in waiver_file.read_text().splitlines():
-            if line.strip() and not line.startswith("#"):
-                ident, _, reason = line.partition(" ")
-                waived[ident] = reason
+    waived = read_reasons(ROOT / "dv" / "mutants_waived.txt")
     if len(waived) > 2:
         print(f"{len(waived)} waivers; at most two are allowed")
         print("0 passed, 1 failed")
         return 1
-    still_open = {}
-    open_file = ROOT / "dv" / "mutants_open.txt"
-    if open_file.exists():
-        for line in open_file.read_text().splitlines():
-            if line.strip() and not line.startswith("#"):
-                ident, _, reason = line.partition(" ")
-                still_open[ident] = reason
+    still_open = read_reasons(ROOT / "dv" / "mutants_open.txt")
+    unproven = [row[0] for row in rows if not baseline_passes(row[7])]
+    if unproven:
+        print("tests of these rows have not passed on the unchanged tree (run make test first): "
+              + " ".join(unproven))
+        print("0 passed, 1 failed")
+        return 1
     results = {}
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         for ident, outcome in pool.map(lambda row: run_one(row, args.timeout), rows):
