@@ -35,9 +35,9 @@ module inv_host_bfm (
   localparam int unsigned NUM_COUNTERS = 15;
 
   inv_model                model;
-  inv_cmd_rec              command_queue[$];
-  inv_cmd_rec              outstanding  [$];
-  inv_cmd_rec              history      [$];
+  inv_cmd_rec              command_queue  [$];
+  inv_cmd_rec              outstanding    [$];
+  inv_cmd_rec              history        [$];
   bit                      poll_enable;
   bit                      check_cpl_data;
   int unsigned             poll_gap;
@@ -46,7 +46,7 @@ module inv_host_bfm (
   logic        [TAG_W-1:0] next_tag;
 
   // staging registers as last written, so only changed words are sent
-  logic        [     31:0] staged       [logic [ADDR_W-1:0]];
+  logic        [     31:0] staged         [logic [ADDR_W-1:0]];
 
   inv_axil_master_bfm #(
       .ADDR_W(ADDR_W)
@@ -75,13 +75,13 @@ module inv_host_bfm (
   );
 
   initial begin
-    model       = null;
-    poll_enable = 1'b0;
+    model          = null;
+    poll_enable    = 1'b0;
     check_cpl_data = 1'b1;
-    poll_gap    = 4;
-    errors      = 0;
-    checks      = 0;
-    next_tag    = 16'h0100;
+    poll_gap       = 4;
+    errors         = 0;
+    checks         = 0;
+    next_tag       = 16'h0100;
   end
 
   function automatic void error(string text);

@@ -375,6 +375,14 @@ module tb_fce_lookup #(
              (want == null) ? "miss" : want.describe(),
              (want == null) ? '0 : want.action
              ));
+        // the port counters follow the result seen, so one wrong result
+        // is reported once
+        exp_low[C_FRAMES_IN]++;
+        exp_high[C_FRAMES_IN]++;
+        exp_low[C_BYTES_IN] += sent.length;
+        exp_high[C_BYTES_IN] += sent.length;
+        exp_low[seen.hit?C_HITS : C_MISSES]++;
+        exp_high[seen.hit?C_HITS : C_MISSES]++;
         continue;
       end
 

@@ -131,7 +131,7 @@ endtask
 task automatic test_smoke();
   int unsigned aging;
   logic [31:0] value;
-  logic [ 1:0] resp;
+  logic [1:0] resp;
   start_up();
   reg_check(REG_ID, ID_VALUE, "ID");
   reg_check(REG_CONFIG, {
@@ -573,8 +573,10 @@ task automatic test_table_fill();
       // random in the low 64 bits only, so an insert stages two key words
       value = '0;
       value[63:0] = {rng.next(), rng.next()};
-      exact_cmd(CMD_EXACT_INSERT, bank, value, bank * BANK_ENTRIES + placed + 1, rng.below(1000),
-                random_action(), 0, rec);
+      // one action and priority per bank, so the staging registers that
+      // change per insert are two key words and the rule ID
+      exact_cmd(CMD_EXACT_INSERT, bank, value, bank * BANK_ENTRIES + placed + 1, 100 + bank,
+                forward_action(bank), 0, rec);
       keys.push_back(value);
       while (u_host.outstanding.size() > 5) @(posedge clk);
       // the first FULL ends the fill of this bank
