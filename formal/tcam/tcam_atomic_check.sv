@@ -119,8 +119,7 @@ module tcam_atomic_check
         CMD_TCAM_WRITE: begin
           commit_legal = !valid_q[slot]
                       && (!cmd_i.retire_en
-                          || ((32'(cmd_i.retire_slot) < ENTRIES) && valid_q[retire]
-                              && (retire != slot)));
+                          || ((32'(cmd_i.retire_slot) < ENTRIES) && (retire != slot)));
         end
         CMD_TCAM_MODIFY, CMD_TCAM_DELETE: begin
           commit_legal = valid_q[slot];

@@ -211,7 +211,8 @@ module tcam_formal_top
       key_after_q    <= 1'b0;
     end else begin
       if (since_retire_q == '0) begin
-        if (slot_gnt && (cmd_q.opcode == CMD_TCAM_WRITE) && cmd_q.retire_en) begin
+        if (slot_gnt && (cmd_q.opcode == CMD_TCAM_WRITE) && cmd_q.retire_en
+            && retire_valid) begin
           since_retire_q <= 8'd1;
         end else begin
           key_before_q <= key_valid_i;

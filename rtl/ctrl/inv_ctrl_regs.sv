@@ -183,6 +183,7 @@ module inv_ctrl_regs
   logic [         31:0]       miss_cfg_q;
   logic [          1:0][15:0] token_period_q;
   logic [          1:0][ 3:0] token_burst_q;
+  logic [NUM_PORTS-1:0]       token_write_q;
   logic [         31:0]       cmd_ctrl_q;
   logic [RULE_ID_W-1:0]       cmd_rule_q;
   logic [         31:0]       cmd_prio_q;
@@ -237,6 +238,7 @@ module inv_ctrl_regs
       miss_cfg_q     <= MISS_CFG_RESET;
       token_period_q <= {TOKEN_PERIOD_RESET, TOKEN_PERIOD_RESET};
       token_burst_q  <= {TOKEN_BURST_RESET, TOKEN_BURST_RESET};
+      token_write_q  <= '0;
       cmd_ctrl_q     <= '0;
       cmd_rule_q     <= '0;
       cmd_prio_q     <= '0;
@@ -255,6 +257,10 @@ module inv_ctrl_regs
       if (evt_refused_i) begin
         evt_drops_q <= evt_drops_q + 32'd1;
       end
+
+      // one pulse per write, with the new value, so a repeated value refills
+      token_write_q[0] <= wr_valid_i && (wr_word == W_TOKEN_CFG0);
+      token_write_q[1] <= wr_valid_i && (wr_word == W_TOKEN_CFG1);
 
       if (wr_valid_i) begin
         case (wr_word)
@@ -337,6 +343,7 @@ module inv_ctrl_regs
     cfg_o.miss_to_queue[1] = miss_cfg_q[24];
     cfg_o.token_period     = token_period_q;
     cfg_o.token_burst      = token_burst_q;
+    cfg_o.token_write      = token_write_q;
     cfg_o.age_tick         = age_tick_q;
     cfg_o.reserve          = reserve_q;
   end
@@ -430,5 +437,6 @@ module inv_ctrl_regs
   `INV_ASSERT_INIT(regs_cnt_layout,
                    (CNT_BLOCK_WDS == (1 << CNT_INDEX_W)) && ((32'(CNT_FIRST) % CNT_BLOCK_WDS) == 0))
   `INV_ASSERT_NEVER(regs_doorbell_full, doorbell_o && cmd_full_i)
+  `INV_ASSERT(regs_token_write_one_port, $onehot0(token_write_q))
 
 endmodule

@@ -49,6 +49,7 @@ module inv_ctrl_seq
 );
 
   localparam int unsigned CMD_W = $bits(inv_cmd_t);
+  localparam logic [1:0] ACT_KIND_RESERVED = 2'd3;
   localparam int unsigned FIFO_W = $clog2(CMD_DEPTH + 3) + 1;
 
   typedef enum logic [2:0] {
@@ -113,15 +114,22 @@ module inv_ctrl_seq
   logic                        head_lookup;
   logic                        head_stats;
   logic                        head_bad;
+  logic                        head_writes_action;
+  logic                        head_act_reserved;
   logic                        stats_rsp;
+
+  // a command that would install a reserved action kind never leaves here
+  assign head_writes_action = (head.opcode == CMD_EXACT_INSERT) || (head.opcode == CMD_EXACT_MODIFY)
+                           || (head.opcode == CMD_TCAM_WRITE) || (head.opcode == CMD_TCAM_MODIFY);
+  assign head_act_reserved = head_writes_action && (2'(head.action.kind) == ACT_KIND_RESERVED);
 
   always_comb begin
     head_lookup = 1'b0;
     head_stats  = 1'b0;
     case (head.opcode)
-      CMD_EXACT_INSERT, CMD_EXACT_DELETE, CMD_EXACT_MODIFY, CMD_TCAM_WRITE, CMD_TCAM_MODIFY,
-      CMD_TCAM_DELETE, CMD_PROFILE_SET:
-      head_lookup = 1'b1;
+      CMD_EXACT_INSERT, CMD_EXACT_MODIFY, CMD_TCAM_WRITE, CMD_TCAM_MODIFY:
+      head_lookup = !head_act_reserved;
+      CMD_EXACT_DELETE, CMD_TCAM_DELETE, CMD_PROFILE_SET: head_lookup = 1'b1;
       CMD_STATS_READ: head_stats = (32'(head.rule_id) < RULE_IDS);
       CMD_NOP: ;
       default: ;
@@ -296,6 +304,7 @@ module inv_ctrl_seq
   `INV_ASSERT_NEVER(seq_fifo_overflow, push_i && fifo_full)
   `INV_ASSERT(seq_fifo_count, fifo_count == FIFO_W'(waiting_q))
   `INV_ASSERT_NEVER(seq_host_both, seq_stats_valid && rop_stats_valid)
+  `INV_ASSERT_NEVER(seq_reserved_action_out, lk_cmd_valid_o && head_act_reserved)
   `INV_ASSERT_NEVER(
       seq_rule_op_outside,
       lk_rule_op_valid_i && !((state_q == SEQ_LOOKUP_WAIT) || (state_q == SEQ_LOOKUP_REQ)))

@@ -260,7 +260,7 @@ module inv_cuckoo_search
     hash1_node_valid_q <= hash_in_node_valid;
     for (int unsigned way = 0; way < WAYS; way++) begin
       hash1_entry_valid_q[way] <= hash_in_row[way].valid;
-      hash1_crc_q[way]         <= crc32c_128(seed_i, hash_in_row[way].key[KEY_W-1:128]);
+      hash1_crc_q[way]         <= crc32c_128_tree(seed_i, hash_in_row[way].key[KEY_W-1:128]);
       hash1_key_lo_q[way]      <= hash_in_row[way].key[127:0];
     end
     hash2_half_q        <= hash1_half_q;
@@ -269,7 +269,7 @@ module inv_cuckoo_search
     hash2_node_valid_q  <= hash1_node_valid_q;
     hash2_entry_valid_q <= hash1_entry_valid_q;
     for (int unsigned way = 0; way < WAYS; way++) begin
-      hash2_crc_q[way] <= crc32c_128(hash1_crc_q[way], hash1_key_lo_q[way]);
+      hash2_crc_q[way] <= crc32c_128_tree(hash1_crc_q[way], hash1_key_lo_q[way]);
     end
   end
 

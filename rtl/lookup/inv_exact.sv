@@ -113,9 +113,9 @@ module inv_exact
   end
 
   always_ff @(posedge clk_i) begin
-    crc_hi_s2_q <= crc32c_128(seed_i, masked_key_i[KEY_W-1:128]);
+    crc_hi_s2_q <= crc32c_128_tree(seed_i, masked_key_i[KEY_W-1:128]);
     key_s2_q    <= masked_key_i;
-    hash_s3_q   <= crc32c_128(crc_hi_s2_q, key_s2_q[127:0]);
+    hash_s3_q   <= crc32c_128_tree(crc_hi_s2_q, key_s2_q[127:0]);
     key_s3_q    <= key_s2_q;
   end
 

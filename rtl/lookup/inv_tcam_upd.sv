@@ -92,6 +92,7 @@ module inv_tcam_upd
   logic                         bad_q;
   logic         [RULE_ID_W-1:0] act_rule_q;
   logic         [RULE_ID_W-1:0] gone_rule_q;
+  logic                         gone_live_q;
   logic                         slot_req_q;
   logic                         rule_op_valid_q;
   logic                         rule_op_seen_q;
@@ -157,9 +158,6 @@ module inv_tcam_upd
           if (slot_valid_i) begin
             finish        = 1'b1;
             finish_status = ST_BUSY;
-          end else if (retire_en_q && !retire_valid_i) begin
-            finish        = 1'b1;
-            finish_status = ST_NOT_FOUND;
           end else begin
             walk_start = 1'b1;
             start_prep = 1'b1;
@@ -184,9 +182,11 @@ module inv_tcam_upd
         end
       end
 
+      // A retire slot that was already invalid still drains, but its rule ID
+      // is stale and may belong to a live rule by now, so it is not disarmed.
       ST_SLOT: begin
         if (slot_gnt_i) begin
-          if (drain) begin
+          if (drain && gone_live_q) begin
             start_deact = 1'b1;
             state_d     = ST_DEACT;
           end else begin
@@ -283,6 +283,7 @@ module inv_tcam_upd
     if (state_q == ST_CHECK) begin
       act_rule_q  <= (code_q == CMD_TCAM_WRITE) ? new_rule_q : slot_rule_i;
       gone_rule_q <= (code_q == CMD_TCAM_WRITE) ? retire_rule_i : slot_rule_i;
+      gone_live_q <= (code_q == CMD_TCAM_WRITE) ? retire_valid_i : slot_valid_i;
     end
   end
 

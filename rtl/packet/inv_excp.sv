@@ -60,10 +60,6 @@ module inv_excp
     // =========================================================================
     // The period timer runs only while the bucket is below its burst, so a
     // record offered a period after the bucket was emptied finds a token.
-    // The configuration has no write strobe, so a change of either field
-    // stands for a write of TOKEN_CFG and refills the bucket.
-    logic [       15:0] period_q;
-    logic [        3:0] burst_q;
     logic [       15:0] timer_q;
     logic [TOKEN_W-1:0] tokens_q;
     logic [TOKEN_W-1:0] burst;
@@ -71,7 +67,6 @@ module inv_excp
     logic [TOKEN_W-1:0] tokens;
     logic [TOKEN_W-1:0] after_take;
     logic               gain;
-    logic               cfg_write;
     logic [ HELD_W-1:0] held_q;
     logic               accept;
     logic               refuse;
@@ -80,7 +75,6 @@ module inv_excp
                                                                  : cfg_i.token_burst[port];
     assign period = (cfg_i.token_period[port] == '0) ? 16'd1 : cfg_i.token_period[port];
     assign tokens = (tokens_q > burst) ? burst : tokens_q;
-    assign cfg_write  = (period_q != cfg_i.token_period[port]) || (burst_q != cfg_i.token_burst[port]);
     assign accept = hdr_valid_i[port] && (tokens != '0) && (32'(held_q) < RECORDS);
     assign refuse = hdr_valid_i[port] && !accept;
     assign after_take = tokens - TOKEN_W'(accept);
@@ -88,14 +82,10 @@ module inv_excp
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        period_q <= 16'd16;
-        burst_q  <= 4'd8;
         timer_q  <= '0;
         tokens_q <= TOKEN_W'(MAX_BURST);
       end else begin
-        period_q <= cfg_i.token_period[port];
-        burst_q  <= cfg_i.token_burst[port];
-        if (cfg_write) begin
+        if (cfg_i.token_write[port]) begin
           timer_q  <= '0;
           tokens_q <= TOKEN_W'(MAX_BURST);
         end else if (after_take >= burst) begin

@@ -62,8 +62,9 @@ package inv_pkg;
   localparam int unsigned LOOKUP_LATENCY = 20;
   // rx beat in cycle t leaves inv_ingress on beat_o in cycle t + INGRESS_BEAT_LAT
   localparam int unsigned INGRESS_BEAT_LAT = 2;
-  // a frame's key leaves inv_ingress at most this many cycles after its first beat
-  localparam int unsigned INGRESS_KEY_LAT  = 5;
+  // a frame's key leaves inv_ingress at most this many cycles after its first
+  // beat, when its second beat comes within the paced rx limit of 3 cycles
+  localparam int unsigned INGRESS_KEY_LAT  = 7;
   // key arbiter: key in cycle t is issued by cycle t + ARB_MAX_LAT at line rate
   localparam int unsigned ARB_MAX_LAT      = 2;
   // a result reaches inv_edit at most this many cycles after its frame's first
@@ -389,6 +390,7 @@ package inv_pkg;
     logic [NUM_PORTS-1:0][QUEUE_W-1:0] miss_queue;
     logic [NUM_PORTS-1:0][15:0]        token_period;
     logic [NUM_PORTS-1:0][3:0]         token_burst;
+    logic [NUM_PORTS-1:0]              token_write;
     logic [31:0]                       age_tick;
     logic [3:0]                        reserve;
   } inv_cfg_t;
@@ -430,6 +432,39 @@ package inv_pkg;
       acc = crc32c_step(acc, data[bit_idx]);
     end
     return acc;
+  endfunction
+
+  // The same CRC as a linear map over {crc, data}. Each result bit is the
+  // XOR of the input bits its mask selects, which synthesis builds as a
+  // balanced tree rather than the 128-step chain of the loop above. The
+  // masks follow each state bit symbolically through the 128 steps.
+  typedef logic [159:0] crc_mask_t;
+
+  function automatic crc_mask_t [31:0] crc32c_128_masks();
+    crc_mask_t [31:0] state;
+    crc_mask_t        feedback;
+    for (int unsigned bit_idx = 0; bit_idx < 32; bit_idx++) begin
+      state[bit_idx] = crc_mask_t'(1) << (128 + bit_idx);
+    end
+    for (int bit_idx = 127; bit_idx >= 0; bit_idx--) begin
+      feedback = state[0] ^ (crc_mask_t'(1) << bit_idx);
+      for (int unsigned out_idx = 0; out_idx < 31; out_idx++) begin
+        state[out_idx] = state[out_idx+1] ^ (CRC32C_POLY[out_idx] ? feedback : '0);
+      end
+      state[31] = CRC32C_POLY[31] ? feedback : '0;
+    end
+    return state;
+  endfunction
+
+  localparam crc_mask_t [31:0] CRC32C_128_MASKS = crc32c_128_masks();
+
+  function automatic logic [31:0] crc32c_128_tree(input logic [31:0]  crc,
+                                                  input logic [127:0] data);
+    logic [31:0] result;
+    for (int unsigned out_idx = 0; out_idx < 32; out_idx++) begin
+      result[out_idx] = ^({crc, data} & CRC32C_128_MASKS[out_idx]);
+    end
+    return result;
   endfunction
 
   function automatic logic [31:0] crc32c_key(input logic [31:0] seed,

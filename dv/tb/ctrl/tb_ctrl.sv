@@ -569,6 +569,22 @@ module tb_ctrl
   endfunction
 
   // ===========================================================================
+  // TOKEN_CFG write strobes
+  // ===========================================================================
+
+  int unsigned token_pulses[NUM_PORTS];
+  logic [19:0] token_value [NUM_PORTS];
+
+  function automatic void token_sample();
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (dut.cfg.token_write[port]) begin
+        token_pulses[port]++;
+        token_value[port] = {dut.cfg.token_burst[port], dut.cfg.token_period[port]};
+      end
+    end
+  endfunction
+
+  // ===========================================================================
   // Cycle loop
   // ===========================================================================
 
@@ -594,11 +610,12 @@ module tb_ctrl
       st_sample();
       age_sample();
       cnt_sample();
+      token_sample();
     end else if (in_reset_checks) begin
       check(!dut.awready && !dut.wready && !dut.arready, "AXI ready in reset");
       check(
           !dut.bvalid && !dut.rvalid && !dut.lk_cmd_valid && !dut.st_host_valid
-            && !dut.age_op_valid && !dut.age_evt_ready && !dut.irq,
+            && !dut.age_op_valid && !dut.age_evt_ready && !dut.irq && (dut.cfg.token_write == '0),
           "output active in reset");
     end
     cycle++;
@@ -701,6 +718,9 @@ module tb_ctrl
       staging.mask[idx] = $urandom;
       staging.act[idx]  = (idx == 7) ? ($urandom & ACT7_FIELDS) : $urandom;
     end
+    // a usable action kind (bits 9:8 of ACT7), as the tests that hold
+    // commands at the lookup port need; kind 3 is staged on purpose elsewhere
+    staging.act[7][9:8] = 2'($urandom_range(2));
     // reserved bits written as ones, to check that they are dropped
     q_write(REG_CMD_CTRL, staging.ctrl | ~CTRL_FIELDS);
     q_write(REG_CMD_RULE, staging.rule);
@@ -744,10 +764,20 @@ module tb_ctrl
     end
   endfunction
 
+  function automatic bit writes_action(input inv_cmd_t cmd);
+    return cmd.opcode inside {CMD_EXACT_INSERT, CMD_EXACT_MODIFY, CMD_TCAM_WRITE, CMD_TCAM_MODIFY};
+  endfunction
+
+  // an action of kind 3 is refused with BAD_ARG before the tables see it
+  function automatic bit reserved_action(input inv_cmd_t cmd);
+    return writes_action(cmd) && (2'(cmd.action.kind) == 2'd3);
+  endfunction
+
   function automatic bit goes_to_lookup(input inv_cmd_t cmd);
-    return cmd.opcode inside {CMD_EXACT_INSERT, CMD_EXACT_DELETE, CMD_EXACT_MODIFY,
-                              CMD_TCAM_WRITE, CMD_TCAM_MODIFY, CMD_TCAM_DELETE,
-                              CMD_PROFILE_SET};
+    return !reserved_action(cmd)
+        && (cmd.opcode inside {CMD_EXACT_INSERT, CMD_EXACT_DELETE, CMD_EXACT_MODIFY,
+                               CMD_TCAM_WRITE, CMD_TCAM_MODIFY, CMD_TCAM_DELETE,
+                               CMD_PROFILE_SET});
   endfunction
 
   function automatic inv_cpl_t expected_cpl(input inv_cmd_t cmd);
@@ -1116,6 +1146,11 @@ module tb_ctrl
           $urandom_range(7);
       stage_small(inv_opcode_e'(opcode), rule, 16'($urandom), 16'($urandom), $urandom_range(1
                   ) == 1);
+      // now and then another action kind, the reserved one included
+      if ($urandom_range(7) == 0) begin
+        staging.act[7][9:8] = 2'($urandom_range(3));
+        q_write(REG_CMD_ACT0 + 12'h1C, staging.act[7]);
+      end
       if ($urandom_range(3) == 0) begin
         int unsigned word_idx;
         word_idx = $urandom_range(7);
@@ -1399,6 +1434,91 @@ module tb_ctrl
     end
   endtask
 
+  // every action-writing command with an action of kind 3 completes BAD_ARG
+  // and reaches no unit; other commands are not affected by the kind
+  task automatic test_reserved_kind();
+    int unsigned lookups;
+    int unsigned refused;
+    int unsigned sent;
+    tables_ready      = 1'b1;
+    lk_ready_percent  = 70;
+    st_ready_percent  = 70;
+    age_ready_percent = 70;
+    stage_random(CMD_NOP, 0);
+    lookups = lk_commands;
+    refused = 0;
+    sent    = 0;
+    for (int round = 0; round < 64; round++) begin
+      inv_opcode_e opcode;
+      logic [1:0] kind;
+      opcode = inv_opcode_e'(1 + (round % 8));
+      kind = (round % 3 == 0) ? 2'($urandom_range(2)) : 2'd3;
+      // kind is action bits 233:232, bits 9:8 of ACT7
+      staging.act[7] = {staging.act[7][31:10], kind, staging.act[7][7:0]};
+      q_write(REG_CMD_ACT0 + 12'h1C, staging.act[7]);
+      // a valid status from the lookup responder, so only the kind refuses
+      stage_small(opcode, $urandom_range(RULE_IDS - 1), 16'(round), 16'h00F0, 1'b0);
+      q_doorbell();
+      if (opcode inside {CMD_EXACT_INSERT, CMD_EXACT_MODIFY, CMD_TCAM_WRITE, CMD_TCAM_MODIFY}
+          && kind == 2'd3) begin
+        refused++;
+        check(cpl_expect[$].status == ST_BAD_ARG, "test setup: reserved kind expects BAD_ARG");
+      end else if (opcode != CMD_STATS_READ) begin
+        sent++;
+      end
+      if (round % 4 == 3) begin
+        wait_ops();
+        drain_completions(400);
+      end
+    end
+    wait_ops();
+    drain_completions(2000);
+    check(lk_expect.size() == 0, "commands missing at the lookup port");
+    check_eq(64'(lk_commands - lookups), 64'(sent), "commands that reached the lookup port");
+    check(refused >= 16, "enough refused commands");
+  endtask
+
+  // each TOKEN_CFGn write gives one strobe with the new value, also when
+  // the value repeats; no other write gives one
+  task automatic test_token_write();
+    int unsigned writes[NUM_PORTS];
+    logic [31:0] value;
+    for (int sel = 0; sel < 2; sel++) begin
+      lookup_sel = (sel == 1);
+      foreach (writes[port]) begin
+        writes[port]       = 0;
+        token_pulses[port] = 0;
+      end
+      for (int round = 0; round < 40; round++) begin
+        int unsigned port;
+        port = $urandom_range(NUM_PORTS - 1);
+        // repeats of the last value are common
+        value = ($urandom_range(2) == 0) ? $urandom : 32'(token_value[port]);
+        if (round < 2) value = 32'h0008_0010;
+        q_write((port == 0) ? REG_TOKEN_CFG0 : REG_TOKEN_CFG1, value);
+        writes[port]++;
+        // other registers, including a write-only one, give no strobe
+        if ($urandom_range(2) == 0) q_write(REG_MISS_CFG, $urandom);
+        if ($urandom_range(3) == 0) q_write(REG_ERROR, 32'h0);
+        if ($urandom_range(3) == 0) q_read(REG_TOKEN_CFG0 + 12'(4 * port), value & 32'h000F_FFFF);
+        wait_ops();
+        run_cycles(2);
+        check_eq(64'(token_pulses[port]), 64'(writes[port]), $sformatf(
+                 "TOKEN_CFG%0d strobes", port));
+        check_eq(64'(token_pulses[1-port]), 64'(writes[1-port]), $sformatf(
+                 "TOKEN_CFG%0d strobes", 1 - port));
+        check_eq(64'(token_value[port]), 64'(value[19:0]), "value with the strobe");
+      end
+      // back-to-back writes of the same value
+      for (int idx = 0; idx < 4; idx++) q_write(REG_TOKEN_CFG1, value);
+      writes[1] += 4;
+      wait_ops();
+      run_cycles(2);
+      check_eq(64'(token_pulses[1]), 64'(writes[1]), "TOKEN_CFG1 strobes, repeated writes");
+    end
+    lookup_sel = 1'b0;
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1434,6 +1554,10 @@ module tb_ctrl
     release_reset     = 1'b0;
     in_reset_checks   = 1'b1;
     foreach (cnt_model[port, idx]) cnt_model[port][idx] = 0;
+    foreach (token_pulses[port]) begin
+      token_pulses[port] = 0;
+      token_value[port]  = 20'h8_0010;
+    end
 
     // a register read is offered during reset and waits for it to end
     q_read(REG_ID, ID_VALUE);
@@ -1453,6 +1577,8 @@ module tb_ctrl
       "counters":         test_counters();
       "reset_mid":        test_reset_mid();
       "rule_op_join":     test_rule_op_join();
+      "reserved_kind":    test_reserved_kind();
+      "token_write":      test_token_write();
       default:            fail($sformatf("unknown test %s", test));
     endcase
     wait_ops();

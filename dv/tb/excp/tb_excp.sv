@@ -300,10 +300,15 @@ module tb_excp;
     end
   endtask
 
-  function automatic void set_bucket(int port, int period, int burst);
+  // a TOKEN_CFG write: the new value with its one-cycle strobe
+  task automatic set_bucket(int port, int period, int burst);
+    @(negedge clk);
     cfg.token_period[port] = 16'(period);
     cfg.token_burst[port]  = 4'(burst);
-  endfunction
+    cfg.token_write[port]  = 1'b1;
+    @(negedge clk);
+    cfg.token_write[port] = 1'b0;
+  endtask
 
   // every accepted record has arrived
   function automatic void check_drained();
@@ -325,8 +330,7 @@ module tb_excp;
     for (int round = 0; round < 6; round++) begin
       int burst;
       burst = (round == 5) ? 12 : range(0, 8);
-      // the period alternates so that every round is a configuration write
-      set_bucket(0, 5000 + round % 2, burst);
+      set_bucket(0, 5000, burst);
       set_bucket(1, 5000, 8);
       repeat (3) @(posedge clk);
       clear_counts();
@@ -453,30 +457,56 @@ module tb_excp;
     check((n_received[0] == 100) && (n_received[1] == 100), "burst records lost");
   endtask
 
-  // a change of the bucket configuration refills it
+  // every write refills, also one that repeats the value, and only a write
   task automatic test_refill();
-    set_bucket(0, 3000, 3);
-    repeat (3) @(posedge clk);
+    for (int round = 0; round < 4; round++) begin
+      int burst;
+      burst = (round == 3) ? 8 : 3 + round;
+      set_bucket(0, 3000, burst);
+      repeat (3) @(posedge clk);
+      clear_counts();
+      for (int index = 0; index < 10; index++) begin
+        offer(0, cyc + 2 + 3 * index);
+      end
+      wait_idle(20);
+      check(n_sent[0] == burst, $sformatf("round %0d: %0d sent from a bucket of %0d", round,
+                                          n_sent[0], burst));
+
+      // no write, no refill
+      clear_counts();
+      for (int index = 0; index < 3; index++) begin
+        offer(0, cyc + 2 + 3 * index);
+      end
+      wait_idle(20);
+      check(n_sent[0] == 0, "bucket refilled without a write");
+
+      // the same value again, on the other port as well
+      set_bucket(0, 3000, burst);
+      set_bucket(1, 16, 8);
+      repeat (3) @(posedge clk);
+      clear_counts();
+      for (int index = 0; index < 10; index++) begin
+        offer(0, cyc + 2 + 3 * index);
+      end
+      wait_idle(20);
+      check(n_sent[0] == burst, $sformatf(
+            "round %0d: write of the same value refilled %0d of %0d", round, n_sent[0], burst));
+    end
+
+    // a write of the other port leaves this bucket alone
     clear_counts();
-    for (int index = 0; index < 5; index++) begin
+    set_bucket(1, 16, 8);
+    for (int index = 0; index < 3; index++) begin
       offer(0, cyc + 2 + 3 * index);
     end
     wait_idle(20);
-    check(n_sent[0] == 3, "bucket of 3 before the write");
-    set_bucket(0, 3001, 3);
-    repeat (3) @(posedge clk);
-    clear_counts();
-    for (int index = 0; index < 5; index++) begin
-      offer(0, cyc + 2 + 3 * index);
-    end
-    wait_idle(20);
-    check(n_sent[0] == 3, "bucket not refilled by a configuration write");
+    check(n_sent[0] == 0, "port 0 refilled by a port 1 write");
     check_drained();
   endtask
 
   // reset in mid traffic: buckets full again and records whole afterwards
   task automatic test_reset_mid();
-    // the reset values of TOKEN_CFG, so only the reset refills the buckets
+    // the traffic empties the buckets, so only the reset refills them after
     sink_percent = 50;
     set_bucket(0, 16, 8);
     set_bucket(1, 16, 8);

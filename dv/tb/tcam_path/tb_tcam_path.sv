@@ -246,7 +246,8 @@ module tb_tcam_path
     case (command.opcode)
       CMD_TCAM_WRITE: begin
         exp_ops.push_back('{RULE_PREP, command.rule_id, command.timeout, 1'b1, 1'b1});
-        if (command.retire_en) begin
+        // retiring an invalid slot has no effect, but the write still drains
+        if (command.retire_en && model.valid[retire]) begin
           exp_ops.push_back('{RULE_DEACTIVATE, model.rule[retire], '0, 1'b0, 1'b0});
         end
         exp_act       = 1'b1;
@@ -582,10 +583,14 @@ module tb_tcam_path
     end else if (pick < 87) begin
       command = make_cmd(CMD_TCAM_DELETE,
                          ($urandom_range(4) == 0) ? model.hot_slot() : model.valid_slot());
-    end else if (pick < 92) begin
+    end else if (pick < 89) begin
       command = random_write();
       command.retire_en = 1'b1;
       command.retire_slot = TSLOT_W'(model.free_slot());
+    end else if (pick < 92) begin
+      // a missing slot
+      command = make_cmd(($urandom_range(1) == 0) ? CMD_TCAM_MODIFY : CMD_TCAM_DELETE,
+                         model.free_slot());
     end else begin
       command = random_write();
       case ($urandom_range(
@@ -698,7 +703,6 @@ module tb_tcam_path
   task automatic test_errors();
     inv_cmd_t command;
     int unsigned slot;
-    inv_status_e expected;
 
     traffic     = TRAFFIC_RANDOM;
     traffic_pct = 50;
@@ -733,13 +737,6 @@ module tb_tcam_path
     // missing slots
     run_expect(make_cmd(CMD_TCAM_MODIFY, model.free_slot()), ST_NOT_FOUND);
     run_expect(make_cmd(CMD_TCAM_DELETE, model.free_slot()), ST_NOT_FOUND);
-    command             = make_write(model.free_slot(), tcam_random::bits(), '0, 1, 1);
-    command.retire_en   = 1'b1;
-    command.retire_slot = TSLOT_W'(model.free_slot());
-    if (command.retire_slot == command.slot) command.retire_slot = TSLOT_W'(slot);
-    slot     = 32'(command.retire_slot);
-    expected = model.valid[slot] ? ST_OK : ST_NOT_FOUND;
-    run_expect(command, expected);
     slot = model.valid_list[0];
 
     // a slot deleted twice
@@ -747,6 +744,67 @@ module tb_tcam_path
     run_expect(make_cmd(CMD_TCAM_DELETE, slot), ST_NOT_FOUND);
     run_expect(make_cmd(CMD_TCAM_MODIFY, slot), ST_NOT_FOUND);
     wait_cycles(200);
+  endtask
+
+  // ===========================================================================
+  // retire_invalid: a write whose retire slot is invalid
+  // ===========================================================================
+  // The retire has no effect and the write completes OK after drain. The old
+  // slot's rule ID is stale and is handed to a live rule first, so a disarm
+  // of that ID would show up as an extra side effect.
+  task automatic test_retire_invalid();
+    inv_cmd_t command;
+    int unsigned old_slot;
+    int unsigned new_slot;
+    int unsigned live_slot;
+    int unsigned rule_id;
+    bits_t value;
+    bits_t mask;
+    inv_tcam_hit_t result;
+
+    for (int round = 0; round < 4; round++) begin
+      traffic     = (round % 2 == 0) ? TRAFFIC_TWO_OF_THREE : TRAFFIC_RANDOM;
+      traffic_pct = 70;
+      key_source  = KEYS_MIXED;
+      rule_id    = 10 + round;
+
+      // a slot written and deleted, its rule ID then reused elsewhere
+      old_slot   = (round == 0) ? 0 : (round == 1) ? ENTRIES - 1 : model.free_slot();
+      if (model.valid[old_slot]) run_expect(make_cmd(CMD_TCAM_DELETE, old_slot), ST_OK);
+      write_rule(old_slot, tcam_random::bits(), tcam_random::mask(), tcam_random::prio(),
+                 rule_id);
+      run_expect(make_cmd(CMD_TCAM_DELETE, old_slot), ST_OK);
+      live_slot = model.free_slot();
+      if (live_slot == old_slot) live_slot = (old_slot + 1) % ENTRIES;
+      if (model.valid[live_slot]) run_expect(make_cmd(CMD_TCAM_DELETE, live_slot), ST_OK);
+      write_rule(live_slot, tcam_random::bits(), tcam_random::mask(), tcam_random::prio(),
+                 rule_id);
+
+      // the write with the retire of the invalid slot, under a flow on it
+      do begin
+        new_slot = model.free_slot();
+      end while (new_slot == old_slot);
+      value               = tcam_random::bits();
+      mask                = tcam_random::mask() | (bits_t'(16'hFFFF) << 96);
+      command             = make_write(new_slot, value, mask, 16'hFFFF, 400 + round);
+      command.retire_en   = 1'b1;
+      command.retire_slot = TSLOT_W'(old_slot);
+      flow_key[0]         = tcam_random::key_for(value, mask);
+      flow_count          = 1;
+      flow_next           = 0;
+      key_source          = KEYS_FLOWS;
+      result              = '{hit: 1'b1, slot: TSLOT_W'(new_slot), rule_id: RULE_ID_W'(400 + round),
+                              prio: 16'hFFFF};
+      wait_cycles(TCAM_LAT + 2);
+      track_set(0, model.lookup(flow_key[0]), result);
+      run_expect(command, ST_OK);
+      check(model.valid[new_slot] && !model.valid[old_slot] && model.valid[live_slot],
+            "write made valid, retire slot still invalid, live slot kept");
+      wait_cycles(40);
+      check(track_seen_new[0] > 10, "flow hits the written rule");
+      track_on[0] = 1'b0;
+      key_source  = KEYS_MIXED;
+    end
   endtask
 
   // ===========================================================================
@@ -1093,6 +1151,7 @@ module tb_tcam_path
       "atomic_update": test_atomic_update();
       "tie_order":     test_tie_order();
       "reset_mid":     test_reset_mid();
+      "retire_invalid": test_retire_invalid();
       default: begin
         $display("TEST FAILED unknown test %s", test);
         $fatal(1);

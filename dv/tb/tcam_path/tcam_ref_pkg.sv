@@ -165,7 +165,6 @@ package tcam_ref_pkg;
           if (slot >= entries || 32'(command.rule_id) >= rule_ids) return ST_BAD_ARG;
           if (command.retire_en && (retire >= entries || retire == slot)) return ST_BAD_ARG;
           if (valid[slot]) return ST_BUSY;
-          if (command.retire_en && !valid[retire]) return ST_NOT_FOUND;
           return ST_OK;
         end
         CMD_TCAM_MODIFY, CMD_TCAM_DELETE: begin
