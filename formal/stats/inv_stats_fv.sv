@@ -22,7 +22,7 @@ module inv_stats_fv #(
     output logic                      check_o
 );
 
-  localparam int unsigned LANE_LAT = 5;
+  localparam int unsigned LANE_LAT = 6;
 
   // op kinds
   localparam logic [2:0] KIND_ADD = 3'd0;

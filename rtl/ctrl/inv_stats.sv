@@ -34,14 +34,17 @@ module inv_stats
   localparam int unsigned NUM_LANES = 2;
   localparam int unsigned FOP_DEPTH = 4;
   localparam int unsigned SIDE_DEPTH = 4;
-  // issue to retire: read in t, write in t+5, retire pulse in t+6
-  localparam int unsigned RETIRE_LAT = 6;
+  // issue to retire: read in t+1, write in t+6, retire pulse in t+7
+  localparam int unsigned RETIRE_LAT = 7;
   localparam int unsigned HALF_W = COUNT_W / 2;
   localparam int unsigned COUNTER_W = 2 * COUNT_W + 1;
   localparam int unsigned FOP_W = $bits(inv_fop_t);
   localparam int unsigned FIFO_CNT_W = $clog2(SIDE_DEPTH + 3) + 1;
   localparam int unsigned FOP_CNT_W = $clog2(FOP_DEPTH + 3) + 1;
   localparam int unsigned SIDE_CNT_W = $clog2(SIDE_DEPTH + 1);
+  // hits a lane issues in a row before a waiting side op takes its slot
+  localparam int unsigned HIT_RUN = 3;
+  localparam int unsigned RUN_W = $clog2(HIT_RUN + 1);
 
   typedef struct packed {
     logic [COUNT_W-1:0] packets;
@@ -65,6 +68,8 @@ module inv_stats
   logic                 alive_q;
   logic                 phase_q;
   logic [NUM_LANES-1:0] lane_slot;
+  logic [NUM_LANES-1:0] lane_force;
+  logic [NUM_LANES-1:0] lane_frame_open;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -80,6 +85,11 @@ module inv_stats
   // alternately can then issue an op on every cycle.
   assign lane_slot[0] = !phase_q;
   assign lane_slot[1] = phase_q;
+
+  // A lane slot is open to a hit unless a side op has waited out a run of
+  // HIT_RUN hits in that lane. This bounds the wait of a side op under any
+  // frame load and leaves hits three slots in four.
+  assign lane_frame_open = lane_slot & ~lane_force;
 
   // ===========================================================================
   // Frame op FIFOs, one per source
@@ -116,9 +126,9 @@ module inv_stats
     assign fop_head_hit[src] = fop_head_valid[src] && (fop_head[src].kind == FOP_HIT);
     // the lane is the source, or the toggle with a single source
     assign fop_head_lane[src] = (NUM_SRCS == 1) ? toggle_q : 1'(src);
-    // misses and discards leave at once, hits in their lane slot
+    // misses and discards leave at once, hits in an open slot of their lane
     assign fop_pop[src] = fop_head_valid[src]
-                       && (!fop_head_hit[src] || lane_slot[fop_head_lane[src]]);
+                       && (!fop_head_hit[src] || lane_frame_open[fop_head_lane[src]]);
     assign fop_full_o[src] = fop_fifo_full[src] || !alive_q;
 
     `INV_ASSERT_NEVER(stats_fop_push_full, fop_valid_i[src] && fop_full_o[src])
@@ -128,10 +138,12 @@ module inv_stats
         (fop_valid_i[src] && (fop_i[src].kind == FOP_HIT)) |-> (32'(fop_i[src].rule_id) < RULE_IDS))
   end
 
+  // A hit waiting on a lane whose slot goes to a side op moves to the other
+  // lane, so a forced slot costs a single source one cycle, not two.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       toggle_q <= 1'b0;
-    end else if (fop_pop[0] && fop_head_hit[0]) begin
+    end else if (fop_head_hit[0] && lane_slot[toggle_q]) begin
       toggle_q <= !toggle_q;
     end
   end
@@ -223,6 +235,7 @@ module inv_stats
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     logic                      side_valid;
+    logic     [     RUN_W-1:0] run_q;
     logic     [    SIDE_W-1:0] side_bits;
     side_op_t                  side_head;
     logic     [FIFO_CNT_W-1:0] side_fifo_count;
@@ -255,11 +268,23 @@ module inv_stats
         .count_o(side_fifo_count)
     );
 
-    assign side_head   = side_op_t'(side_bits);
+    assign side_head = side_op_t'(side_bits);
 
-    // frame ops first, side ops take the slots left
-    assign frame_issue = lane_slot[lane] && frame_want[lane];
-    assign side_issue  = lane_slot[lane] && !frame_want[lane] && side_valid;
+    // frame ops first, side ops take the slots left and every forced slot
+    assign lane_force[lane] = side_valid && (32'(run_q) == HIT_RUN);
+    assign frame_issue = lane_frame_open[lane] && frame_want[lane];
+    assign side_issue = lane_slot[lane] && side_valid && (!frame_want[lane] || lane_force[lane]);
+
+    // hits issued since the last side op, saturating
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        run_q <= '0;
+      end else if (side_issue) begin
+        run_q <= '0;
+      end else if (frame_issue && (32'(run_q) < HIT_RUN)) begin
+        run_q <= run_q + 1'b1;
+      end
+    end
 
     inv_stats_lane #(
         .RULE_IDS(RULE_IDS),
@@ -314,7 +339,25 @@ module inv_stats
 
     assign result_head[lane] = row_t'(result_bits);
 
+`ifndef SYNTHESIS
+    // lane slots the head side op has waited, for the wait bound
+    logic [RUN_W:0] side_wait_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        side_wait_q <= '0;
+      end else if (!side_valid || side_issue) begin
+        side_wait_q <= '0;
+      end else if (lane_slot[lane]) begin
+        side_wait_q <= side_wait_q + 1'b1;
+      end
+    end
+
+    `INV_ASSERT(stats_side_wait, 32'(side_wait_q) <= HIT_RUN)
+`endif
     `INV_ASSERT_NEVER(stats_side_overflow, side_push && side_fifo_full)
+    `INV_ASSERT_NEVER(stats_issue_both, frame_issue && side_issue)
+    `INV_ASSERT(stats_run_range, 32'(run_q) <= HIT_RUN)
     `INV_ASSERT_NEVER(stats_result_overflow, result_valid && result_full)
     `INV_ASSERT(stats_side_fifo_count, 32'(side_fifo_count) <= 32'(side_count_q))
     `INV_ASSERT(stats_result_count, 32'(result_count) <= 32'(side_count_q))

@@ -4,11 +4,15 @@
 
 `include "inv_assert.svh"
 
-// An op issued in cycle t reads its row in t, sees the RAM data in t+1 and
-// writes back in t+5. Ops are issued at most every other cycle and always on
+// An op issued in cycle t reads its row in t+1, sees the RAM data in t+2 and
+// writes back in t+6. Ops are issued at most every other cycle and always on
 // the same cycle parity, so reads and writes never meet on the port. The two
-// older ops still in flight are forwarded: the one writing in t+1 at stage 1
-// and the one writing in t+3 at stage 3, both from the write stage.
+// older ops still in flight are forwarded: the one writing in t+2 at stage 1
+// and the one writing in t+4 at stage 3, both from the write stage.
+//
+// The RAM address, enable and write data come straight from flops, because
+// they fan out to every macro of the lane. The read address is therefore
+// registered for one cycle before the RAM sees it.
 module inv_stats_lane #(
     parameter  int unsigned RULE_IDS = 33280,
     parameter  int unsigned COUNT_W  = 64,
@@ -58,6 +62,9 @@ module inv_stats_lane #(
   // Pipeline registers
   // ===========================================================================
 
+  logic              p0_valid_q;
+  lop_t              p0_op_q;
+
   logic              p1_valid_q;
   lop_t              p1_op_q;
 
@@ -84,6 +91,9 @@ module inv_stats_lane #(
   logic              p5_valid_q;
   logic [ADDR_W-1:0] p5_rule_q;
   row_t              p5_row_q;
+
+  logic              ram_req_q;
+  logic [ADDR_W-1:0] ram_addr_q;
 
   lop_t              issue_op;
   row_t              ram_row;
@@ -152,22 +162,29 @@ module inv_stats_lane #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      p0_valid_q <= 1'b0;
       p1_valid_q <= 1'b0;
       p2_valid_q <= 1'b0;
       p3_valid_q <= 1'b0;
       p4_valid_q <= 1'b0;
       p5_valid_q <= 1'b0;
+      ram_req_q  <= 1'b0;
     end else begin
-      p1_valid_q <= issue_valid_i;
+      p0_valid_q <= issue_valid_i;
+      p1_valid_q <= p0_valid_q;
       p2_valid_q <= p1_valid_q;
       p3_valid_q <= p2_valid_q;
       p4_valid_q <= p3_valid_q;
       p5_valid_q <= p4_valid_q;
+      ram_req_q  <= issue_valid_i || p4_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    p1_op_q           <= issue_op;
+    p0_op_q           <= issue_op;
+    ram_addr_q        <= p4_valid_q ? p4_rule_q : issue_rule_i;
+
+    p1_op_q           <= p0_op_q;
 
     p2_op_q           <= p1_op_q;
     p2_base_q         <= stage1_base;
@@ -194,9 +211,9 @@ module inv_stats_lane #(
   // RAM port and result
   // ===========================================================================
 
-  assign ram_req_o      = issue_valid_i || p5_valid_q;
+  assign ram_req_o      = ram_req_q;
   assign ram_we_o       = p5_valid_q;
-  assign ram_addr_o     = p5_valid_q ? p5_rule_q : issue_rule_i;
+  assign ram_addr_o     = ram_addr_q;
   assign ram_wdata_o    = ROW_W'(p5_row_q);
 
   assign result_valid_o = p4_valid_q && p4_respond_q;
@@ -207,7 +224,8 @@ module inv_stats_lane #(
   // ===========================================================================
 
   `INV_ASSERT_INIT(lane_count_even, (COUNT_W % 2 == 0) && (COUNT_W >= 2))
-  `INV_ASSERT_NEVER(lane_issue_parity, issue_valid_i && (p1_valid_q || p3_valid_q || p5_valid_q))
+  `INV_ASSERT_NEVER(lane_issue_parity, issue_valid_i && (p0_valid_q || p2_valid_q || p4_valid_q))
+  `INV_ASSERT(lane_write_address, p5_valid_q |-> (ram_addr_q == p5_rule_q))
   `INV_ASSERT(lane_rule_in_range, issue_valid_i |-> (32'(issue_rule_i) < RULE_IDS))
 
 endmodule

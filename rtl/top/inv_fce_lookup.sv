@@ -415,6 +415,21 @@ module inv_fce_lookup
   `INV_ASSERT_INIT(fop_queue_covers_pipeline, FOP_DEPTH > LOOKUP_LATENCY + 1)
 
   `INV_ASSERT_NEVER(fop_queue_overflow, result_valid && fop_queue_full, clk_i, rst_n)
+`ifndef SYNTHESIS
+  // The byte count of a frame op comes from len_q, so every result must
+  // come exactly LOOKUP_LATENCY cycles after its key.
+  logic [LOOKUP_LATENCY-1:0] accept_pipe_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_pipe_q <= '0;
+    end else begin
+      accept_pipe_q <= {accept_pipe_q[LOOKUP_LATENCY-2:0], key_accept};
+    end
+  end
+
+  `INV_ASSERT(result_after_latency, result_valid == accept_pipe_q[LOOKUP_LATENCY-1], clk_i, rst_n)
+`endif
   `INV_ASSERT(owed_covers_queue, 32'(fop_queue_count) <= 32'(owed_q), clk_i, rst_n)
   `INV_ASSERT(owed_in_range, 32'(owed_q) <= FOP_DEPTH, clk_i, rst_n)
   `INV_ASSERT_NEVER(key_before_ready, key_accept && !tables_ready_q, clk_i, rst_n)

@@ -307,6 +307,171 @@ module tb_age
     end
   endfunction
 
+
+  // ===========================================================================
+  // Age and counter units together under the worst frame load
+  // ===========================================================================
+
+  // Pair 0 has two frame sources (the nic), pair 1 one (the lookup variant).
+  // Every source offers a hit in every cycle it has room, and the host keeps
+  // one counter read in flight, as the command sequencer does.
+  localparam longint unsigned PASS_BOUND = 11 * longint'(RULE_IDS);
+  // offer to answer of a host op behind SIDE_DEPTH side ops, each lane
+  // giving a waiting side op one slot in four (one every 8 cycles)
+  localparam longint unsigned HOST_OP_BOUND = 16 + 4 * 8 + 1 + 8;
+
+  bit          load_on;
+  logic [31:0] load_tick;
+
+  for (genvar pair = 0; pair < 2; pair++) begin : g_load
+    localparam int unsigned SRCS = (pair == 0) ? 2 : 1;
+
+    logic     [     SRCS-1:0] fop_valid;
+    inv_fop_t [     SRCS-1:0] fop;
+    logic     [     SRCS-1:0] fop_full;
+    logic     [     SRCS-1:0] retire;
+    logic                     host_valid;
+    inv_hop_t                 host;
+    logic                     host_ready;
+    logic                     host_rsp_valid;
+    logic     [         63:0] host_packets;
+    logic     [         63:0] host_bytes;
+    logic                     scan_valid;
+    logic     [RULE_ID_W-1:0] scan_rule;
+    logic                     scan_ready;
+    logic                     scan_rsp_valid;
+    logic                     scan_hit;
+    logic                     age_ready;
+    logic                     op_ready;
+    logic                     op_done;
+    logic                     evt_valid;
+    inv_evt_t                 evt;
+    logic     [RULE_ID_W-1:0] hit_rule_q;
+
+    // measurements
+    longint unsigned          tick_cycle;
+    bit                       in_pass;
+    longint unsigned          pass_max;
+    int unsigned              passes;
+    int unsigned              skips;
+    longint unsigned          host_offered;
+    bit                       host_busy;
+    longint unsigned          host_worst;
+    int unsigned              host_ops;
+
+    inv_stats #(
+        .RULE_IDS(RULE_IDS),
+        .NUM_SRCS(SRCS)
+    ) u_stats (
+        .clk_i           (clk),
+        .rst_ni          (rst_n),
+        .fop_valid_i     (fop_valid),
+        .fop_i           (fop),
+        .fop_full_o      (fop_full),
+        .retire_o        (retire),
+        .host_valid_i    (host_valid),
+        .host_i          (host),
+        .host_ready_o    (host_ready),
+        .host_rsp_valid_o(host_rsp_valid),
+        .host_packets_o  (host_packets),
+        .host_bytes_o    (host_bytes),
+        .scan_valid_i    (scan_valid),
+        .scan_rule_i     (scan_rule),
+        .scan_ready_o    (scan_ready),
+        .scan_rsp_valid_o(scan_rsp_valid),
+        .scan_hit_o      (scan_hit)
+    );
+
+    inv_age #(
+        .RULE_IDS(RULE_IDS)
+    ) u_age (
+        .clk_i           (clk),
+        .rst_ni          (rst_n),
+        .ready_o         (age_ready),
+        .tick_i          (load_tick),
+        .op_valid_i      (1'b0),
+        .op_i            ('0),
+        .op_ready_o      (op_ready),
+        .op_done_o       (op_done),
+        .scan_valid_o    (scan_valid),
+        .scan_rule_o     (scan_rule),
+        .scan_ready_i    (scan_ready),
+        .scan_rsp_valid_i(scan_rsp_valid),
+        .scan_hit_i      (scan_hit),
+        .evt_valid_o     (evt_valid),
+        .evt_o           (evt),
+        .evt_ready_i     (1'b1)
+    );
+
+    // hits walk the rule space with an odd stride
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        hit_rule_q <= '0;
+      end else begin
+        hit_rule_q <= RULE_ID_W'((32'(hit_rule_q) + 97) % RULE_IDS);
+      end
+    end
+
+    always_comb begin
+      for (int src = 0; src < int'(SRCS); src++) begin
+        fop_valid[src]     = load_on && !fop_full[src];
+        fop[src].kind      = FOP_HIT;
+        fop[src].rule_id   = RULE_ID_W'((32'(hit_rule_q) + 32'(src)) % RULE_IDS);
+        fop[src].bytes     = LEN_W'(60 + src);
+      end
+    end
+
+    // one host op in flight, the next offered when the last is answered
+    always @(posedge clk) begin
+      if (!rst_n || !load_on) begin
+        host_valid <= 1'b0;
+        host_busy  <= 1'b0;
+      end else if (!host_busy) begin
+        host_valid   <= 1'b1;
+        host_busy    <= 1'b1;
+        host.kind    <= ($urandom_range(1) == 1) ? HOP_READ_CLEAR : HOP_READ;
+        host.rule_id <= RULE_ID_W'($urandom_range(RULE_IDS - 1));
+        host_offered <= cycle;
+      end else begin
+        if (host_valid && host_ready) host_valid <= 1'b0;
+        if (host_rsp_valid) begin
+          host_busy <= 1'b0;
+          host_ops++;
+          if (cycle - host_offered > host_worst) host_worst = cycle - host_offered;
+        end
+      end
+    end
+
+    // a pass runs from its tick to the write stage of its last visit
+    always @(posedge clk) begin
+      if (rst_n && load_on) begin
+        if (u_age.tick) begin
+          if (u_age.pass_active_q) begin
+            skips++;
+          end else begin
+            tick_cycle = cycle;
+            in_pass    = 1'b1;
+          end
+        end
+        if (in_pass && u_age.p3_valid_q && u_age.p3_scan_q
+            && 32'(u_age.p3_rule_q) == RULE_IDS - 1) begin
+          in_pass = 1'b0;
+          passes++;
+          if (cycle - tick_cycle > pass_max) pass_max = cycle - tick_cycle;
+        end
+      end
+    end
+
+    initial begin
+      in_pass    = 1'b0;
+      pass_max   = 0;
+      passes     = 0;
+      skips      = 0;
+      host_worst = 0;
+      host_ops   = 0;
+    end
+  end
+
   // ===========================================================================
   // Cycle loop
   // ===========================================================================
@@ -673,6 +838,36 @@ module tb_age
     final_checks();
   endtask
 
+
+  // Passes of both pairs under the worst frame load with the tick at the
+  // pass bound: no tick is skipped, every pass ends within the bound, and
+  // host reads are answered within theirs.
+  task automatic test_pass_load(input int unsigned count);
+    while (!g_load[0].age_ready || !g_load[1].age_ready) step();
+    load_tick = 32'(PASS_BOUND);
+    load_on   = 1'b1;
+    while (g_load[0].passes < count || g_load[1].passes < count) step();
+    load_on   = 1'b0;
+    load_tick = 0;
+    run_cycles(100);
+    $display("MEASURE pass_load rule_ids=%0d bound=%0d nic_pass_max=%0d lookup_pass_max=%0d",
+             RULE_IDS, PASS_BOUND, g_load[0].pass_max, g_load[1].pass_max);
+    $display("MEASURE pass_load host_bound=%0d nic_host_max=%0d lookup_host_max=%0d ops=%0d,%0d",
+             HOST_OP_BOUND, g_load[0].host_worst, g_load[1].host_worst, g_load[0].host_ops,
+             g_load[1].host_ops);
+    check(g_load[0].passes >= count && g_load[1].passes >= count, "passes measured");
+    check(g_load[0].pass_max <= PASS_BOUND, $sformatf(
+          "two-source pass took %0d cycles, bound %0d", g_load[0].pass_max, PASS_BOUND));
+    check(g_load[1].pass_max <= PASS_BOUND, $sformatf(
+          "one-source pass took %0d cycles, bound %0d", g_load[1].pass_max, PASS_BOUND));
+    check(g_load[0].skips == 0 && g_load[1].skips == 0, $sformatf(
+          "ticks skipped at the pass bound: %0d and %0d", g_load[0].skips, g_load[1].skips));
+    check(g_load[0].host_worst <= HOST_OP_BOUND && g_load[1].host_worst <= HOST_OP_BOUND,
+          $sformatf("host op answered after %0d and %0d cycles, bound %0d",
+                    g_load[0].host_worst, g_load[1].host_worst, HOST_OP_BOUND));
+    check(g_load[0].host_ops > 100 && g_load[1].host_ops > 100, "host ops answered under load");
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -683,6 +878,8 @@ module tb_age
     $display("tb_age: test %s, %0d rule IDs", test, RULE_IDS);
 
     tick               = 0;
+    load_on            = 1'b0;
+    load_tick          = 0;
     op_pending         = 1'b0;
     op_taken           = 1'b0;
     op_race            = 1'b0;
@@ -722,6 +919,7 @@ module tb_age
       "forward_race":     test_forward_race(30);
       "idle_saturate":    test_idle_saturate();
       "reset_mid":        test_reset_mid();
+      "pass_load":        test_pass_load(3);
       default:            fail($sformatf("unknown test %s", test));
     endcase
 

@@ -320,6 +320,7 @@ module tb_stats
   longint unsigned scan_count;
   longint unsigned lane_busy      [       2];
   longint unsigned lane_frame     [       2];
+  longint unsigned fop_refused    [       2];
   longint unsigned measure_cycles;
 
   function automatic void model_reset();
@@ -507,7 +508,8 @@ module tb_stats
     PAT_FULL,
     PAT_LINE,
     PAT_RANDOM,
-    PAT_EVERY_OTHER
+    PAT_EVERY_OTHER,
+    PAT_TWO_OF_THREE
   } pattern_e;
 
   pattern_e    pattern         [2];
@@ -547,6 +549,7 @@ module tb_stats
       PAT_LINE:        return (cycle % 3) == line_phase[src];
       PAT_RANDOM:      return $urandom_range(1) == 1;
       PAT_EVERY_OTHER: return (cycle % 2) == line_phase[src];
+      PAT_TWO_OF_THREE: return (cycle % 3) != line_phase[src];
       default:         return 1'b0;
     endcase
   endfunction
@@ -587,6 +590,9 @@ module tb_stats
       // while the FIFO reports room
       fop_valid[src] = 1'b0;
       next_pattern(src);
+      if (traffic_on && !(single_src && src == 1) && pattern_fires(src) && fop_full[src]) begin
+        fop_refused[src]++;
+      end
       if (traffic_on && !(single_src && src == 1) && pattern_fires(src) && !fop_full[src]) begin
         int unsigned rule;
         rule = pick_rule();
@@ -801,6 +807,7 @@ module tb_stats
     scan_count     = 0;
     lane_busy      = '{0, 0};
     lane_frame     = '{0, 0};
+    fop_refused    = '{0, 0};
     measure_cycles = 0;
   endtask
 
@@ -1000,6 +1007,118 @@ module tb_stats
           ));
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // Side op bounds under the worst frame load
+  // ---------------------------------------------------------------------------
+
+  // A lane gives a waiting side op one slot in every HIT_RUN + 1 = 4, that is
+  // one every 8 cycles. A host op offered behind SIDE_DEPTH ops in flight
+  // waits for the oldest to join (at most 16 cycles), then for the 3 ops
+  // ahead of it and itself (4 x 8 cycles + 1), then 8 cycles to its answer.
+  localparam int unsigned SIDE_SLOT_CYCLES = 8;
+  localparam int unsigned HOST_OFFER_BOUND = 16 + 4 * SIDE_SLOT_CYCLES + 1 + 8;
+
+  // one host op at a time, as the command sequencer issues them, offered at
+  // once after the previous answer; returns the worst offer-to-answer time
+  task automatic host_back_to_back(input int unsigned count, output longint unsigned worst);
+    worst = 0;
+    for (int unsigned idx = 0; idx < count; idx++) begin
+      longint unsigned offered;
+      int unsigned     rule;
+      rule = pick_rule();
+      if (rule >= RULE_IDS) rule = pool[0];
+      offered = cycle;
+      host_op(($urandom_range(1) == 1) ? HOP_READ_CLEAR : HOP_READ, rule);
+      if (cycle - offered > worst) worst = cycle - offered;
+    end
+  endtask
+
+  // Every source offers a hit whenever it has room, scans wait in every
+  // cycle and the host keeps one op in flight. Checked: host op latency,
+  // the visit rate left to scans, and the hit rate left to frames.
+  task automatic test_side_bound(input bit single);
+    longint unsigned worst;
+    longint unsigned frames;
+    longint unsigned scan_only;
+    longint unsigned cycles_only;
+    if (single) dut_sel = 1;
+    setup_pool(8);
+    clear_pool();
+    hot_percent  = 50;
+    miss_percent = 0;
+    pattern      = '{PAT_FULL, PAT_FULL};
+    traffic_on   = 1'b1;
+    run_cycles(50);
+
+    // scans alone: one visit per lane slot budget
+    reset_measure();
+    scan_on      = 1'b1;
+    scan_percent = 100;
+    run_cycles(4000);
+    scan_only   = scan_count;
+    cycles_only = measure_cycles;
+    frames      = lane_frame[0] + lane_frame[1];
+    report_measure(single ? "side_bound_single scans" : "side_bound scans");
+    check(scan_only * SIDE_SLOT_CYCLES + 64 >= cycles_only, $sformatf(
+          "%0d visits in %0d cycles, bound one per %0d", scan_only, cycles_only, SIDE_SLOT_CYCLES));
+    // hits keep three lane slots in four, a lane slot being every other cycle
+    check(frames * 4 + 32 >= cycles_only * 3, $sformatf(
+          "%0d hits issued in %0d cycles, below three slots in four", frames, cycles_only));
+
+    // host ops back to back on top of the scans
+    reset_measure();
+    host_back_to_back(300, worst);
+    $display("MEASURE %s host_offer_to_answer_max=%0d bound=%0d", single ? "side_bound_single"
+             : "side_bound", worst, HOST_OFFER_BOUND);
+    report_measure(single ? "side_bound_single host" : "side_bound host");
+    check(worst <= HOST_OFFER_BOUND, $sformatf(
+          "host op answered %0d cycles after its offer, bound %0d", worst, HOST_OFFER_BOUND));
+    // the host takes at most one side op in four, so visits keep 3 in 32 cycles
+    check(scan_count * SIDE_SLOT_CYCLES * 4 + 256 >= measure_cycles * 3, $sformatf(
+          "%0d visits in %0d cycles with host ops back to back", scan_count, measure_cycles));
+    final_check();
+  endtask
+
+  // Frame ops at the highest rate of each top with side ops saturating: the
+  // frame FIFO must never refuse one. Two sources at one op per three cycles
+  // (both nic ports at line rate), then one source on two cycles of three
+  // (the lookup variant at the default reservation).
+  task automatic test_frame_room(input bit single);
+    longint unsigned worst;
+    if (single) dut_sel = 1;
+    setup_pool(8);
+    clear_pool();
+    hot_percent  = 50;
+    miss_percent = 0;
+    if (single) begin
+      pattern    = '{PAT_TWO_OF_THREE, PAT_IDLE};
+      line_phase = '{2, 0};
+    end else begin
+      pattern    = '{PAT_LINE, PAT_LINE};
+      line_phase = '{0, 1};
+    end
+    traffic_on   = 1'b1;
+    scan_on      = 1'b1;
+    scan_percent = 100;
+    run_cycles(50);
+    reset_measure();
+    for (int round = 0; round < 3; round++) begin
+      if (!single) line_phase[1] = round;
+      host_back_to_back(100, worst);
+      run_cycles(500);
+    end
+    report_measure(single ? "frame_room_single" : "frame_room");
+    $display("MEASURE %s refused=%0d,%0d", single ? "frame_room_single" : "frame_room",
+             fop_refused[0], fop_refused[1]);
+    check(fop_refused[0] == 0 && fop_refused[1] == 0, $sformatf(
+          "frame ops refused at the highest rate: %0d and %0d", fop_refused[0], fop_refused[1]));
+    check(host_lat_count >= 300 && scan_count > measure_cycles / 16, $sformatf(
+          "side ops starved: %0d host ops, %0d visits in %0d cycles", host_lat_count, scan_count,
+          measure_cycles));
+    final_check();
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1057,6 +1176,10 @@ module tb_stats
       "line_rate":     test_line_rate();
       "reset_mid":     test_reset_mid();
       "lane_sva":      test_lane_sva();
+      "side_bound":    test_side_bound(1'b0);
+      "side_bound_single": test_side_bound(1'b1);
+      "frame_room":    test_frame_room(1'b0);
+      "frame_room_single": test_frame_room(1'b1);
       default:         fail($sformatf("unknown test %s", test));
     endcase
 
