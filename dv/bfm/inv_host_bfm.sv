@@ -31,7 +31,6 @@ module inv_host_bfm (
   import inv_model_pkg::*;
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
-  localparam int unsigned MAX_OUTSTANDING = 6;
   localparam int unsigned NUM_COUNTERS = 15;
 
   inv_model                model;
@@ -41,6 +40,9 @@ module inv_host_bfm (
   bit                      poll_enable;
   bit                      check_cpl_data;
   int unsigned             poll_gap;
+  // commands rung and not yet completed before the stager waits; the
+  // command FIFO refuses the ninth waiting command
+  int unsigned             max_outstanding;
   int unsigned             errors;
   int unsigned             checks;
   logic        [TAG_W-1:0] next_tag;
@@ -79,6 +81,7 @@ module inv_host_bfm (
     poll_enable    = 1'b0;
     check_cpl_data = 1'b1;
     poll_gap       = 4;
+    max_outstanding = 6;
     errors         = 0;
     checks         = 0;
     next_tag       = 16'h0100;
@@ -174,11 +177,12 @@ module inv_host_bfm (
       while (command_queue.size() != 0) begin
         rec = command_queue[0];
         // keep the command FIFO from filling, unless a refusal is wanted
-        while (rec.expect_ok && outstanding.size() >= MAX_OUTSTANDING) @(posedge clk_i);
+        while (rec.expect_ok && outstanding.size() >= max_outstanding) @(posedge clk_i);
         stage_command(rec.cmd);
         rec.doorbell_cycle = cycle_i;
         u_master.write_timed(REG_DOORBELL, 32'h1, resp, accepted, done);
         rec.accept_cycle = accepted;
+        rec.response_cycle = done;
         if (resp == RESP_OKAY) begin
           rec.expected = model.apply(rec.cmd);
           rec.version  = model.version;

@@ -27,11 +27,19 @@ module inv_key_driver_bfm #(
   typedef enum int {
     OFFER_ALWAYS,     // valid whenever a key is queued
     OFFER_ALTERNATE,  // at most every other cycle
-    OFFER_RANDOM      // with offer_percent probability
+    OFFER_RANDOM,     // with offer_percent probability
+    OFFER_PATTERN,    // where bit (cycle mod period) of pattern is set
+    OFFER_BURST       // random bursts and gaps of bounded length
   } offer_e;
 
   offer_e offer_mode;
   int unsigned offer_percent;
+  bit [31:0] offer_bits;
+  int unsigned offer_period;
+  int unsigned burst_max;
+  int unsigned gap_max;
+  int unsigned burst_left;
+  int unsigned gap_left;
   inv_rng rng;
 
   inv_key_item pending[$];
@@ -44,6 +52,12 @@ module inv_key_driver_bfm #(
     rng           = new(SEED);
     offer_mode    = OFFER_ALWAYS;
     offer_percent = 100;
+    offer_bits    = '1;
+    offer_period  = 32;
+    burst_max     = 1;
+    gap_max       = 1;
+    burst_left    = 0;
+    gap_left      = 0;
     errors        = 0;
     last_offer    = -10;
     key_valid_o   = 1'b0;
@@ -63,6 +77,20 @@ module inv_key_driver_bfm #(
   function automatic void offer_random(int unsigned percent);
     offer_mode    = OFFER_RANDOM;
     offer_percent = percent;
+  endfunction
+
+  function automatic void offer_pattern(bit [31:0] pattern, int unsigned period);
+    offer_mode   = OFFER_PATTERN;
+    offer_bits   = pattern;
+    offer_period = (period == 0 || period > 32) ? 32 : period;
+  endfunction
+
+  function automatic void offer_bursts(int unsigned longest_burst, int unsigned longest_gap);
+    offer_mode = OFFER_BURST;
+    burst_max  = (longest_burst == 0) ? 1 : longest_burst;
+    gap_max    = (longest_gap == 0) ? 1 : longest_gap;
+    burst_left = 0;
+    gap_left   = 0;
   endfunction
 
   task automatic send(inv_key_item item);
@@ -99,6 +127,19 @@ module inv_key_driver_bfm #(
         case (offer_mode)
           OFFER_ALTERNATE: take = (cycle_i + 1 - last_offer) >= 2;
           OFFER_RANDOM:    take = rng.chance(offer_percent);
+          OFFER_PATTERN:   take = offer_bits[(cycle_i+1)%offer_period];
+          OFFER_BURST: begin
+            if (burst_left == 0 && gap_left == 0) begin
+              burst_left = 1 + rng.below(burst_max);
+              gap_left   = 1 + rng.below(gap_max);
+            end
+            if (burst_left != 0) begin
+              take = 1'b1;
+              burst_left--;
+            end else begin
+              gap_left--;
+            end
+          end
           default:         take = 1'b1;
         endcase
       end

@@ -414,6 +414,7 @@ package inv_model_pkg;
     longint unsigned packets_high;
     longint unsigned bytes_low;
     longint unsigned bytes_high;
+    int unsigned     cleared_at;  // version of the last STATS_READ with clear
 
     function void count(int unsigned bytes, bit certain);
       packets_high++;
@@ -422,6 +423,15 @@ package inv_model_pkg;
         packets_low++;
         bytes_low += bytes;
       end
+    endfunction
+
+    // A hit counted after the fact, by a key looked up between versions
+    // low_ver and high_ver: one looked up wholly before the last clear was
+    // taken by it, and one that straddles the clear may have been.
+    function void count_at(int unsigned bytes, bit certain, int unsigned low_ver,
+                           int unsigned high_ver);
+      if (cleared_at > high_ver) return;
+      count(bytes, certain && cleared_at <= low_ver);
     endfunction
 
     function void clear();
@@ -650,6 +660,11 @@ package inv_model_pkg;
       int bank;
       version++;
       bank = int'(cmd.bank);
+      if ((cmd.opcode == CMD_EXACT_INSERT || cmd.opcode == CMD_EXACT_MODIFY ||
+           cmd.opcode == CMD_TCAM_WRITE || cmd.opcode == CMD_TCAM_MODIFY) &&
+          cmd.action.kind == 2'd3) begin
+        return expect_only(ST_BAD_ARG);
+      end
       case (cmd.opcode)
         CMD_EXACT_INSERT, CMD_EXACT_DELETE, CMD_EXACT_MODIFY: begin
           if (cmd.bank >= num_banks) return expect_only(ST_BAD_ARG);
@@ -733,7 +748,10 @@ package inv_model_pkg;
           counter = counter_of(cmd.rule_id);
           result.data0 = counter.packets_low;
           result.data1 = counter.bytes_low;
-          if (cmd.clear) counter.clear();
+          if (cmd.clear) begin
+            counter.clear();
+            counter.cleared_at = version;
+          end
           return result;
         end
 
@@ -802,6 +820,7 @@ package inv_model_pkg;
     int unsigned           version;  // model version the command creates
     longint                doorbell_cycle;
     longint                accept_cycle;
+    longint                response_cycle;  // doorbell write response
     longint                done_cycle;  // completion read from CPL_HEAD
     bit                    done;
     inv_status_e           status;
@@ -819,6 +838,7 @@ package inv_model_pkg;
       version        = 0;
       doorbell_cycle = -1;
       accept_cycle   = -1;
+      response_cycle = -1;
       done_cycle     = -1;
       done           = 1'b0;
       status         = ST_OK;

@@ -21,6 +21,15 @@ module tb_fce_lookup #(
   // its doorbell with the default reservation, polling included
   localparam int unsigned COMMAND_BOUND = 1024 + 64;
 
+  // aging and counter figures of the specification: the longest pass, the
+  // shortest tick that skips none, and the STATS_READ bound from the
+  // doorbell response to the completion
+  localparam int unsigned PASS_BOUND = 11 * RULE_IDS;
+  localparam int unsigned AGE_TICK_MIN = 11 * RULE_IDS;
+  localparam int unsigned STATS_READ_BOUND = 96;
+  localparam int unsigned IRQ_DELAY = 2;
+  localparam int unsigned EVENT_POLL = 100;
+
   localparam int C_FRAMES_IN = 0;
   localparam int C_BYTES_IN = 1;
   localparam int C_HITS = 2;
@@ -186,7 +195,9 @@ module tb_fce_lookup #(
   // Reservation monitor
   // ===========================================================================
   // With RESERVE = N, ready is low in exactly one cycle of every N once the
-  // sweep has ended. The monitor checks the spacing of the low cycles.
+  // sweep has ended. The monitor checks the spacing of the low cycles. Above
+  // N = 3 the counter credit may add low cycles, so only the longest
+  // spacing is checked there.
   int unsigned reserve_expect;
   bit          reserve_watch;
   longint      last_low;
@@ -200,7 +211,8 @@ module tb_fce_lookup #(
       if (!key_ready) begin
         if (last_low >= 0) begin
           checks++;
-          if (cycle - last_low != reserve_expect) begin
+          if (cycle - last_low != reserve_expect && (reserve_expect <= 3 ||
+                                                      cycle - last_low > reserve_expect)) begin
             fail($sformatf(
                  "key_ready low at %0d and %0d, RESERVE %0d", last_low, cycle, reserve_expect));
           end
@@ -213,6 +225,21 @@ module tb_fce_lookup #(
       end
     end
   end
+
+  // last rise of irq_o, the time a completion was posted when only the
+  // cpl cause is enabled
+  logic   irq_last;
+  longint irq_rise;
+
+  always @(posedge clk) begin
+    if (irq && !irq_last) irq_rise = cycle;
+    irq_last = irq;
+  end
+
+  function automatic longint posted_cycle(input inv_cmd_rec rec);
+    if (irq_rise >= rec.response_cycle && irq_rise <= rec.done_cycle) return irq_rise;
+    return rec.done_cycle;
+  endfunction
 
   task automatic watch_reserve(input int unsigned value);
     reserve_watch = 1'b0;
@@ -284,23 +311,36 @@ module tb_fce_lookup #(
     check(data == value, $sformatf("%s: read %h, %h expected", what, data, value));
   endtask
 
+  // Completions come in doorbell order, so the done commands form a prefix
+  // of the history with rising completion cycles, and doorbell cycles rise
+  // along the whole history. Both counts are found by bisection.
   function automatic int unsigned done_before(longint at_cycle);
-    int unsigned count;
-    count = 0;
-    foreach (u_host.history[idx]) begin
-      if (u_host.history[idx].done && u_host.history[idx].done_cycle < at_cycle) count++;
-      else break;
+    int unsigned low;
+    int unsigned high;
+    low  = 0;
+    high = u_host.history.size();
+    while (low < high) begin
+      int unsigned middle;
+      middle = (low + high) / 2;
+      if (u_host.history[middle].done && u_host.history[middle].done_cycle < at_cycle)
+        low = middle + 1;
+      else high = middle;
     end
-    return count;
+    return low;
   endfunction
 
   function automatic int unsigned rung_before(longint at_cycle);
-    int unsigned count;
-    count = 0;
-    foreach (u_host.history[idx]) begin
-      if (u_host.history[idx].doorbell_cycle < at_cycle) count++;
+    int unsigned low;
+    int unsigned high;
+    low  = 0;
+    high = u_host.history.size();
+    while (low < high) begin
+      int unsigned middle;
+      middle = (low + high) / 2;
+      if (u_host.history[middle].doorbell_cycle < at_cycle) low = middle + 1;
+      else high = middle;
     end
-    return count;
+    return low;
   endfunction
 
   function automatic bit result_is(inv_key_item item, inv_rule rule);
@@ -400,7 +440,9 @@ module tb_fce_lookup #(
             if (!known) counters.push_back(candidates[other].counter);
           end
         end
-        foreach (counters[item]) counters[item].count(sent.length, counters.size() == 1);
+        foreach (counters[item]) begin
+          counters[item].count_at(sent.length, counters.size() == 1, low_ver, high_ver);
+        end
         exp_low[C_FRAMES_IN]++;
         exp_high[C_FRAMES_IN]++;
         exp_low[C_BYTES_IN] += sent.length;
@@ -421,13 +463,16 @@ module tb_fce_lookup #(
   task automatic check_counters();
     logic [31:0] counts[NUM_COUNTERS];
     u_host.read_counters(0, counts);
+    // the port counters are 32 bits wide and wrap
     for (int idx = 0; idx < NUM_COUNTERS; idx++) begin
-      check(longint'(counts[idx]) >= exp_low[idx] && longint'(counts[idx]) <= exp_high[idx],
-            $sformatf(
-            "counter %0d = %0d, model %0d..%0d", idx, counts[idx], exp_low[idx], exp_high[idx]));
+      logic [31:0] offset;
+      offset = counts[idx] - 32'(exp_low[idx]);
+      check(longint'(offset) <= exp_high[idx] - exp_low[idx], $sformatf(
+            "counter %0d = %0d, model %0d..%0d modulo 2^32", idx, counts[idx], exp_low[idx],
+            exp_high[idx]));
     end
     check(
-        longint'(counts[C_HITS]) + counts[C_MISSES] == longint'(counts[C_FRAMES_IN]), $sformatf(
+        32'(counts[C_HITS] + counts[C_MISSES]) == counts[C_FRAMES_IN], $sformatf(
         "hits %0d + misses %0d, keys in %0d", counts[C_HITS], counts[C_MISSES], counts[C_FRAMES_IN]
         ));
     note($sformatf(
@@ -555,7 +600,8 @@ module tb_fce_lookup #(
         ));
   endtask
 
-  task automatic read_events(output inv_evt_t events[$], output longint seen[$]);
+  // appends to the caller's queues
+  task automatic read_events(ref inv_evt_t events[$], ref longint seen[$]);
     logic [31:0] head;
     logic [31:0] rule;
     logic [31:0] info;
@@ -589,6 +635,8 @@ module tb_fce_lookup #(
     reserve_watch = 1'b0;
     reserve_expect = 3;
     last_low = -1;
+    irq_last = 1'b0;
+    irq_rise = -1;
     stim = new(32'hBEEF_0001);
     rng = stim.rng;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";

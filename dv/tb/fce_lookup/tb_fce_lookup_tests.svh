@@ -125,11 +125,65 @@ task automatic check_bound(input inv_cmd_rec rec, input longint bound, input str
         "%s %s took %0d cycles, bound %0d", what, rec.cmd.opcode.name(), rec.latency(), bound));
 endtask
 
+// STATS_READ alone in the command path, timed from its doorbell response
+// to the rise of irq_o with only the cpl cause enabled
+task automatic timed_stats_read(input int unsigned rule_id, input bit clear, output inv_cmd_rec rec,
+                                output longint latency);
+  stats_read(rule_id, clear, rec);
+  latency = posted_cycle(rec) - rec.response_cycle;
+  check(rec.done && latency <= STATS_READ_BOUND + IRQ_DELAY, $sformatf(
+        "STATS_READ of rule %0d posted %0d cycles after its doorbell response, bound %0d",
+        rule_id, latency, STATS_READ_BOUND));
+endtask
+
+// Runs aging with passes back to back until a control rule (timeout 1,
+// never hit) has been reported twice, re-armed in between, so at least one
+// whole pass has visited every rule ID. Other events are returned.
+task automatic age_one_pass(input int unsigned slot, input int unsigned rule_id,
+                            ref inv_evt_t others[$]);
+  inv_cmd_rec rec;
+  inv_cmd_t cmd;
+  inv_evt_t events[$];
+  longint seen[$];
+  int unsigned reports;
+  longint start;
+  tcam_cmd(CMD_TCAM_WRITE, slot, '1, '1, rule_id, 1, forward_action(1), 1, 1'b0, 0, rec);
+  u_host.wait_done(rec, 20000);
+  check(rec.status == ST_OK, $sformatf("control rule write: %s", rec.status.name()));
+  cmd = rec.cmd;
+  cmd.opcode = CMD_TCAM_MODIFY;
+  u_host.reg_write(REG_AGE_TICK, 1);
+  reports = 0;
+  start = cycle;
+  while (reports < 2 && cycle - start < 3 * PASS_BOUND) begin
+    repeat (EVENT_POLL) @(posedge clk);
+    events.delete();
+    seen.delete();
+    read_events(events, seen);
+    foreach (events[idx]) begin
+      if (events[idx].rule_id == rule_id) begin
+        reports++;
+        if (reports == 1) begin
+          u_host.run(cmd, rec);
+          check(rec.status == ST_OK, $sformatf("control rule re-arm: %s", rec.status.name()));
+        end
+      end else begin
+        others.push_back(events[idx]);
+      end
+    end
+  end
+  check(reports >= 2, $sformatf(
+        "control rule reported %0d times in %0d cycles of back to back passes", reports,
+        cycle - start));
+  u_host.reg_write(REG_AGE_TICK, 0);
+  cmd.opcode = CMD_TCAM_DELETE;
+  u_host.run(cmd, rec);
+endtask
+
 // =============================================================================
 // smoke
 // =============================================================================
 task automatic test_smoke();
-  int unsigned aging;
   logic [31:0] value;
   logic [1:0] resp;
   start_up();
@@ -165,10 +219,8 @@ task automatic test_smoke();
       $sformatf("key_ready high in %0d of %0d cycles with RESERVE 3", ready_cycles, watched_cycles
       ));
 
-  // an idle rule expires once, at its first visit, with no keys offered;
-  // +aging=0 leaves this out at the largest point, where a pass is long
-  if (!$value$plusargs("aging=%d", aging)) aging = 1;
-  if (aging) begin
+  // an idle rule expires once, at its first visit, with no keys offered
+  begin
     inv_cmd_rec rec;
     inv_evt_t events[$];
     longint seen[$];
@@ -182,7 +234,7 @@ task automatic test_smoke();
              rec);
     u_host.wait_done(rec, 5000);
     inserted = rec.done_cycle;
-    while (events.size() == 0 && cycle - inserted < 6 * RULE_IDS + 1000) begin
+    while (events.size() == 0 && cycle - inserted < tick + 2 * PASS_BOUND + 1000) begin
       repeat (200) @(posedge clk);
       read_events(events, seen);
     end
@@ -200,8 +252,7 @@ task automatic test_smoke();
       note($sformatf("idle rule expired %0d cycles after its insert", seen[0] - inserted));
     // reported once only
     events.delete();
-    repeat (4 * RULE_IDS) @(posedge clk);
-    read_events(events, seen);
+    age_one_pass(free_slot(), RULE_IDS - 5, events);
     check(events.size() == 0, $sformatf("%0d more events for a reported rule", events.size()));
   end
 endtask
@@ -371,26 +422,79 @@ endtask
 // =============================================================================
 // reserve_updates
 // =============================================================================
+// Times the aging pass under keys: with AGE_TICK = 1 the passes run back to
+// back, and an idle rule re-armed at each of its expiries is reported once
+// a pass, so the spacing of its events is the pass time.
+task automatic measure_pass(input int unsigned passes, output longint worst, output longint mean,
+                            output int unsigned intervals);
+  inv_cmd_rec rec;
+  inv_cmd_t cmd;
+  inv_evt_t events[$];
+  longint seen[$];
+  longint last_event;
+  longint total;
+  longint start;
+  int unsigned slot;
+  int unsigned rule_id;
+  slot = free_slot();
+  rule_id = RULE_IDS - 4;
+  tcam_cmd(CMD_TCAM_WRITE, slot, '1, '1, rule_id, 2, random_action(), 1, 1'b0, 0, rec);
+  u_host.wait_done(rec, 20000);
+  check(rec.status == ST_OK, $sformatf("pass timing rule write: %s", rec.status.name()));
+  cmd = rec.cmd;
+  cmd.opcode = CMD_TCAM_MODIFY;
+  u_host.reg_write(REG_AGE_TICK, 1);
+  worst = 0;
+  total = 0;
+  intervals = 0;
+  last_event = -1;
+  start = cycle;
+  while (intervals < passes && cycle - start < (passes + 2) * PASS_BOUND) begin
+    if (u_keys.pending.size() < 1000) begin
+      for (int idx = 0; idx < 2000; idx++) offer_key(rules[rng.below(rules.size())].key, 64);
+    end
+    repeat (EVENT_POLL) @(posedge clk);
+    events.delete();
+    seen.delete();
+    read_events(events, seen);
+    foreach (events[idx]) begin
+      check(events[idx].kind == EVT_EXPIRY && events[idx].rule_id == rule_id, $sformatf(
+            "event kind %0d rule %0d while timing passes", events[idx].kind, events[idx].rule_id));
+      if (last_event >= 0) begin
+        total += seen[idx] - last_event;
+        if (seen[idx] - last_event > worst) worst = seen[idx] - last_event;
+        intervals++;
+      end
+      last_event = seen[idx];
+      // re-arm for the next pass
+      u_host.run(cmd, rec);
+      check(rec.status == ST_OK, $sformatf("re-arm of the timing rule: %s", rec.status.name()));
+    end
+  end
+  mean = (intervals == 0) ? 0 : total / intervals;
+  while (!u_keys.idle()) @(posedge clk);
+  u_host.reg_write(REG_AGE_TICK, 0);
+  cmd.opcode = CMD_TCAM_DELETE;
+  u_host.run(cmd, rec);
+endtask
+
 task automatic test_reserve_updates();
   int unsigned tick;
-  int unsigned aging;
+  int unsigned passes;
   int unsigned duration;
   bit keys_done;
   inv_evt_t events[$];
   longint seen[$];
   longint inserted_idle;
-  longint worst[inv_opcode_e];
+  longint read_worst;
   int unsigned idle_rule;
   inv_cmd_rec rec;
-  localparam int unsigned EVENT_POLL = 100;
   start_up();
   watch_reserve(3);
   setup_profiles();
-  if (!$value$plusargs("tick=%d", tick)) tick = 8 * RULE_IDS;
-  // the aging part needs a few passes under load, too long for the
-  // larger points, where +aging=0 leaves it out
-  if (!$value$plusargs("aging=%d", aging)) aging = 1;
-  u_host.reg_write(REG_AGE_TICK, aging ? tick : 0);
+  if (!$value$plusargs("tick=%d", tick)) tick = AGE_TICK_MIN;
+  u_host.reg_write(REG_AGE_TICK, tick);
+  u_host.reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_CPL);
   install_rules(8 * NUM_BANKS + 8, 30);
 
   // a rule that is never hit expires while keys come every cycle
@@ -398,14 +502,26 @@ task automatic test_reserve_updates();
   tcam_cmd(CMD_TCAM_WRITE, free_slot(), '1, '1, idle_rule, 1, random_action(), 1, 1'b0, 0, rec);
   u_host.wait_done(rec, 5000);
   check(rec.status == ST_OK, $sformatf("idle rule write: %s", rec.status.name()));
-  inserted_idle = cycle;
+  inserted_idle = rec.done_cycle;
 
-  duration = aging ? 2 * tick + 8 * RULE_IDS + 2000 : 30000;
+  // keys at two in three cycles until the idle rule is reported, or for a
+  // tick and a pass after its insert, and at least +keys= of them
+  if (!$value$plusargs("keys=%d", duration)) duration = 20000;
   u_keys.offer_always();
-  offer_keys(duration, 20);
   keys_done = 1'b0;
+  read_worst = 0;
   fork
     begin
+      int unsigned sent;
+      sent = 0;
+      while (!((sent >= duration && events.size() != 0) ||
+               cycle - inserted_idle > tick + PASS_BOUND + 4000)) begin
+        if (u_keys.pending.size() < 200) begin
+          offer_keys(200, 20);
+          sent += 200;
+        end
+        @(posedge clk);
+      end
       while (!u_keys.idle()) @(posedge clk);
       keys_done = 1'b1;
     end
@@ -424,8 +540,11 @@ task automatic test_reserve_updates();
         cmd.action = random_action();
         u_host.run(cmd, rec);
         check_bound(rec, COMMAND_BOUND, "under keys:");
-        stats_read(rule.rule_id, rng.chance(50), rec);
-        check_bound(rec, COMMAND_BOUND, "under keys:");
+        begin
+          longint latency;
+          timed_stats_read(rule.rule_id, rng.chance(50), rec, latency);
+          if (latency > read_worst) read_worst = latency;
+        end
         cmd.opcode = (rule.unit < 0) ? CMD_TCAM_DELETE : CMD_EXACT_DELETE;
         u_host.run(cmd, rec);
         check_bound(rec, COMMAND_BOUND, "under keys:");
@@ -443,12 +562,14 @@ task automatic test_reserve_updates();
   read_events(events, seen);
   check_rule_stats();
 
-  check(!aging || events.size() >= 1, "the idle rule never expired under keys every cycle");
-  if (aging && events.size() == 0) begin
+  check(events.size() >= 1, $sformatf(
+        "the idle rule did not expire within %0d cycles of its insert under keys every cycle",
+        cycle - inserted_idle));
+  if (events.size() == 0) begin
     // whether the scanner was only starved: the event after the keys stop
     longint stopped;
     stopped = cycle;
-    while (events.size() == 0 && cycle - stopped < 2 * tick + 8 * RULE_IDS) begin
+    while (events.size() == 0 && cycle - stopped < 2 * tick + 2 * PASS_BOUND) begin
       repeat (EVENT_POLL) @(posedge clk);
       read_events(events, seen);
     end
@@ -462,18 +583,39 @@ task automatic test_reserve_updates();
   foreach (events[idx]) begin
     check(
         events[idx].kind == EVT_EXPIRY && events[idx].rule_id == idle_rule &&
-            seen[idx] - inserted_idle <= 2 * tick + 8 * RULE_IDS + EVENT_POLL + 200,
+            seen[idx] - inserted_idle <= tick + PASS_BOUND + EVENT_POLL + 50,
         $sformatf(
-        "event kind %0d rule %0d after %0d cycles (tick %0d)",
+        "event kind %0d rule %0d after %0d cycles (tick %0d, pass bound %0d)",
         events[idx].kind,
         events[idx].rule_id,
         seen[idx] - inserted_idle,
-        tick
+        tick,
+        PASS_BOUND
         ));
   end
-  check(events.size() <= (aging ? 1 : 0), $sformatf(
-        "%0d events, only the idle rule may expire (aging %0d)", events.size(), aging));
+  check(events.size() <= 1, $sformatf("%0d events, only the idle rule may expire", events.size()));
   note($sformatf("keys accepted in %0d of %0d cycles", ready_cycles, watched_cycles));
+  note($sformatf("STATS_READ under keys: worst %0d cycles, bound %0d", read_worst,
+                 STATS_READ_BOUND));
+
+  // pass time under keys, left out with +passes=0 at the largest point,
+  // where the aging phase above already bounds the first pass
+  if (!$value$plusargs("passes=%d", passes)) passes = 2;
+  if (passes != 0) begin
+    longint worst;
+    longint mean;
+    int unsigned intervals;
+    u_keys.offer_always();
+    measure_pass(passes, worst, mean, intervals);
+    settle();
+    check(intervals >= passes, $sformatf("only %0d pass intervals timed", intervals));
+    check(worst <= PASS_BOUND + 2 * EVENT_POLL, $sformatf(
+          "aging pass under keys took up to %0d cycles, bound %0d", worst, PASS_BOUND));
+    check(intervals == 0 || mean + 2 * EVENT_POLL >= 2 * RULE_IDS, $sformatf(
+          "aging pass of %0d cycles is shorter than 2 x RULE_IDS", mean));
+    note($sformatf("aging pass under keys: mean %0d cycles, worst %0d cycles, bound %0d",
+                   mean, worst, PASS_BOUND));
+  end
 endtask
 
 // =============================================================================
@@ -550,6 +692,9 @@ endtask
 task automatic test_table_fill();
   inv_cmd_rec  rec;
   int unsigned total_keys;
+  int unsigned fill_banks;
+  // +banks= fills only the first banks, to shorten the largest point
+  if (!$value$plusargs("banks=%d", fill_banks) || fill_banks > NUM_BANKS) fill_banks = NUM_BANKS;
   start_up();
   watch_reserve(3);
   // every field enabled, so random keys stay distinct in every bank
@@ -558,15 +703,18 @@ task automatic test_table_fill();
   end
   u_host.poll_gap = 1;
   u_host.check_cpl_data = 1'b0;
+  u_host.max_outstanding = 8;
   u_host.reg_write(REG_AGE_TICK, 4 * RULE_IDS);
 
-  for (int bank = 0; bank < int'(NUM_BANKS); bank++) begin
+  for (int bank = 0; bank < int'(fill_banks); bank++) begin
     inv_key_t keys[$];
     int unsigned placed;
     int unsigned scanned;
+    int unsigned at_full;
     bit full;
     full = 1'b0;
     placed = 0;
+    at_full = 0;
     scanned = u_host.history.size();
     while (!full) begin
       inv_key_t value;
@@ -578,10 +726,11 @@ task automatic test_table_fill();
       exact_cmd(CMD_EXACT_INSERT, bank, value, bank * BANK_ENTRIES + placed + 1, 100 + bank,
                 forward_action(bank), 0, rec);
       keys.push_back(value);
-      while (u_host.outstanding.size() > 5) @(posedge clk);
-      // the first FULL ends the fill of this bank
-      while (scanned < u_host.history.size() && u_host.history[scanned].done) begin
+      // the first FULL ends the fill of this bank, and the inserts that
+      // completed OK before it give the occupancy it was refused at
+      while (!full && scanned < u_host.history.size() && u_host.history[scanned].done) begin
         if (u_host.history[scanned].status == ST_FULL) full = 1'b1;
+        else if (u_host.history[scanned].status == ST_OK) at_full++;
         scanned++;
       end
       placed++;
@@ -591,18 +740,11 @@ task automatic test_table_fill();
       end
     end
     u_host.wait_all(100000);
-    note($sformatf(
-         "bank %0d: %0d entries at its first FULL (%0d%%)",
-         bank,
-         model.live_entries(
-             bank
-         ),
-         model.live_entries(
-             bank
-         ) * 100 / BANK_ENTRIES
-         ));
-    check(model.live_entries(bank) * 100 >= 90 * BANK_ENTRIES, $sformatf(
-          "bank %0d full at %0d of %0d entries", bank, model.live_entries(bank), BANK_ENTRIES));
+    note($sformatf("bank %0d: %0d entries at its first FULL (%0d.%0d%%), %0d after the inserts in flight",
+                   bank, at_full, at_full * 100 / BANK_ENTRIES, at_full * 1000 / BANK_ENTRIES % 10,
+                   model.live_entries(bank)));
+    check(full && at_full * 100 >= 90 * BANK_ENTRIES, $sformatf(
+          "bank %0d full at %0d of %0d entries", bank, at_full, BANK_ENTRIES));
 
     // a refused insert leaves no trace: it misses and never expires
     foreach (u_host.history[idx]) begin
@@ -650,12 +792,12 @@ task automatic test_table_fill();
     end
   end
 
-  // no expiry event for any refused rule over several ticks
-  repeat (3 * 4 * RULE_IDS) @(posedge clk);
+  // no expiry event for any refused rule over a whole pass
   begin
     inv_evt_t events[$];
     longint   seen  [$];
     read_events(events, seen);
+    age_one_pass(0, RULE_IDS - NUM_BANKS - 1, events);
     check(events.size() == 0, $sformatf(
           "%0d expiry events after refused inserts, first rule %0d",
           events.size(),
@@ -781,6 +923,884 @@ task automatic test_random();
 endtask
 
 // =============================================================================
+// counters_directed
+// =============================================================================
+// Reads a rule's counters while no key or command is in flight, so the
+// model's count is exact and the read must equal it.
+task automatic read_exact(input int unsigned rule_id, input bit clear, input string what);
+  inv_cmd_rec rec;
+  inv_counter counter;
+  longint unsigned packets;
+  longint unsigned bytes;
+  counter = model.counter_of(rule_id);
+  check(counter.exact(), $sformatf("%s: model count of rule %0d is not exact", what, rule_id));
+  packets = counter.packets_low;
+  bytes   = counter.bytes_low;
+  stats_read(rule_id, clear, rec);
+  check(rec.status == ST_OK && rec.data0 == packets && rec.data1 == bytes, $sformatf(
+        "%s: rule %0d read %0d packets %0d bytes (%s), model %0d packets %0d bytes",
+        what,
+        rule_id,
+        rec.data0,
+        rec.data1,
+        rec.status.name(),
+        packets,
+        bytes
+        ));
+endtask
+
+// lengths with the extremes of key_len_i mixed in
+function automatic int unsigned any_length();
+  case (rng.below(8))
+    0: return 0;
+    1: return (1 << LEN_W) - 1;
+    default: return rng.below(1 << LEN_W);
+  endcase
+endfunction
+
+task automatic test_counters_directed();
+  int unsigned keys_per_phase;
+  rule_t hot;
+  inv_cmd_rec rec;
+  string phase_name[6];
+  if (!$value$plusargs("keys=%d", keys_per_phase)) keys_per_phase = 3000;
+  start_up();
+  watch_reserve(3);
+  setup_profiles();
+
+  // two exact rules a bank and four ternary rules on full masks, all with
+  // distinct priorities so each key has one winner
+  for (int bank = 0; bank < int'(NUM_BANKS); bank++) begin
+    for (int idx = 0; idx < 2; idx++) begin
+      rule_t rule;
+      rule.key = random_key();
+      rule.rule_id = alloc_rule();
+      rule.unit = bank;
+      rule.slot = 0;
+      exact_cmd(CMD_EXACT_INSERT, bank, rule.key, rule.rule_id, 100 + 10 * rules.size(),
+                random_action(), 0, rule.rec);
+      rules.push_back(rule);
+    end
+  end
+  for (int idx = 0; idx < 4; idx++) begin
+    rule_t rule;
+    rule.key = random_key();
+    rule.rule_id = alloc_rule();
+    rule.unit = -1;
+    rule.slot = 3 * idx + 1;
+    tcam_cmd(CMD_TCAM_WRITE, rule.slot, rule.key, full_mask(), rule.rule_id,
+             100 + 10 * rules.size(), random_action(), 0, 1'b0, 0, rule.rec);
+    rules.push_back(rule);
+  end
+  u_host.wait_all(100000);
+  foreach (rules[idx]) begin
+    check(rules[idx].rec.status == ST_OK, $sformatf(
+          "rule %0d install: %s", rules[idx].rule_id, rules[idx].rec.status.name()));
+  end
+
+  phase_name = '{
+      "every cycle the port allows, RESERVE 3",
+      "every cycle, RESERVE 0",
+      "two in three, RESERVE 0",
+      "sparse, RESERVE 3",
+      "bursts, RESERVE 3",
+      "bursts, RESERVE 2"
+  };
+  for (int phase = 0; phase < 6; phase++) begin
+    case (phase)
+      0: begin
+        watch_reserve(3);
+        u_keys.offer_always();
+      end
+      1: begin
+        watch_reserve(0);
+        u_keys.offer_always();
+      end
+      2: begin
+        watch_reserve(0);
+        u_keys.offer_pattern(32'b011, 3);
+      end
+      3: begin
+        watch_reserve(3);
+        u_keys.offer_random(10);
+      end
+      4: begin
+        watch_reserve(3);
+        u_keys.offer_bursts(9, 4);
+      end
+      default: begin
+        watch_reserve(2);
+        u_keys.offer_bursts(7, 3);
+      end
+    endcase
+    // runs of one rule's key with odd and even lengths, so successive hits
+    // of a rule land on both lanes in every order
+    for (int sent = 0; sent < int'(keys_per_phase);) begin
+      inv_key_t value;
+      int unsigned run_length;
+      value = rng.chance(10) ? random_key() : rules[rng.below(rules.size())].key;
+      run_length = 1 + rng.below(5);
+      for (int idx = 0; idx < int'(run_length); idx++) offer_key(value, any_length());
+      sent += run_length;
+    end
+    settle();
+    foreach (rules[idx]) begin
+      read_exact(rules[idx].rule_id, (phase % 2 == 1) && rng.chance(50), phase_name[phase]);
+    end
+  end
+
+  // one rule hit by every key while its counters are read and cleared
+  begin
+    bit keys_done;
+    longint cleared_packets;
+    longint cleared_bytes;
+    longint total_bytes;
+    inv_action_t action;
+    hot.key = random_key();
+    hot.key.ip_proto = 8'd99;
+    hot.rule_id = alloc_rule();
+    hot.unit = 0;
+    action = random_action();
+    exact_cmd(CMD_EXACT_INSERT, 0, hot.key, hot.rule_id, 65535, action, 0, rec);
+    u_host.wait_done(rec, 5000);
+    check(rec.status == ST_OK, $sformatf("hot rule insert: %s", rec.status.name()));
+    watch_reserve(3);
+    u_keys.offer_bursts(12, 2);
+    total_bytes = 0;
+    for (int idx = 0; idx < int'(keys_per_phase); idx++) begin
+      int unsigned length;
+      length = any_length();
+      total_bytes += length;
+      offer_key(hot.key, length);
+    end
+    cleared_packets = 0;
+    cleared_bytes = 0;
+    keys_done = 1'b0;
+    fork
+      begin
+        while (!u_keys.idle()) @(posedge clk);
+        keys_done = 1'b1;
+      end
+      begin
+        while (!keys_done) begin
+          stats_read(hot.rule_id, 1'b1, rec);
+          cleared_packets += rec.data0;
+          cleared_bytes += rec.data1;
+          repeat (50 + rng.below(300)) @(posedge clk);
+        end
+      end
+    join
+    settle();
+    stats_read(hot.rule_id, 1'b0, rec);
+    check(
+        cleared_packets + rec.data0 == keys_per_phase &&
+            cleared_bytes + rec.data1 == total_bytes,
+        $sformatf(
+        "hot rule hit %0d times for %0d bytes: %0d cleared + %0d left, %0d + %0d bytes",
+        keys_per_phase,
+        total_bytes,
+        cleared_packets,
+        rec.data0,
+        cleared_bytes,
+        rec.data1
+        ));
+  end
+  foreach (rules[idx]) read_exact(rules[idx].rule_id, 1'b0, "after the hot rule");
+endtask
+
+// =============================================================================
+// reserved_action
+// =============================================================================
+task automatic test_reserved_action();
+  inv_action_t reserved;
+  inv_action_t good;
+  inv_cmd_rec rec;
+  inv_key_t exact_key;
+  inv_key_t tcam_key;
+  inv_key_t new_key;
+  inv_key_t new_tcam_key;
+  int unsigned exact_rule;
+  int unsigned tcam_rule;
+  int unsigned tcam_slot;
+  int unsigned idle_rule;
+  start_up();
+  watch_reserve(3);
+  setup_profiles();
+  reserved = random_action();
+  reserved.kind = inv_act_kind_e'(2'd3);
+  good = random_action();
+
+  // installed rules that the refused commands must leave alone
+  exact_key = random_key();
+  exact_key.ip_proto = 8'd77;
+  exact_rule = alloc_rule();
+  exact_cmd(CMD_EXACT_INSERT, 0, exact_key, exact_rule, 300, good, 0, rec);
+  tcam_key = random_key();
+  tcam_key.ip_proto = 8'd78;
+  tcam_rule = alloc_rule();
+  tcam_slot = 5;
+  tcam_cmd(CMD_TCAM_WRITE, tcam_slot, tcam_key, full_mask(), tcam_rule, 310, good, 0, 1'b0, 0, rec);
+  u_host.wait_all(20000);
+  for (int idx = 0; idx < 7; idx++) offer_key(exact_key, 100 + idx);
+  for (int idx = 0; idx < 5; idx++) offer_key(tcam_key, 200 + idx);
+  settle();
+  read_exact(exact_rule, 1'b0, "before the refused commands");
+  read_exact(tcam_rule, 1'b0, "before the refused commands");
+
+  // EXACT_INSERT of a new key, reusing an installed rule ID: nothing of
+  // that rule may change, its counters included
+  new_key = random_key();
+  new_key.ip_proto = 8'd79;
+  exact_cmd(CMD_EXACT_INSERT, 0, new_key, exact_rule, 400, reserved, 1, rec);
+  u_host.wait_done(rec, 20000);
+  check(rec.status == ST_BAD_ARG, $sformatf("EXACT_INSERT of kind 3: %s", rec.status.name()));
+  // the same key inserted properly afterwards finds no entry
+  idle_rule = alloc_rule();
+  exact_cmd(CMD_EXACT_INSERT, 1, new_key, idle_rule, 50, reserved, 1, rec);
+  u_host.wait_done(rec, 20000);
+  check(rec.status == ST_BAD_ARG, $sformatf("EXACT_INSERT of kind 3: %s", rec.status.name()));
+
+  // TCAM_WRITE to a free slot, and one retiring the installed slot
+  new_tcam_key = random_key();
+  new_tcam_key.ip_proto = 8'd80;
+  tcam_cmd(CMD_TCAM_WRITE, tcam_slot + 1, new_tcam_key, full_mask(), alloc_rule(), 500, reserved,
+           1, 1'b0, 0, rec);
+  u_host.wait_done(rec, 20000);
+  check(rec.status == ST_BAD_ARG, $sformatf("TCAM_WRITE of kind 3: %s", rec.status.name()));
+  tcam_cmd(CMD_TCAM_WRITE, tcam_slot + 2, new_tcam_key, full_mask(), alloc_rule(), 500, reserved,
+           1, 1'b1, tcam_slot, rec);
+  u_host.wait_done(rec, 20000);
+  check(rec.status == ST_BAD_ARG, $sformatf(
+        "TCAM_WRITE of kind 3 with retire: %s", rec.status.name()));
+
+  // modifies keep the old priority and action
+  exact_cmd(CMD_EXACT_MODIFY, 0, exact_key, 0, 999, reserved, 1, rec);
+  u_host.wait_done(rec, 20000);
+  check(rec.status == ST_BAD_ARG, $sformatf("EXACT_MODIFY of kind 3: %s", rec.status.name()));
+  tcam_cmd(CMD_TCAM_MODIFY, tcam_slot, '0, '0, 0, 999, reserved, 1, 1'b0, 0, rec);
+  u_host.wait_done(rec, 20000);
+  check(rec.status == ST_BAD_ARG, $sformatf("TCAM_MODIFY of kind 3: %s", rec.status.name()));
+
+  // every key against the model: the new keys miss, the old rules hit as
+  // before, and the counters were not cleared
+  for (int idx = 0; idx < 20; idx++) begin
+    offer_key(exact_key, 64 + idx);
+    offer_key(tcam_key, 65 + idx);
+    offer_key(new_key, 66 + idx);
+    offer_key(new_tcam_key, 67 + idx);
+  end
+  drain();
+  foreach (u_keys.results[idx]) begin
+    inv_key_item seen;
+    seen = u_keys.results[idx];
+    case (idx % 4)
+      0: check(seen.hit && seen.rule_id == exact_rule && seen.prio == 300 && seen.action == good,
+               $sformatf("exact rule after refused modify: hit %0d rule %0d prio %0d",
+                         seen.hit, seen.rule_id, seen.prio));
+      1: check(seen.hit && seen.rule_id == tcam_rule && seen.prio == 310 && seen.action == good,
+               $sformatf("ternary rule after refused modify and retire: hit %0d rule %0d prio %0d",
+                         seen.hit, seen.rule_id, seen.prio));
+      default: check(!seen.hit, $sformatf("key of a refused write hit rule %0d", seen.rule_id));
+    endcase
+  end
+  settle();
+  read_exact(exact_rule, 1'b0, "after the refused commands");
+  read_exact(tcam_rule, 1'b0, "after the refused commands");
+
+  // the refused slots are still free and the refused key still absent
+  tcam_cmd(CMD_TCAM_WRITE, tcam_slot + 1, new_tcam_key, full_mask(), alloc_rule(), 500, good, 0,
+           1'b0, 0, rec);
+  u_host.wait_done(rec, 20000);
+  check(rec.status == ST_OK, $sformatf("TCAM_WRITE after a refused one: %s", rec.status.name()));
+  exact_cmd(CMD_EXACT_INSERT, 0, new_key, alloc_rule(), 400, good, 0, rec);
+  u_host.wait_done(rec, 20000);
+  check(rec.status == ST_OK, $sformatf("EXACT_INSERT after a refused one: %s", rec.status.name()));
+
+  // no idle timer was armed by a refused insert
+  begin
+    inv_evt_t events[$];
+    age_one_pass(0, RULE_IDS - 1, events);
+    check(events.size() == 0, $sformatf(
+          "%0d expiry events after refused inserts, first rule %0d",
+          events.size(),
+          (events.size() > 0) ? events[0].rule_id : 0
+          ));
+  end
+  for (int idx = 0; idx < 4; idx++) offer_key(new_key, 90);
+  settle();
+endtask
+
+// =============================================================================
+// evt_overflow
+// =============================================================================
+task automatic test_evt_overflow();
+  localparam int unsigned QUEUE_DEPTH = 16;
+  int unsigned count;
+  int unsigned tick;
+  longint pass_bound;
+  longint start;
+  longint popped;
+  logic [31:0] value;
+  logic [31:0] drops;
+  logic [31:0] later_drops;
+  int unsigned idle_ids[$];
+  int unsigned reported[int unsigned];
+  inv_evt_t events[$];
+  longint seen[$];
+  inv_cmd_rec rec;
+  if (!$value$plusargs("idle=%d", count)) count = QUEUE_DEPTH + 8;
+  start_up();
+  watch_reserve(3);
+  setup_profiles();
+  // passes back to back, each within the pass bound
+  tick = 1;
+  pass_bound = PASS_BOUND;
+  u_host.reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_ERROR);
+  reg_check(REG_ERROR, 32'h0, "ERROR after reset");
+  check(irq == 1'b0, "irq_o high with no cause");
+
+  // idle rules spread over the rule ID range, exact and ternary
+  for (int idx = 0; idx < int'(count); idx++) begin
+    int unsigned rule_id;
+    rule_id = 1 + idx * ((RULE_IDS - 2) / count);
+    idle_ids.push_back(rule_id);
+    if (idx % 3 == 2) begin
+      tcam_cmd(CMD_TCAM_WRITE, idx % TCAM_ENTRIES, random_key(), full_mask(), rule_id, 1,
+               random_action(), 1 + idx % 2, 1'b0, 0, rec);
+    end else begin
+      inv_key_t value_key;
+      // random in every field, so keys stay distinct under every profile
+      value_key = inv_key_t'(rng.wide());
+      exact_cmd(CMD_EXACT_INSERT, idx % NUM_BANKS, value_key, rule_id, 1, random_action(),
+                1 + idx % 2, rec);
+    end
+    if (u_host.outstanding.size() > 5) u_host.wait_all(20000);
+  end
+  u_host.wait_all(20000);
+  foreach (u_host.history[idx]) begin
+    check(u_host.history[idx].status == ST_OK, $sformatf(
+          "idle rule %0d: %s", idx, u_host.history[idx].status.name()));
+  end
+
+  // the queue fills and the rest are refused
+  u_host.reg_write(REG_AGE_TICK, tick);
+  start = cycle;
+  do begin
+    repeat (500) @(posedge clk);
+    u_host.reg_read(REG_STATUS, value);
+    u_host.reg_read(REG_EVT_DROPS, drops);
+  end while ((value[STATUS_EVT_LEVEL+:5] < QUEUE_DEPTH || drops < count - QUEUE_DEPTH) &&
+             cycle - start < 4 * (tick + pass_bound));
+  note($sformatf("event queue at %0d, %0d refused, %0d cycles after aging started",
+                 value[STATUS_EVT_LEVEL+:5], drops, cycle - start));
+  check(value[STATUS_EVT_LEVEL+:5] == QUEUE_DEPTH, $sformatf(
+        "event queue level %0d, %0d expected", value[STATUS_EVT_LEVEL+:5], QUEUE_DEPTH));
+  check(drops >= count - QUEUE_DEPTH, $sformatf(
+        "EVT_DROPS %0d, at least %0d expected", drops, count - QUEUE_DEPTH));
+  reg_check(REG_ERROR, 32'h1 << ERR_EVT_OVERFLOW, "ERROR with a refused event");
+  u_host.reg_read(REG_IRQ_STATUS, value);
+  check(value[IRQ_ERROR] && value[IRQ_EVT] && !value[IRQ_CPL], $sformatf(
+        "IRQ_STATUS %h with a refused event and a full event queue", value));
+  check(irq == 1'b1, "irq_o low with ERROR set and its cause enabled");
+
+  // refused again at every pass while the queue stays full
+  start = cycle;
+  do begin
+    repeat (500) @(posedge clk);
+    u_host.reg_read(REG_EVT_DROPS, later_drops);
+  end while (later_drops - drops < count - QUEUE_DEPTH && cycle - start < 2 * (tick + pass_bound));
+  check(later_drops - drops >= count - QUEUE_DEPTH, $sformatf(
+        "EVT_DROPS went from %0d to %0d over two passes with a full queue",
+        drops, later_drops));
+
+  // a clear drops the cause within two cycles, and the next refusal sets it
+  u_host.reg_write(REG_ERROR, 32'h1 << ERR_EVT_OVERFLOW);
+  repeat (2) @(posedge clk);
+  #0;
+  check(irq == 1'b0, "irq_o high two cycles after ERROR was cleared");
+  start = cycle;
+  while (irq == 1'b0 && cycle - start < 2 * (tick + pass_bound)) @(posedge clk);
+  check(irq == 1'b1, "irq_o not raised again by a refusal after the clear");
+  reg_check(REG_ERROR, 32'h1 << ERR_EVT_OVERFLOW, "ERROR after a refusal that followed a clear");
+
+  // popping makes room, and each refused expiry comes at a later pass
+  read_events(events, seen);
+  popped = cycle;
+  check(events.size() == QUEUE_DEPTH, $sformatf("%0d events popped from a full queue",
+                                                events.size()));
+  while (events.size() < count && cycle - popped < 2 * (tick + pass_bound)) begin
+    repeat (200) @(posedge clk);
+    read_events(events, seen);
+  end
+  foreach (events[idx]) begin
+    bit known;
+    known = 1'b0;
+    foreach (idle_ids[other]) if (idle_ids[other] == events[idx].rule_id) known = 1'b1;
+    check(events[idx].kind == EVT_EXPIRY && events[idx].info == 0 && known &&
+              !reported.exists(events[idx].rule_id),
+          $sformatf("event %0d: kind %0d rule %0d info %h", idx, events[idx].kind,
+                    events[idx].rule_id, events[idx].info));
+    reported[events[idx].rule_id] = 1;
+  end
+  check(events.size() == count, $sformatf(
+        "%0d of %0d idle rules reported within %0d cycles of the pops",
+        events.size(), count, cycle - popped));
+  if (events.size() == count) begin
+    note($sformatf("the refused expiries came %0d cycles after the queue was emptied",
+                   seen[count-1] - popped));
+  end
+
+  // nothing more to offer, so the drops stop and the error can be cleared
+  u_host.reg_read(REG_EVT_DROPS, drops);
+  events.delete();
+  age_one_pass(TCAM_ENTRIES - 1, RULE_IDS - 1, events);
+  u_host.reg_read(REG_EVT_DROPS, later_drops);
+  check(later_drops == drops, $sformatf(
+        "EVT_DROPS went from %0d to %0d with every rule reported", drops, later_drops));
+  check(events.size() == 0, $sformatf("%0d events after every rule was reported",
+                                      events.size()));
+  u_host.reg_write(REG_ERROR, 32'h1 << ERR_EVT_OVERFLOW);
+  repeat (2) @(posedge clk);
+  #0;
+  check(irq == 1'b0, "irq_o high after the last refusal was cleared");
+  reg_check(REG_ERROR, 32'h0, "ERROR after the clear");
+  u_host.reg_read(REG_IRQ_STATUS, value);
+  check(value[2:0] == 3'b000, $sformatf("IRQ_STATUS %h with empty queues and no error", value));
+endtask
+
+// =============================================================================
+// accept_rate
+// =============================================================================
+// With RESERVE 3 and a key offered in every cycle, two keys are accepted in
+// every three cycles while the counters are read and aging runs. AGE_TICK
+// = 1 keeps a pass running all the time, and keys go on until an idle rule
+// has been reported and at least +keys= have been sent.
+task automatic test_accept_rate();
+  int unsigned count;
+  int unsigned sent;
+  int unsigned tick;
+  int unsigned idle_rule;
+  rule_t hot;
+  inv_cmd_rec rec;
+  bit keys_done;
+  bit stop;
+  longint cleared_packets;
+  longint cleared_bytes;
+  longint total_bytes;
+  longint read_worst;
+  longint read_total;
+  int unsigned read_count;
+  int unsigned gaps;
+  longint first_gap;
+  inv_evt_t events[$];
+  longint seen[$];
+  longint inserted_idle;
+  if (!$value$plusargs("keys=%d", count)) count = 30000;
+  tick = 1;
+  start_up();
+  watch_reserve(3);
+  setup_profiles();
+  u_host.reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_CPL);
+
+  hot.key = random_key();
+  hot.rule_id = alloc_rule();
+  exact_cmd(CMD_EXACT_INSERT, 0, hot.key, hot.rule_id, 1000, random_action(), 0, rec);
+  u_host.wait_done(rec, 5000);
+  check(rec.status == ST_OK, $sformatf("hot rule insert: %s", rec.status.name()));
+  // an idle rule, so the aging scan has something to report
+  idle_rule = RULE_IDS - 1;
+  tcam_cmd(CMD_TCAM_WRITE, 0, ~hot.key, full_mask(), idle_rule, 1, random_action(), 1, 1'b0, 0,
+           rec);
+  u_host.wait_done(rec, 5000);
+  check(rec.status == ST_OK, $sformatf("idle rule write: %s", rec.status.name()));
+  u_host.reg_write(REG_AGE_TICK, tick);
+  inserted_idle = cycle;
+
+  u_keys.offer_always();
+  total_bytes = 0;
+  sent = 0;
+  cleared_packets = 0;
+  cleared_bytes = 0;
+  read_worst = 0;
+  read_total = 0;
+  read_count = 0;
+  keys_done = 1'b0;
+  stop = 1'b0;
+  fork
+    begin
+      while (!stop) begin
+        if (u_keys.pending.size() < 200) begin
+          for (int idx = 0; idx < 200; idx++) begin
+            int unsigned length;
+            length = rng.below(1 << LEN_W);
+            total_bytes += length;
+            offer_key(hot.key, length);
+            sent++;
+          end
+        end
+        @(posedge clk);
+        stop = (sent >= count && events.size() != 0) ||
+            cycle - inserted_idle > tick + 2 * PASS_BOUND + 2000;
+      end
+      while (!u_keys.idle()) @(posedge clk);
+      keys_done = 1'b1;
+    end
+    begin
+      while (!keys_done) begin
+        longint latency;
+        timed_stats_read(hot.rule_id, rng.chance(50), rec, latency);
+        if (rec.cmd.clear) begin
+          cleared_packets += rec.data0;
+          cleared_bytes += rec.data1;
+        end
+        if (!keys_done) begin
+          read_total += latency;
+          read_count++;
+          if (latency > read_worst) read_worst = latency;
+        end
+        repeat (rng.below(400)) @(posedge clk);
+      end
+    end
+    begin
+      while (!keys_done) begin
+        read_events(events, seen);
+        repeat (EVENT_POLL) @(posedge clk);
+      end
+    end
+  join
+  count = sent;
+
+  // every key accepted, two in every three cycles
+  gaps = 0;
+  first_gap = -1;
+  check(u_keys.accepted.size() == count, $sformatf("%0d of %0d keys accepted",
+                                                   u_keys.accepted.size(), count));
+  for (int idx = 0; idx + 2 < u_keys.accepted.size(); idx++) begin
+    if (u_keys.accepted[idx+2].accept_cycle - u_keys.accepted[idx].accept_cycle != 3) begin
+      if (first_gap < 0) first_gap = u_keys.accepted[idx].accept_cycle;
+      gaps++;
+    end
+  end
+  checks++;
+  if (gaps != 0) begin
+    fail($sformatf("%0d key pairs more than three cycles apart, the first at cycle %0d",
+                   gaps, first_gap));
+  end
+  if (u_keys.accepted.size() > 0) begin
+    longint window;
+    window = u_keys.accepted[u_keys.accepted.size()-1].accept_cycle -
+        u_keys.accepted[0].accept_cycle + 1;
+    note($sformatf("%0d keys accepted in %0d cycles", u_keys.accepted.size(), window));
+  end
+  note($sformatf("STATS_READ under keys: %0d reads, mean %0d cycles, worst %0d cycles",
+                 read_count, (read_count == 0) ? 0 : read_total / read_count, read_worst));
+
+  settle();
+  stats_read(hot.rule_id, 1'b0, rec);
+  check(cleared_packets + rec.data0 == count && cleared_bytes + rec.data1 == total_bytes,
+        $sformatf("hot rule hit %0d times for %0d bytes: %0d cleared + %0d left, %0d + %0d bytes",
+                  count, total_bytes, cleared_packets, rec.data0, cleared_bytes, rec.data1));
+  read_events(events, seen);
+  check(events.size() == 1 && events[0].rule_id == idle_rule &&
+            seen[0] - inserted_idle <= tick + 2 * PASS_BOUND + EVENT_POLL + 50, $sformatf(
+        "%0d events under keys, first rule %0d after %0d cycles, the idle rule %0d expected once within %0d",
+        events.size(), (events.size() > 0) ? events[0].rule_id : 0,
+        (events.size() > 0) ? seen[0] - inserted_idle : 0, idle_rule, tick + 2 * PASS_BOUND));
+  if (events.size() != 0) begin
+    note($sformatf("idle rule reported %0d cycles after aging started under keys",
+                   seen[0] - inserted_idle));
+  end
+endtask
+
+// =============================================================================
+// insert_load
+// =============================================================================
+// Every bank is filled to 85% without keys, then keys run at two in three
+// cycles while one insert every 500 cycles lands in the filled banks. Half
+// of the keys are installed keys that share a bucket with the latest
+// insert, so they are the ones its kicks may move.
+task automatic test_insert_load();
+  localparam int unsigned FILL_PERCENT = 85;
+  localparam int unsigned PERIOD = 500;
+  // commands rung and not completed that a doorbell may find, half the
+  // command FIFO
+  localparam int unsigned BACKLOG_BOUND = 4;
+  int unsigned inserts;
+  int unsigned target;
+  int unsigned row_bits;
+  int unsigned backlog_worst;
+  longint fill_start;
+  longint latency_total;
+  longint latency_worst;
+  int unsigned latency_count;
+  inv_key_t installed[$];
+  inv_key_t in_bucket_a[int][$];
+  inv_key_t in_bucket_b[int][$];
+  inv_key_t neighbours[$];
+  inv_cmd_rec stream[$];
+  bit inserts_done;
+  int unsigned fill_banks;
+  if (!$value$plusargs("inserts=%d", inserts)) inserts = 200;
+  // +banks= fills and inserts into only the first banks, to shorten the
+  // largest point
+  if (!$value$plusargs("banks=%d", fill_banks) || fill_banks > NUM_BANKS) fill_banks = NUM_BANKS;
+  row_bits = $clog2(BANK_ENTRIES / 8);
+  start_up();
+  watch_reserve(3);
+  for (int bank = 0; bank < int'(NUM_BANKS); bank++) begin
+    set_profile(bank, '1, 32, 32, 32'h5EED_0000 + bank);
+  end
+  u_host.poll_gap = 1;
+  u_host.check_cpl_data = 1'b0;
+  u_host.max_outstanding = 8;
+
+  // fill, as many commands in flight as the command FIFO takes
+  fill_start = cycle;
+  target = BANK_ENTRIES * FILL_PERCENT / 100;
+  for (int bank = 0; bank < int'(fill_banks); bank++) begin
+    for (int idx = 0; idx < int'(target); idx++) begin
+      inv_key_t value;
+      inv_cmd_rec rec;
+      logic [31:0] hash;
+      value = '0;
+      value[63:0] = {rng.next(), rng.next()};
+      exact_cmd(CMD_EXACT_INSERT, bank, value, bank * BANK_ENTRIES + idx + 1, 100 + bank,
+                forward_action(bank), 0, rec);
+      installed.push_back(value);
+      hash = crc32c_key(32'h5EED_0000 + bank, value);
+      in_bucket_a[(bank<<16)|int'(bucket_a(hash, row_bits))].push_back(value);
+      in_bucket_b[(bank<<16)|int'(bucket_b(hash, row_bits))].push_back(value);
+    end
+  end
+  u_host.wait_all(100000);
+  foreach (u_host.history[idx]) begin
+    if (u_host.history[idx].cmd.opcode == CMD_EXACT_INSERT && u_host.history[idx].status != ST_OK)
+    begin
+      fail($sformatf("fill insert %0d: %s", idx, u_host.history[idx].status.name()));
+    end
+  end
+  for (int bank = 0; bank < int'(fill_banks); bank++) begin
+    check(model.live_entries(bank) >= target, $sformatf(
+          "bank %0d holds %0d entries after the fill, %0d wanted", bank,
+          model.live_entries(bank), target));
+  end
+  note($sformatf("filled %0d banks to %0d entries each (%0d%%) in %0d cycles", fill_banks, target,
+                 FILL_PERCENT, cycle - fill_start));
+
+  // inserts every PERIOD cycles whatever the backlog, so a refused
+  // doorbell is seen
+  u_host.max_outstanding = 1000;
+  u_keys.offer_always();
+  backlog_worst = 0;
+  inserts_done = 1'b0;
+  neighbours.delete();
+  fork
+    begin
+      while (!inserts_done) begin
+        if (u_keys.pending.size() < 100) begin
+          for (int idx = 0; idx < 100; idx++) begin
+            inv_key_t value;
+            if (neighbours.size() != 0 && rng.chance(50)) value = neighbours[rng.below(neighbours.size())];
+            else if (rng.chance(10)) value = inv_key_t'({rng.next(), rng.next()});
+            else value = installed[rng.below(installed.size())];
+            offer_key(value, 64 + rng.below(1400));
+          end
+        end
+        @(posedge clk);
+      end
+    end
+    begin
+      longint next_at;
+      next_at = cycle + PERIOD;
+      for (int idx = 0; idx < int'(inserts); idx++) begin
+        inv_key_t value;
+        inv_cmd_rec rec;
+        logic [31:0] hash;
+        int unsigned bank;
+        while (cycle < next_at) @(posedge clk);
+        next_at += PERIOD;
+        if (u_host.outstanding.size() + u_host.command_queue.size() > backlog_worst) begin
+          backlog_worst = u_host.outstanding.size() + u_host.command_queue.size();
+        end
+        bank = idx % fill_banks;
+        value = '0;
+        value[63:0] = {rng.next(), rng.next()};
+        hash = crc32c_key(32'h5EED_0000 + bank, value);
+        neighbours = in_bucket_a[(bank<<16)|int'(bucket_a(hash, row_bits))];
+        foreach (in_bucket_b[(bank<<16)|int'(bucket_b(hash, row_bits))][item]) begin
+          neighbours.push_back(in_bucket_b[(bank<<16)|int'(bucket_b(hash, row_bits))][item]);
+        end
+        neighbours.push_back(value);
+        exact_cmd(CMD_EXACT_INSERT, bank, value, bank * BANK_ENTRIES + target + 1 + idx / fill_banks,
+                  100 + bank, forward_action(bank), 0, rec);
+        stream.push_back(rec);
+        installed.push_back(value);
+        in_bucket_a[(bank<<16)|int'(bucket_a(hash, row_bits))].push_back(value);
+        in_bucket_b[(bank<<16)|int'(bucket_b(hash, row_bits))].push_back(value);
+      end
+      while (cycle < next_at) @(posedge clk);
+      inserts_done = 1'b1;
+    end
+  join
+  settle();
+  u_host.max_outstanding = 6;
+
+  latency_total = 0;
+  latency_worst = 0;
+  latency_count = 0;
+  foreach (stream[idx]) begin
+    check(stream[idx].done && stream[idx].status == ST_OK && stream[idx].doorbell_resp == 2'b00,
+          $sformatf("insert %0d under keys: %s, doorbell response %0d", idx,
+                    stream[idx].status.name(), stream[idx].doorbell_resp));
+    if (stream[idx].done) begin
+      latency_total += stream[idx].latency();
+      latency_count++;
+      if (stream[idx].latency() > latency_worst) latency_worst = stream[idx].latency();
+    end
+  end
+  check(latency_count == inserts, $sformatf("%0d of %0d inserts completed", latency_count,
+                                            inserts));
+  check(backlog_worst <= BACKLOG_BOUND, $sformatf(
+        "a doorbell found %0d commands outstanding, bound %0d", backlog_worst, BACKLOG_BOUND));
+  reg_check(REG_DB_REFUSED, 32'h0, "DB_REFUSED after the insert stream");
+  note($sformatf({"insert at %0d%% fill under two keys in three cycles: %0d inserts, ",
+                  "mean %0d cycles, worst %0d cycles (doorbell to completion read), ",
+                  "backlog worst %0d"},
+                 FILL_PERCENT, latency_count,
+                 (latency_count == 0) ? 0 : latency_total / latency_count, latency_worst,
+                 backlog_worst));
+endtask
+
+// =============================================================================
+// credit_window
+// =============================================================================
+// most cycles without an accepted key in any window of a given length
+// between the first and the last acceptance, with a key offered throughout
+function automatic longint worst_low(const ref longint accepts[$], input int unsigned window);
+  longint first;
+  longint span;
+  int unsigned prefix[$];
+  int unsigned total;
+  longint worst;
+  int idx;
+  if (accepts.size() < 2) return 0;
+  first = accepts[0];
+  span = accepts[accepts.size()-1] - first + 1;
+  if (span < window) return 0;
+  idx = 0;
+  total = 0;
+  prefix.push_back(0);
+  for (longint at = 0; at < span; at++) begin
+    if (idx < accepts.size() && accepts[idx] == first + at) begin
+      total++;
+      idx++;
+    end
+    prefix.push_back(total);
+  end
+  worst = 0;
+  for (longint at = 0; at + window <= span; at++) begin
+    longint low;
+    low = window - (prefix[at+window] - prefix[at]);
+    if (low > worst) worst = low;
+  end
+  return worst;
+endfunction
+
+// With RESERVE 0 or above 3 and a key offered in every cycle, the counter
+// credit holds ready low for at most W / 4 + 40 cycles in any W cycles.
+task automatic test_credit_window();
+  int unsigned count;
+  int unsigned reserve_list[2];
+  rule_t hot;
+  inv_cmd_rec rec;
+  int unsigned windows[5];
+  longint total_packets;
+  longint total_bytes;
+  longint cleared_packets;
+  longint cleared_bytes;
+  longint read_worst;
+  bit keys_done;
+  if (!$value$plusargs("keys=%d", count)) count = 30000;
+  start_up();
+  setup_profiles();
+  u_host.reg_write(REG_AGE_TICK, AGE_TICK_MIN);
+  u_host.reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_CPL);
+  cleared_packets = 0;
+  cleared_bytes = 0;
+  hot.key = random_key();
+  hot.rule_id = alloc_rule();
+  exact_cmd(CMD_EXACT_INSERT, 0, hot.key, hot.rule_id, 1000, random_action(), 0, rec);
+  u_host.wait_done(rec, 5000);
+  check(rec.status == ST_OK, $sformatf("hot rule insert: %s", rec.status.name()));
+  reserve_list = '{0, 6};
+  windows = '{16, 64, 256, 1024, 4096};
+  total_packets = 0;
+  total_bytes = 0;
+  foreach (reserve_list[run]) begin
+    longint accepts[$];
+    int unsigned reserve;
+    reserve = reserve_list[run];
+    watch_reserve(reserve);
+    for (int idx = 0; idx < int'(count); idx++) begin
+      int unsigned length;
+      length = rng.below(1 << LEN_W);
+      total_bytes += length;
+      offer_key(hot.key, length);
+    end
+    total_packets += count;
+    u_keys.offer_always();
+    // STATS_READ keeps its bound at any key rate, as it needs no keyless
+    // cycle
+    keys_done = 1'b0;
+    read_worst = 0;
+    fork
+      begin
+        while (!u_keys.idle()) @(posedge clk);
+        keys_done = 1'b1;
+      end
+      begin
+        while (!keys_done) begin
+          longint latency;
+          timed_stats_read(hot.rule_id, 1'b1, rec, latency);
+          cleared_packets += rec.data0;
+          cleared_bytes += rec.data1;
+          if (latency > read_worst) read_worst = latency;
+          repeat (rng.below(300)) @(posedge clk);
+        end
+      end
+    join
+    note($sformatf("RESERVE %0d: STATS_READ with a key offered every cycle, worst %0d cycles",
+                   reserve, read_worst));
+    foreach (u_keys.accepted[idx]) accepts.push_back(u_keys.accepted[idx].accept_cycle);
+    check(accepts.size() == count, $sformatf("%0d of %0d keys accepted", accepts.size(), count));
+    foreach (windows[item]) begin
+      longint low;
+      longint allowed;
+      low = worst_low(accepts, windows[item]);
+      // reserved cycles come on top of the credit
+      allowed = windows[item] / 4 + 40;
+      if (reserve != 0) allowed += (windows[item] + reserve - 1) / reserve;
+      check(low <= allowed, $sformatf(
+            "RESERVE %0d: key_ready low in %0d of %0d cycles with a key offered, %0d allowed",
+            reserve, low, windows[item], allowed));
+      note($sformatf("RESERVE %0d: key_ready low in at most %0d of any %0d cycles", reserve, low,
+                     windows[item]));
+    end
+    if (accepts.size() > 1) begin
+      note($sformatf("RESERVE %0d: %0d keys accepted in %0d cycles", reserve, accepts.size(),
+                     accepts[accepts.size()-1] - accepts[0] + 1));
+    end
+    settle();
+  end
+  watch_reserve(3);
+  stats_read(hot.rule_id, 1'b0, rec);
+  check(rec.status == ST_OK && cleared_packets + rec.data0 == total_packets &&
+            cleared_bytes + rec.data1 == total_bytes, $sformatf(
+        "hot rule read %0d + %0d packets %0d + %0d bytes, %0d and %0d sent", cleared_packets,
+        rec.data0, cleared_bytes, rec.data1, total_packets, total_bytes));
+endtask
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 // Each test runs in a process of its own, which keeps every compiled
@@ -790,7 +1810,9 @@ bit test_finished = 1'b0;
 
 function automatic bit test_exists(string name);
   case (name)
-    "smoke", "worked_example", "reserve_updates", "lane_toggle", "table_fill", "random":
+    "smoke", "worked_example", "reserve_updates", "lane_toggle", "table_fill", "random",
+        "counters_directed", "reserved_action", "evt_overflow", "accept_rate", "insert_load",
+        "credit_window":
     return 1'b1;
     default: return 1'b0;
   endcase
@@ -840,6 +1862,54 @@ initial begin
   wait (start_test);
   if (test_name == "random") begin
     test_random();
+    test_finished = 1'b1;
+  end
+end
+
+initial begin
+  wait (start_test);
+  if (test_name == "counters_directed") begin
+    test_counters_directed();
+    test_finished = 1'b1;
+  end
+end
+
+initial begin
+  wait (start_test);
+  if (test_name == "reserved_action") begin
+    test_reserved_action();
+    test_finished = 1'b1;
+  end
+end
+
+initial begin
+  wait (start_test);
+  if (test_name == "evt_overflow") begin
+    test_evt_overflow();
+    test_finished = 1'b1;
+  end
+end
+
+initial begin
+  wait (start_test);
+  if (test_name == "accept_rate") begin
+    test_accept_rate();
+    test_finished = 1'b1;
+  end
+end
+
+initial begin
+  wait (start_test);
+  if (test_name == "insert_load") begin
+    test_insert_load();
+    test_finished = 1'b1;
+  end
+end
+
+initial begin
+  wait (start_test);
+  if (test_name == "credit_window") begin
+    test_credit_window();
     test_finished = 1'b1;
   end
 end
