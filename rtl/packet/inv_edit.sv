@@ -36,6 +36,7 @@ module inv_edit
     output logic                        fop_valid_o,
     output inv_fop_t                    fop_o,
     input  logic                        fop_full_i,
+    output logic                        shed_o,
     output inv_port_cnt_t               cnt_o
 );
 
@@ -114,6 +115,7 @@ module inv_edit
       .fop_valid_o     (fop_valid_o),
       .fop_o           (fop_o),
       .fop_full_i      (fop_full_i),
+      .shed_o          (shed_o),
       .cnt_o           (cnt_o)
   );
 

@@ -45,6 +45,7 @@ module inv_edit_disp
     output logic                            fop_valid_o,
     output inv_fop_t                        fop_o,
     input  logic                            fop_full_i,
+    output logic                            shed_o,
     output inv_port_cnt_t                   cnt_o
 );
 
@@ -119,6 +120,7 @@ module inv_edit_disp
   logic                            cut_through;
   logic                            in_drop;
   logic                            push_op;
+  logic                            owed_high;
   logic                            fop_room;
   logic                            late;
   logic                            classify;
@@ -141,7 +143,7 @@ module inv_edit_disp
   assign cut_through = end_valid_i;
   assign in_drop     = cut_through && end_i.drop;
   assign push_op     = head.hit && (head.action.vlan_op == VLAN_PUSH);
-  assign fop_room    = !fop_queue_full;
+  assign fop_room    = !fop_queue_full && !owed_high;
   assign late        = !seq_match || !fop_room || !(push_op ? room_push_i : room_plain_i);
   assign classify    = due_i && !in_drop && !late;
   assign ip_ok       = start_info_i.ipv4 && !head.key.flags.header_malformed;
@@ -220,21 +222,45 @@ module inv_edit_disp
   // ===========================================================================
   // Results and frame ops
   // ===========================================================================
-  // One op enters the queue per cycle. The last-beat op of a
-  // store-and-forward frame keeps one queue slot reserved while the frame is
-  // open, so stale discards leave it free.
-  logic due_pop;
-  logic due_fop;
-  logic resolve_fop;
-  logic discard;
+  // A result leaves the FIFO when its frame is due or once it is stale, so
+  // the FIFO drains as fast as results come whatever the op queue does.
+  // Every result still owes exactly one op, because the lookup retires its
+  // keys by ops. A result whose frame is not classified owes a discard op,
+  // which is only counted here and sent in a cycle when the queue has a
+  // free slot. One op enters the queue per cycle, and the last-beat op of an
+  // open store-and-forward frame keeps one slot reserved.
+  logic              due_pop;
+  logic              stale_pop;
+  logic              due_fop;
+  logic              resolve_fop;
+  logic              owed_up;
+  logic              owed_send;
+  logic [OWED_W-1:0] owed_q;
 
-  assign due_pop = due_i && seq_match && (classify || (in_drop && fop_room));
-  assign due_fop = due_pop && cut_through;
+  assign due_pop = due_i && seq_match;
+  assign stale_pop = !due_pop && stale;
+  assign res_pop = due_pop || stale_pop;
+  assign due_fop = due_i && classify && cut_through;
   assign resolve_fop = resolve && sf_classified_q;
-  assign discard     = !due_pop && !resolve_fop && stale
+  assign owed_up = (due_pop && !classify) || stale_pop;
+  assign owed_send   = (owed_q != '0) && !(due_i && classify) && !resolve_fop
                     && (32'(fop_count) + 32'(sf_open_q) < FOP_DEPTH);
-  assign res_pop = due_pop || discard;
-  assign fop_push = due_fop || resolve_fop || discard;
+  assign fop_push = due_fop || resolve_fop || owed_send;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+    end else begin
+      owed_q <= owed_q + OWED_W'(owed_up) - OWED_W'(owed_send);
+    end
+  end
+
+  // Past the limit, frames are dropped as late so that the owed ops get the
+  // queue slots. The key arbiter also stops issuing this port's keys, so
+  // only the results already in flight add to the count, whatever rate the
+  // statistics unit takes ops at.
+  assign owed_high = (32'(owed_q) >= OWED_LIMIT);
+  assign shed_o    = owed_high;
 
   always_comb begin
     fop_word = '0;
@@ -242,7 +268,7 @@ module inv_edit_disp
       fop_word.kind    = end_i.drop ? FOP_DISCARD : (sf_hit_q ? FOP_HIT : FOP_MISS);
       fop_word.rule_id = end_i.drop ? '0 : sf_rule_q;
       fop_word.bytes   = end_i.drop ? '0 : end_i.bytes;
-    end else if (due_fop && !in_drop) begin
+    end else if (due_fop) begin
       fop_word.kind    = head.hit ? FOP_HIT : FOP_MISS;
       fop_word.rule_id = rule_id;
       fop_word.bytes   = end_i.bytes;
@@ -374,26 +400,48 @@ module inv_edit_disp
   `INV_ASSERT_NEVER(fop_overrun, fop_push && fop_queue_full)
   `INV_ASSERT_NEVER(due_while_open, due_i && sf_open_q)
   `INV_ASSERT_NEVER(two_fop_sources, due_fop && resolve_fop)
+  `INV_ASSERT_NEVER(owed_wrap, owed_up && !owed_send && (owed_q == '1))
+  `INV_ASSERT(owed_bounded, 32'(owed_q) <= OWED_BOUND)
+  `INV_ASSERT_NEVER(stale_after_due, due_pop && stale)
 
 `ifndef SYNTHESIS
-  logic [SEQ_W-1:0] last_res_seq_q;
-  logic             last_res_valid_q;
+  // Sequence numbers wrap, so results are compared only when they are close
+  // in time. A shed port can skip any number of frames between two results.
+  localparam int unsigned RECENT = 64;
+
+  logic        [SEQ_W-1:0] last_res_seq_q;
+  logic                    last_res_valid_q;
+  int unsigned             since_res_q;
+  logic        [SEQ_W-1:0] res_ahead;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_res_seq_q   <= '0;
       last_res_valid_q <= 1'b0;
+      since_res_q      <= 0;
     end else if (res_valid_i) begin
       last_res_seq_q   <= res_i.seq;
       last_res_valid_q <= 1'b1;
+      since_res_q      <= 0;
+    end else if (since_res_q < RECENT) begin
+      since_res_q <= since_res_q + 1;
     end
   end
 
-  `INV_ASSERT(results_in_order, res_valid_i && last_res_valid_q |-> seq_older(last_res_seq_q,
-                                                                              res_i.seq))
+  assign res_ahead = res_i.seq - expect_q;
+
+  `INV_ASSERT(results_in_order,
+              res_valid_i && last_res_valid_q && (since_res_q < RECENT) |-> seq_older(
+              last_res_seq_q, res_i.seq))
+  // stale detection needs every result within half the sequence space of
+  // the next frame due
+  `INV_ASSERT(
+      result_near_head,
+      res_valid_i && expect_valid_q |-> (res_ahead < SEQ_W'(RECENT)) || (res_ahead >= SEQ_W'(2 ** SEQ_W - RECENT)))
 `endif
   `INV_ASSERT_KNOWN(fop_valid_known, fop_valid_o)
   `INV_COVER(result_backlog, res_count >= 4)
-  `INV_COVER(stale_discard, discard)
+  `INV_COVER(stale_discard, stale_pop)
+  `INV_COVER(owed_limit, owed_high && due_i)
 
 endmodule

@@ -262,6 +262,8 @@ module inv_edit_line
   // ===========================================================================
   // Assertions
   // ===========================================================================
+  `INV_ASSERT_INIT(line_holds_delay, LINE_DEPTH >= HEAD_DELAY + 1)
+  `INV_ASSERT_INIT(stamp_holds_delay, HEAD_DELAY < (1 << (STAMP_W - 1)))
   `INV_ASSERT_NEVER(line_overrun,
                     beat_valid_i && ((wr_ptr_q - rd_ptr_q) == (LINE_PTR_W + 1)'(LINE_DEPTH)))
   `INV_ASSERT_NEVER(start_overrun, start_push && start_full)

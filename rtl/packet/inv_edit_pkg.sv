@@ -28,6 +28,12 @@ package inv_edit_pkg;
   localparam int unsigned SF_RESERVE = (MAX_FRAME_BYTES + 4 + KEEP_W - 1) / KEEP_W;
   localparam int unsigned RESULT_DEPTH = 32;
   localparam int unsigned FOP_DEPTH = 4;
+  // Discard ops owed to the op queue, the count from which frames are
+  // dropped as late and keys are shed, and the most the count can reach
+  // with the results of the keys still in the lookup.
+  localparam int unsigned OWED_W = 7;
+  localparam int unsigned OWED_LIMIT = 8;
+  localparam int unsigned OWED_BOUND = OWED_LIMIT + RESULT_DEADLINE + RESULT_DEPTH;
   localparam int unsigned ELASTIC_DEPTH = 7;
   localparam int unsigned FRAME_DEPTH = 8;
   localparam int unsigned RECORD_DEPTH = 4;

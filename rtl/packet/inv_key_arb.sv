@@ -9,13 +9,17 @@ module inv_key_arb (
     input  logic                                           rst_ni,
     input  logic                  [inv_pkg::NUM_PORTS-1:0] key_valid_i,
     input  inv_pkg::inv_key_req_t [inv_pkg::NUM_PORTS-1:0] key_i,
+    input  logic                  [inv_pkg::NUM_PORTS-1:0] shed_i,
     output logic                                           key_valid_o,
     output inv_pkg::inv_key_req_t                          key_o
 );
 
   import inv_pkg::*;
 
-  localparam int unsigned QUEUE_DEPTH = 4;
+  // One waiting key per port covers two ports within line rate. A deeper
+  // queue only holds keys past the result deadline under overload, so their
+  // frames would be late anyway and the keys behind them too.
+  localparam int unsigned QUEUE_DEPTH = 1;
   localparam int unsigned KEY_REQ_W = $bits(inv_key_req_t);
   localparam int unsigned PORT_W = clog2_min1(NUM_PORTS);
   localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 3) + 1;
@@ -34,6 +38,21 @@ module inv_key_arb (
   inv_key_req_t [NUM_PORTS-1:0] candidate;
   logic         [NUM_PORTS-1:0] grant;
   logic         [NUM_PORTS-1:0] discard;
+  logic         [NUM_PORTS-1:0] shed_q;
+  logic         [NUM_PORTS-1:0] offered;
+
+  // A port whose editor owes too many ops has its new keys discarded, so
+  // its frames go late without adding results. The flop only eases timing
+  // between the two units.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shed_q <= '0;
+    end else begin
+      shed_q <= shed_i;
+    end
+  end
+
+  assign offered = key_valid_i & ~shed_q;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_queue
     logic [KEY_REQ_W-1:0] head_bits;
@@ -55,16 +74,17 @@ module inv_key_arb (
     );
 
     assign queue_head[port] = inv_key_req_t'(head_bits);
-    assign request[port] = queue_valid[port] || key_valid_i[port];
+    assign request[port] = queue_valid[port] || offered[port];
     assign candidate[port] = queue_valid[port] ? queue_head[port] : key_i[port];
     assign queue_pop[port] = grant[port] && queue_valid[port];
-    assign discard[port] = key_valid_i[port] && queue_full[port];
-    assign queue_push[port] = key_valid_i[port] && !queue_full[port]
+    assign discard[port] = key_valid_i[port] && (queue_full[port] || shed_q[port]);
+    assign queue_push[port] = offered[port] && !queue_full[port]
                            && !(grant[port] && !queue_valid[port]);
 
     `INV_ASSERT(count_bound, 32'(count) <= QUEUE_DEPTH)
     `INV_COVER(key_discarded, discard[port])
     `INV_COVER(key_bypassed, grant[port] && !queue_valid[port])
+    `INV_COVER(key_shed, key_valid_i[port] && shed_q[port])
   end
 
   // ===========================================================================

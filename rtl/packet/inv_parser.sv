@@ -143,11 +143,18 @@ module inv_parser #(
     end
   end
 
+  // l4_size is called from procedural code so that coverage counts its arms
+  logic [OFFSET_W-1:0] probe_l4_size;
+
+  always_comb begin
+    probe_l4_size = l4_size(probe_proto);
+  end
+
   assign probe_ip_end = probe_l3 + OFFSET_W'({probe_ver_ihl[3:0], 2'b00});
-  assign probe_l4_end = probe_ip_end + l4_size(probe_proto);
+  assign probe_l4_end = probe_ip_end + probe_l4_size;
   assign probe_header_ok = (probe_type == TYPE_IPV4) && (probe_ver_ihl[7:4] == IP_V4)
                         && (probe_ver_ihl[3:0] >= 4'(IHL_MIN));
-  assign probe_l4_wanted = (probe_frag == '0) && (l4_size(probe_proto) != '0);
+  assign probe_l4_wanted = (probe_frag == '0) && (probe_l4_size != '0);
   assign probe_tail_o    = probe_header_ok
                         && ((32'(probe_ip_end) > BEAT_BYTES)
                          || (probe_l4_wanted && (32'(probe_l4_end) > BEAT_BYTES)));
@@ -256,6 +263,11 @@ module inv_parser #(
   logic                more_frags;
   logic [         7:0] ip_proto;
   logic [        31:0] l4_word;
+  logic [OFFSET_W-1:0] l4_bytes;
+
+  always_comb begin
+    l4_bytes = l4_size(ip_proto);
+  end
 
   assign ip_version  = s1_l3_q[IP_VER_IHL_AT][7:4];
   assign ip_ihl      = s1_l3_q[IP_VER_IHL_AT][3:0];
@@ -263,7 +275,7 @@ module inv_parser #(
   assign more_frags  = s1_l3_q[IP_FRAG_AT][5];
   assign frag_offset = {s1_l3_q[IP_FRAG_AT][4:0], s1_l3_q[IP_FRAG_AT+1]};
   assign ip_proto    = s1_l3_q[IP_PROTO_AT];
-  assign l4_end      = ip_end + l4_size(ip_proto);
+  assign l4_end      = ip_end + l4_bytes;
 
   always_comb begin
     l4_word = '0;

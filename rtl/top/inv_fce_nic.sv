@@ -237,6 +237,7 @@ module inv_fce_nic
 
   logic                          key_valid;
   inv_key_req_t                  key;
+  logic          [NUM_PORTS-1:0] shed;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_ingress
     inv_ingress #(
@@ -263,6 +264,7 @@ module inv_fce_nic
     .rst_ni      (rst_n),
     .key_valid_i (port_key_valid),
     .key_i       (port_key),
+    .shed_i      (shed),
     .key_valid_o (key_valid),
     .key_o       (key)
   );
@@ -351,6 +353,7 @@ module inv_fce_nic
       .fop_valid_o      (fop_valid[port]),
       .fop_o            (fop[port]),
       .fop_full_i       (fop_full[port]),
+      .shed_o           (shed[port]),
       .cnt_o            (edit_cnt[port])
     );
   end

@@ -201,6 +201,7 @@ module tb_edit;
     bit                              may_late;
     bit                              may_full;
     bit                              measure;
+    bit                              held;
     // model
     bit                              forward;
     bytes_t                          expect_out;
@@ -572,6 +573,7 @@ module tb_edit;
   logic                        fop_valid;
   inv_fop_t                    fop;
   logic                        fop_full;
+  logic                        shed;
   inv_port_cnt_t               cnt;
 
   always #1 clk = ~clk;
@@ -602,6 +604,7 @@ module tb_edit;
       .fop_valid_o     (fop_valid),
       .fop_o           (fop),
       .fop_full_i      (fop_full),
+      .shed_o          (shed),
       .cnt_o           (cnt)
   );
 
@@ -633,6 +636,9 @@ module tb_edit;
   Frame beat_frame[int];
   int beat_index[int];
   Frame res_frame[int];
+  bit shed_seen[int];
+  int shed_results;
+  bit pace_beats;
   int last_res_cycle;
   int last_beat_cycle;
   int next_id;
@@ -646,7 +652,7 @@ module tb_edit;
 
   // place a frame's beats and result; returns the first free cycle after it
   function automatic void place(Frame frame, int t0, int gap_percent, res_mode_e mode, int res_low,
-                                int res_high, int gap_max = 6);
+                                int res_high, int gap_max = 6, int last_at = 0);
     int beats;
     int cycle;
     int wanted;
@@ -657,6 +663,17 @@ module tb_edit;
     beats    = (frame.data.size() + KEEP_W - 1) / KEEP_W;
     cycle    = t0;
     for (int index = 0; index < beats; index++) begin
+      if ((last_at > 0) && (index > 0) && (index == beats - 1)) begin
+        cycle = t0 + last_at;
+      end
+      if (pace_beats && (index > 0)) begin
+        int bytes;
+        int latest;
+        bytes  = (KEEP_W * (index + 1) < frame.data.size()) ? KEEP_W * (index + 1)
+                                                            : frame.data.size();
+        latest = t0 + int'($ceil(real'(bytes - KEEP_W) * 0.036));
+        cycle  = (latest > cycle) ? (chance(70) ? latest : range(cycle, latest)) : cycle;
+      end
       if (beat_frame.exists(cycle)) begin
         $fatal(1, "two beats placed in cycle %0d", cycle);
       end
@@ -747,7 +764,14 @@ module tb_edit;
       beat.seq <= frame.seq;
       beat.drop <= (((index + 1) * KEEP_W >= length) && frame.drop_mark) ? DROP_MAC_ERR : DROP_NONE;
     end
-    if (rst_n && res_frame.exists(cyc)) begin
+    // The key arbiter stops taking the port's keys one cycle after shed_o
+    // rises, and a key issued in cycle t brings its result in t + 21.
+    if (rst_n && res_frame.exists(cyc) && shed_seen.exists(cyc - int'(LOOKUP_LATENCY) - 2)) begin
+      frame = res_frame[cyc];
+      frame.has_result = 0;
+      shed_results++;
+      check(frame.may_late, {"result shed for a frame that must be classified: ", describe(frame)});
+    end else if (rst_n && res_frame.exists(cyc)) begin
       frame = res_frame[cyc];
       res_valid   <= 1'b1;
       res.src     <= PORT;
@@ -760,9 +784,39 @@ module tb_edit;
       res.key     <= frame.key;
     end
     tx_ready <= ((cyc < stall_from) || (cyc >= stall_to)) && chance(sink_percent);
-    fop_full <= chance(
-        fop_full_percent
-    ) || ((fop_window_period != 0) && ((cyc % fop_window_period) < fop_window_length));
+    if (lane_model) begin
+      fop_full <= (lane_ops.size() == LANE_DEPTH);
+    end else begin
+      fop_full <= chance(
+          fop_full_percent
+      ) || ((fop_window_period != 0) && ((cyc % fop_window_period) < fop_window_length));
+    end
+  end
+
+  // Statistics lane of the port, as its op FIFO is specified: four entries,
+  // a hit leaves in every other cycle and any other op at once.
+  localparam int LANE_DEPTH = 4;
+  bit                 lane_model;
+  bit                 lane_phase;
+  inv_fop_e           lane_ops          [$];
+  int                 lane_full_cycles;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lane_ops.delete();
+      lane_phase <= 1'b0;
+    end else if (lane_model) begin
+      lane_phase <= !lane_phase;
+      if (lane_ops.size() == LANE_DEPTH) begin
+        lane_full_cycles++;
+      end
+      if ((lane_ops.size() != 0) && ((lane_ops[0] != FOP_HIT) || lane_phase)) begin
+        void'(lane_ops.pop_front());
+      end
+      if (fop_valid) begin
+        lane_ops.push_back(fop.kind);
+      end
+    end
   end
 
   // ===========================================================================
@@ -843,6 +897,10 @@ module tb_edit;
           tx_frames.push_back(tx_current);
           tx_open = 0;
         end
+      end
+
+      if (shed) begin
+        shed_seen[cyc] = 1;
       end
 
       // frame ops
@@ -933,6 +991,7 @@ module tb_edit;
   endfunction
 
   int latencies[$];
+  int held_latencies[$];
   int dump;
 
   task automatic score();
@@ -948,35 +1007,68 @@ module tb_edit;
     int   want_full;
     Frame frame;
 
-    // completions, one per result in sequence order
-    fop_index = 0;
-    foreach (frames[index]) begin
-      frame = frames[index];
-      frame.classified = 0;
-      if (!frame.has_result) begin
-        continue;
+    // Completions. Hit and miss ops come in sequence order, and every other
+    // result owes exactly one discard op, sent whenever the op queue has room.
+    // A frame that may be late is classified when the next op is its own. A
+    // missed frame is told apart by its exception record, which carries the
+    // sequence number.
+    begin
+      inv_fop_t kept[$];
+      int       discards;
+      int       results;
+      int       classified;
+      int       record_at;
+      bit       eligible;
+      bit       is_own;
+      discards = 0;
+      foreach (fops[index]) begin
+        if (fops[index].kind == FOP_DISCARD) begin
+          discards++;
+        end else begin
+          kept.push_back(fops[index]);
+        end
       end
-      if (fop_index >= fops.size()) begin
-        check(0, {"no frame op for ", describe(frame)});
-        continue;
+      fop_index  = 0;
+      results    = 0;
+      classified = 0;
+      record_at  = 0;
+      foreach (frames[index]) begin
+        frame = frames[index];
+        frame.classified = 0;
+        if (!frame.has_result) begin
+          continue;
+        end
+        results++;
+        eligible = !frame.drop_mark && frame.on_time;
+        is_own = (fop_index < kept.size())
+               && (kept[fop_index].kind == (frame.hit ? FOP_HIT : FOP_MISS))
+               && (kept[fop_index].rule_id == frame.rule_id)
+               && (32'(kept[fop_index].bytes) == frame.data.size());
+        if (eligible && frame.may_late && !frame.hit) begin
+          is_own = is_own && (record_at < records.size())
+                 && (records[record_at].hdr.seq == frame.seq) && !records[record_at].hdr.hit;
+        end
+        if (eligible && !frame.may_late) begin
+          check(is_own, {"no matching hit or miss op for ", describe(frame)});
+          frame.classified = 1;
+        end else if (eligible) begin
+          frame.classified = is_own;
+        end
+        if (frame.classified) begin
+          classified++;
+          if (fop_index < kept.size()) begin
+            fop_index++;
+          end
+          model(frame);
+          record_at += frame.record;
+        end
       end
-      if (fops[fop_index].kind == FOP_DISCARD) begin
-        check(frame.drop_mark || !frame.on_time || frame.may_late, {
-              "frame op DISCARD for a frame that must be classified: ", describe(frame)});
-      end else begin
-        frame.classified = 1;
-        check(!frame.drop_mark && frame.on_time, {
-              "classified a dropped or late frame: ", describe(frame)});
-        check(fops[fop_index].kind == (frame.hit ? FOP_HIT : FOP_MISS), {
-              "frame op kind of ", describe(frame)});
-        check(fops[fop_index].rule_id == frame.rule_id, {"frame op rule of ", describe(frame)});
-        check(32'(fops[fop_index].bytes) == frame.data.size(), {
-              "frame op bytes of ", describe(frame)});
-      end
-      fop_index++;
+      check(fop_index == kept.size(), $sformatf(
+            "%0d hit and miss ops, %0d matched to classified frames", kept.size(), fop_index));
+      check(discards == results - classified, $sformatf(
+            "%0d discard ops for %0d results and %0d classified frames", discards, results,
+            classified));
     end
-    check(fop_index == fops.size(), $sformatf(
-          "%0d frame ops for %0d results", fops.size(), fop_index));
 
     // tx frames in order, output-full drops only where allowed
     tx_index  = 0;
@@ -1009,6 +1101,10 @@ module tb_edit;
         end
         if (frame.measure) begin
           latencies.push_back(
+              tx_frames[tx_index].first_cycle - (frame.t0 - int'(INGRESS_BEAT_LAT)));
+        end
+        if (frame.held) begin
+          held_latencies.push_back(
               tx_frames[tx_index].first_cycle - (frame.t0 - int'(INGRESS_BEAT_LAT)));
         end
         tx_index++;
@@ -1135,6 +1231,38 @@ module tb_edit;
 
   task automatic test_line_rate();
     line_rate_traffic(600, 60, 1400, 0, 0, 0, 0, 1);
+    wait_idle(500);
+  endtask
+
+  // beats paced by the wire as the rx timing allows, most at their latest
+  // cycle, results up to the deadline: nothing late, one latency
+  task automatic test_paced();
+    pace_beats = 1;
+    line_rate_traffic(800, 60, 700, 0, 3, 0, 0, 1);
+    wait_idle(500);
+    check(totals.drop_late == 0, $sformatf("%0d late drops of paced frames", totals.drop_late));
+  endtask
+
+  // Three-beat frames whose last beat comes W_CT = 29 cycles after the first
+  // are cut through, at the one latency. One cycle later they are held
+  // until their last beat, so they leave later.
+  localparam int CT_WINDOW = 29;
+
+  task automatic test_ct_window();
+    Frame frame;
+    int   t0;
+    t0 = cyc + 40;
+    for (int index = 0; index < 60; index++) begin
+      do begin
+        frame = new_frame(range(129, 192), 1);
+      end while (frame.data.size() <= 2 * KEEP_W);
+      frame.action.kind = ACT_FORWARD;
+      place(frame, t0, 0, RES_ON_TIME, 16, DEADLINE, 6, CT_WINDOW + (index % 2));
+      frame.measure = (index % 2 == 0);
+      frame.held    = (index % 2 == 1);
+      t0 = frame.last_cycle + range(1, 8);
+      line_time = real'(t0);
+    end
     wait_idle(500);
   endtask
 
@@ -1483,6 +1611,93 @@ module tb_edit;
     wait_idle(500);
   endtask
 
+  // One-beat frames on every cycle that all take one pushing action, with
+  // the sink stalled at random. The ops go first to the statistics lane and
+  // then to an op input held full for 300 cycles of every 600. Every frame
+  // must be classified or dropped whole as late or output-full, no queue may
+  // overflow, and traffic within line rate afterwards must pass untouched.
+  // Each frame gets its own rule ID so that the scoreboard can tell whose op
+  // it sees.
+  task automatic overload_frames(int count, inv_action_t action, int miss_from, int miss_to);
+    Frame frame;
+    int   t0;
+    t0 = (last_beat_cycle > cyc) ? last_beat_cycle + 1 : cyc + 1;
+    for (int index = 0; index < count; index++) begin
+      frame = new_frame(chance(85) ? 60 : range(65, 128), 1);
+      // a stretch of misses raises a record for nearly every frame
+      case (((index >= miss_from) && (index < miss_to)) ? 0 : below(20))
+        0: begin
+          frame.hit     = 0;
+          frame.rule_id = '0;
+          frame.action  = '0;
+        end
+        1: begin
+          frame.rule_id     = RULE_ID_W'(next_id);
+          frame.action      = action;
+          frame.action.kind = ACT_TO_HOST;
+        end
+        default: begin
+          frame.rule_id = RULE_ID_W'(next_id);
+          frame.action  = action;
+        end
+      endcase
+      frame.drop_mark = (frame.data.size() > KEEP_W) && chance(10);
+      frame.may_late  = 1;
+      frame.may_full  = 1;
+      place(frame, t0, 0, RES_ON_TIME, DEADLINE, DEADLINE);
+      t0 = frame.last_cycle + 1;
+    end
+    while (cyc < last_beat_cycle + 100) begin
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic test_fop_overload();
+    inv_action_t action;
+    totals_t     earlier;
+    action         = random_action();
+    action.kind    = ACT_FORWARD;
+    action.vlan_op = VLAN_PUSH;
+    line_rate_traffic(20, 60, 200, 0, 0, 0, 0, 0);
+    lane_model   = 1;
+    sink_percent = 40;
+    stall_from   = last_beat_cycle + 1500;
+    stall_to     = last_beat_cycle + 2500;
+    overload_frames(4000, action, 2000, 2300);
+    check(totals.drop_late > 100, $sformatf("only %0d late drops against the lane", totals.drop_late));
+    check(totals.hit > 1000, $sformatf("only %0d hits against the lane", totals.hit));
+    check(lane_full_cycles > 1000, $sformatf(
+          "op FIFO full in only %0d cycles", lane_full_cycles));
+    check(totals.drop_output_full > 20, $sformatf(
+          "only %0d output-full drops under overload", totals.drop_output_full));
+    $display("against the lane: %0d hits, %0d late, %0d output-full, op FIFO full in %0d cycles",
+             totals.hit, totals.drop_late, totals.drop_output_full, lane_full_cycles);
+
+    earlier           = totals;
+    lane_model        = 0;
+    fop_window_period = 600;
+    fop_window_length = 300;
+    overload_frames(3000, action, 0, 0);
+    while (cyc < last_beat_cycle + 1500) begin
+      @(negedge clk);
+    end
+    fop_window_period = 0;
+    check(totals.drop_late - earlier.drop_late > 1000, $sformatf(
+          "only %0d late drops with the op input held full", totals.drop_late - earlier.drop_late));
+    check(totals.hit - earlier.hit > 100, $sformatf(
+          "only %0d hits with the op input held full", totals.hit - earlier.hit));
+    check(shed_results > 0, "no key shed with the op input held full");
+    $display("op input held full: %0d hits, %0d late, %0d output-full, %0d results shed",
+             totals.hit - earlier.hit, totals.drop_late - earlier.drop_late,
+             totals.drop_output_full - earlier.drop_output_full, shed_results);
+
+    // within line rate again: nothing may be late or output-full
+    sink_percent = 100;
+    line_time    = real'(cyc + 40);
+    line_rate_traffic(300, 60, 400, 0, 5, 0, 0, 1);
+    wait_idle(800);
+  endtask
+
   task automatic test_random();
     sink_percent     = 35;
     fop_full_percent = 10;
@@ -1512,6 +1727,10 @@ module tb_edit;
     fop_full_percent  = 0;
     fop_window_period = 0;
     fop_window_length = 0;
+    lane_model        = 0;
+    pace_beats        = 0;
+    shed_results      = 0;
+    lane_full_cycles  = 0;
     cfg_miss_to_queue = 1'b1;
     cfg_miss_queue    = 8'h5A;
     last_res_cycle    = 0;
@@ -1529,6 +1748,8 @@ module tb_edit;
 
     case (test_name)
       "line_rate":     test_line_rate();
+      "paced":         test_paced();
+      "ct_window":     test_ct_window();
       "store_forward": test_store_forward();
       "late":          test_late();
       "output_full":   test_output_full();
@@ -1537,6 +1758,7 @@ module tb_edit;
       "action_ttl":    test_action_ttl();
       "push_burst":    test_push_burst();
       "fop_full":      test_fop_full();
+      "fop_overload":  test_fop_overload();
       "checksum":      test_checksum();
       "scapy":         test_scapy();
       "reset_mid":     test_reset_mid();
@@ -1564,8 +1786,17 @@ module tb_edit;
       $display("latency first rx beat to first tx beat: %0d cycles over %0d cut-through frames",
                high, latencies.size());
     end
-    if (test_name == "line_rate") begin
+    if ((test_name == "line_rate") || (test_name == "paced")) begin
       check(latencies.size() > 100, "too few latency samples");
+    end
+    if (test_name == "ct_window") begin
+      check((latencies.size() == 30) && (held_latencies.size() == 30), $sformatf(
+            "%0d cut-through and %0d held frames measured", latencies.size(), held_latencies.size()));
+      foreach (held_latencies[index]) begin
+        check((latencies.size() != 0) && (held_latencies[index] > latencies[0]), $sformatf(
+              "frame with its last beat %0d cycles after the first left after %0d cycles",
+              CT_WINDOW + 1, held_latencies[index]));
+      end
     end
 
     if (errors == 0) begin

@@ -15,9 +15,21 @@ module tb_ingress;
   localparam int unsigned BEAT_BYTES = BEAT_W / 8;
   localparam int unsigned LEN_LIMIT = MAX_FRAME_BYTES + BEAT_BYTES;
 
-  // bounds written from the unit timing of the package
-  localparam int unsigned KEY_LAT_FIRST = INGRESS_KEY_LAT;
-  localparam int unsigned KEY_LAT_SECOND = INGRESS_KEY_LAT - 1;
+  // A key leaves at most 5 cycles after its frame's first beat, or 4 after
+  // the second beat when the headers reach into it. Paced by the wire, the
+  // second beat of a frame comes at most 3 cycles after the first, and the
+  // package bound must cover that.
+  localparam int unsigned KEY_LAT_FIRST = 5;
+  localparam int unsigned KEY_LAT_SECOND = 4;
+  localparam int unsigned PACED_SECOND_BEAT = 3;
+  localparam real WIRE_CYCLES_PER_BYTE = 0.036;
+
+  initial begin
+    if (INGRESS_KEY_LAT < PACED_SECOND_BEAT + KEY_LAT_SECOND || INGRESS_KEY_LAT < KEY_LAT_FIRST) begin
+      $display("TEST FAILED");
+      $fatal(1, "INGRESS_KEY_LAT %0d below the paced key bound", INGRESS_KEY_LAT);
+    end
+  end
 
   typedef logic [7:0] frame_t[$];
 
@@ -368,6 +380,28 @@ module tb_ingress;
     return start;
   endfunction
 
+  // one beat of a frame, as push_frame sends it
+  function automatic void push_beat(input frame_t f, input int b);
+    cycle_t item;
+    int     beats;
+    int     bytes;
+    beats      = (f.size() + BEAT_BYTES - 1) / BEAT_BYTES;
+    item       = idle_cycle();
+    item.valid = 1'b1;
+    item.last  = (b == beats - 1);
+    item.user  = 1'b0;
+    bytes      = f.size() - b * BEAT_BYTES;
+    if (bytes > BEAT_BYTES) begin
+      bytes = BEAT_BYTES;
+    end
+    item.keep = '0;
+    for (int i = 0; i < bytes; i++) begin
+      item.keep[i]      = 1'b1;
+      item.data[8*i+:8] = f[b*BEAT_BYTES+i];
+    end
+    stim.push_back(item);
+  endfunction
+
   function automatic void push_reset(input int count);
     for (int i = 0; i < count; i++) begin
       cycle_t item;
@@ -708,6 +742,14 @@ module tb_ingress;
               int'(cycle) - entry.first_cycle,
               bound - entry.first_cycle
               ));
+        if (paced) begin
+          check(int'(cycle) - entry.first_cycle <= int'(INGRESS_KEY_LAT), $sformatf(
+                "paced key of seq %0d at %0d cycles after its first beat, above %0d",
+                entry.req.seq,
+                int'(cycle) - entry.first_cycle,
+                INGRESS_KEY_LAT
+                ));
+        end
         // the length is given once the last beat has left on beat_o
         meta = (entry.last_cycle >= 0 && entry.last_cycle + 2 <= int'(cycle))
              ? META_W'(entry.len) : '0;
@@ -1003,6 +1045,66 @@ module tb_ingress;
     end
   endfunction
 
+  // Beats paced by the wire: each beat at a random cycle up to the latest
+  // one the rx timing allows, most at the latest, and first beats at the
+  // floor of a running wire-time start. Every other frame carries two tags
+  // and IPv4 options, so its headers end in the second beat.
+  bit paced = 1'b0;
+
+  function automatic void seq_paced();
+    real start;
+    paced = 1'b1;
+    start = real'(stim.size());
+    for (int i = 0; i < 800; i++) begin
+      hdr_t   h;
+      frame_t f;
+      int     len;
+      int     beats;
+      int     first;
+      int     prev;
+      int     pick;
+      h = random_hdr();
+      if (i % 2 == 0) begin
+        h             = ip_hdr(($urandom_range(0, 1) == 0) ? 8'd6 : 8'd17);
+        h.tags        = 2'd2;
+        h.ihl         = 4'($urandom_range(10, 15));
+        h.more_frags  = 1'b0;
+        h.frag_offset = '0;
+      end
+      pick = $urandom_range(0, 9);
+      len  = (pick < 3) ? $urandom_range(60, 70)
+           : (pick < 7) ? $urandom_range(92, 160) : $urandom_range(161, 700);
+      f = build_frame(h, len);
+      beats = (len + BEAT_BYTES - 1) / BEAT_BYTES;
+      while (stim.size() < int'($floor(start))) begin
+        push_idle(1);
+      end
+      first = stim.size();
+      prev  = first;
+      push_beat(f, 0);
+      for (int b = 1; b < beats; b++) begin
+        int bytes;
+        int latest;
+        int at;
+        bytes  = (BEAT_BYTES * (b + 1) < len) ? BEAT_BYTES * (b + 1) : len;
+        latest = first + int'($ceil(real'(bytes - BEAT_BYTES) * WIRE_CYCLES_PER_BYTE));
+        if (latest < prev + 1) begin
+          latest = prev + 1;
+        end
+        at = ($urandom_range(0, 2) != 0) ? latest : $urandom_range(prev + 1, latest);
+        while (stim.size() < at) begin
+          push_idle(1);
+        end
+        push_beat(f, b);
+        prev = at;
+      end
+      start += real'(len + 24) * WIRE_CYCLES_PER_BYTE;
+      if ($urandom_range(0, 9) == 0) begin
+        start += real'($urandom_range(1, 20));
+      end
+    end
+  endfunction
+
   function automatic void seq_random(input int frames);
     for (int i = 0; i < frames; i++) begin
       int choice;
@@ -1102,6 +1204,8 @@ module tb_ingress;
       seq_back_to_back();
     end else if (test_name == "gaps") begin
       seq_gaps();
+    end else if (test_name.substr(0, 4) == "paced") begin
+      seq_paced();
     end else if (test_name.substr(0, 5) == "random") begin
       seq_random(3000);
     end else begin

@@ -11,7 +11,7 @@ module tb_key_arb;
   localparam int unsigned WATCHDOG = 400_000;
   localparam int unsigned MAX_ERRORS = 20;
   localparam int unsigned BEAT_BYTES = BEAT_W / 8;
-  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned QUEUE_DEPTH = 1;
 
   // wire time of a frame is (L + 24) x 0.036 cycles, kept as L + 24 bytes
   // against 250 / 9 bytes a cycle
@@ -69,12 +69,14 @@ module tb_key_arb;
       .rst_ni     (rst_n),
       .key_valid_i(port_key_valid),
       .key_i      (port_key),
+      .shed_i     ('0),
       .key_valid_o(line_key_valid),
       .key_o      (line_key)
   );
 
   // direct part: the arbiter driven by the testbench
   logic         [NUM_PORTS-1:0] in_valid = '0;
+  logic         [NUM_PORTS-1:0] in_shed = '0;
   inv_key_req_t [NUM_PORTS-1:0] in_key;
   logic                         direct_valid;
   inv_key_req_t                 direct_key;
@@ -84,6 +86,7 @@ module tb_key_arb;
       .rst_ni     (rst_n),
       .key_valid_i(in_valid),
       .key_i      (in_key),
+      .shed_i     (in_shed),
       .key_valid_o(direct_valid),
       .key_o      (direct_key)
   );
@@ -176,6 +179,75 @@ module tb_key_arb;
     end
   endfunction
 
+  // Two tags and 40 bytes of IPv4 options over TCP, so the parser waits for
+  // the second beat. Every later beat comes at the latest cycle the paced rx
+  // timing allows.
+  function automatic void put_paced_frame(input int port, input int at, input int len);
+    logic [BEAT_W-1:0] head;
+    int                beats;
+    int                prev;
+    head         = rand_beat();
+    head[96+:16] = 16'h0081;
+    head[128+:16] = 16'h0081;
+    head[160+:16] = 16'h0008;
+    head[176+:8] = 8'h4F;
+    head[224+:16] = 16'h0000;
+    head[248+:8] = 8'd6;
+    beats        = (len + BEAT_BYTES - 1) / BEAT_BYTES;
+    prev         = at;
+    for (int b = 0; b < beats; b++) begin
+      int bytes;
+      int cycle_at;
+      bytes    = (int'(BEAT_BYTES) * (b + 1) < len) ? int'(BEAT_BYTES) * (b + 1) : len;
+      cycle_at = at + ((bytes - int'(BEAT_BYTES)) * int'(RATE_NUM) + int'(RATE_DEN) - 1)
+                 / int'(RATE_DEN);
+      if (b > 0 && cycle_at < prev + 1) begin
+        cycle_at = prev + 1;
+      end
+      while (port_stim[port].size() <= cycle_at) begin
+        beat_t idle;
+        idle      = '0;
+        idle.data = rand_beat();
+        port_stim[port].push_back(idle);
+      end
+      bytes = len - b * int'(BEAT_BYTES);
+      if (bytes > int'(BEAT_BYTES)) begin
+        bytes = BEAT_BYTES;
+      end
+      if (port_stim[port][cycle_at].valid) begin
+        $display("TEST FAILED");
+        $fatal(1, "port %0d: two beats placed in cycle %0d", port, cycle_at);
+      end
+      port_stim[port][cycle_at].valid = 1'b1;
+      port_stim[port][cycle_at].data  = (b == 0) ? head : rand_beat();
+      port_stim[port][cycle_at].keep  = '0;
+      for (int i = 0; i < bytes; i++) begin
+        port_stim[port][cycle_at].keep[i] = 1'b1;
+      end
+      port_stim[port][cycle_at].last = (b == beats - 1);
+      prev = cycle_at;
+    end
+    first_beats[port].push_back(at);
+  endfunction
+
+  // paced frames, first beats at the floor of the running wire time
+  function automatic void paced(input int port, input int start, input int frames);
+    longint wire_bytes;
+    int     at;
+    int     len;
+    int     pick;
+    wire_bytes = 0;
+    for (int i = 0; i < frames; i++) begin
+      at   = start + int'((wire_bytes * RATE_NUM) / RATE_DEN);
+      pick = $urandom_range(0, 9);
+      len  = (pick < 3) ? $urandom_range(60, 64)
+           : (pick < 5) ? 65 : (pick < 8) ? $urandom_range(92, 140) : $urandom_range(141, 400);
+      put_paced_frame(port, at, len);
+      wire_bytes += len + WIRE_EXTRA;
+      frames_sent[port]++;
+    end
+  endfunction
+
   // ===========================================================================
   // Line-rate checks
   // ===========================================================================
@@ -185,6 +257,9 @@ module tb_key_arb;
   } pending_t;
 
   pending_t    pending[NUM_PORTS][$];
+  int          first_beats[NUM_PORTS][$];
+  int          entry_first[NUM_PORTS][$];
+  int unsigned max_issue;
   logic [SEQ_W-1:0] next_seq[NUM_PORTS];
   int unsigned keys_in[NUM_PORTS];
   int unsigned keys_out[NUM_PORTS];
@@ -201,6 +276,9 @@ module tb_key_arb;
         entry.req      = port_key[port];
         entry.cycle    = cycle;
         pending[port].push_back(entry);
+        if (first_beats[port].size() != 0) begin
+          entry_first[port].push_back(first_beats[port].pop_front());
+        end
         keys_in[port]++;
       end
     end
@@ -223,6 +301,17 @@ module tb_key_arb;
         check(wait_cycles >= 0 && wait_cycles <= 1, $sformatf(
               "port %0d key seq %0d waited %0d cycles", port, entry.req.seq, wait_cycles));
         check(wait_cycles + 1 <= int'(ARB_MAX_LAT), "arbiter latency within ARB_MAX_LAT");
+        // paced frames: the key is issued within the budget of the result deadline
+        if (entry_first[port].size() != 0) begin
+          int issue;
+          issue = int'(cycle) - entry_first[port].pop_front();
+          if (issue > int'(max_issue)) begin
+            max_issue = issue;
+          end
+          check(issue <= int'(INGRESS_KEY_LAT + ARB_MAX_LAT), $sformatf(
+                "port %0d key seq %0d issued %0d cycles after its first beat, above %0d", port,
+                entry.req.seq, issue, INGRESS_KEY_LAT + ARB_MAX_LAT));
+        end
         keys_out[port]++;
       end
     end
@@ -234,8 +323,9 @@ module tb_key_arb;
   // ===========================================================================
   // Direct stimulus and model
   // ===========================================================================
-  // Each port holds up to four waiting keys. A key arriving with four
-  // waiting is discarded. Every cycle the port with priority is served if it
+  // Each port holds one waiting key. A key arriving while one waits, or
+  // while its port was shedding in the cycle before, is discarded. Every
+  // cycle the port with priority is served if it
   // has a key, else the other, and priority passes to the port after the one
   // served. The served key is on the output in the next cycle.
   inv_key_req_t model_queue    [NUM_PORTS] [$];
@@ -243,6 +333,9 @@ module tb_key_arb;
   logic         model_valid;
   inv_key_req_t model_key;
   int unsigned  model_discards;
+  int unsigned  model_sheds;
+  logic [NUM_PORTS-1:0] shed_prev;
+  int unsigned  shed_rate;
   int unsigned  direct_rate    [NUM_PORTS];
   int unsigned  direct_keys;
   int unsigned  direct_served  [NUM_PORTS];
@@ -275,11 +368,14 @@ module tb_key_arb;
   endfunction
 
   function automatic void model_direct(input logic [NUM_PORTS-1:0] valid,
-                                       input inv_key_req_t [NUM_PORTS-1:0] keys);
+                                       input inv_key_req_t [NUM_PORTS-1:0] keys,
+                                       input logic [NUM_PORTS-1:0] shed);
     int served;
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (valid[port]) begin
-        if (model_queue[port].size() >= QUEUE_DEPTH) begin
+        if (shed[port]) begin
+          model_sheds++;
+        end else if (model_queue[port].size() >= QUEUE_DEPTH) begin
           model_discards++;
         end else begin
           model_queue[port].push_back(keys[port]);
@@ -330,10 +426,14 @@ module tb_key_arb;
     errors         = 0;
     cycle          = 0;
     max_wait       = 0;
+    max_issue      = 0;
     discards       = 0;
     model_priority = 0;
     model_valid    = 1'b0;
     model_discards = 0;
+    model_sheds    = 0;
+    shed_prev      = '0;
+    shed_rate      = 0;
     direct_keys    = 0;
     for (int port = 0; port < NUM_PORTS; port++) begin
       direct_rate[port]   = 0;
@@ -354,6 +454,9 @@ module tb_key_arb;
     end else if (test_name == "line_rate_mixed") begin
       line_rate(0, 10, 4000, 2);
       line_rate(1, 10 + offset, 4000, 2);
+    end else if (test_name == "paced_mixed") begin
+      paced(0, 10, 3000);
+      paced(1, 10 + offset, 3000);
     end else if (test_name == "direct_overload") begin
       direct_rate[0] = 100;
       direct_rate[1] = 100;
@@ -363,12 +466,19 @@ module tb_key_arb;
     end else if (test_name == "direct_single") begin
       direct_rate[0] = 100;
       direct_rate[1] = 0;
+    end else if (test_name == "direct_shed") begin
+      direct_rate[0] = 100;
+      direct_rate[1] = 60;
+      shed_rate      = 15;
     end else begin
       $display("unknown test %s", test_name);
       $display("TEST FAILED");
       $fatal(1);
     end
     run_cycles = direct ? 20000 : port_stim[0].size() + 40;
+    if (!direct && port_stim[1].size() + 40 > run_cycles) begin
+      run_cycles = port_stim[1].size() + 40;
+    end
     if (!direct) begin
       // the resynchronizing frame ahead of the line-rate stream
       for (int port = 0; port < NUM_PORTS; port++) begin
@@ -404,8 +514,15 @@ module tb_key_arb;
     in_valid <= valid;
     in_key   <= keys;
     if (cycle >= 2 && direct) begin
-      model_direct(valid, keys);
+      model_direct(valid, keys, shed_prev);
     end
+    // shedding comes in stretches of a few cycles
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if ((cycle >= 3) && direct && ($urandom_range(1, 100) <= shed_rate)) begin
+        shed_prev[port] = !shed_prev[port];
+      end
+    end
+    in_shed <= shed_prev;
     cycle++;
 
     if (cycle >= run_cycles && run_cycles > 0) begin
@@ -426,10 +543,14 @@ module tb_key_arb;
         check(model_discards > 0, "overload discards keys");
         check(direct_served[0] <= direct_served[1] + 1 && direct_served[1] <= direct_served[0] + 1,
               $sformatf("ports served %0d and %0d times", direct_served[0], direct_served[1]));
+      end else if (test_name == "direct_shed") begin
+        check(model_sheds > 1000, $sformatf("only %0d keys shed", model_sheds));
       end else begin
         check(model_discards == 0 || test_name == "direct_random", $sformatf(
               "%0d keys discarded", model_discards));
       end
+      check(model_sheds == 0 || test_name == "direct_shed", $sformatf(
+            "%0d keys shed", model_sheds));
       $display("keys issued %0d (port 0 %0d, port 1 %0d), discarded %0d", direct_keys,
                direct_served[0], direct_served[1], model_discards);
     end else begin
@@ -443,6 +564,10 @@ module tb_key_arb;
       check(discards == 0, $sformatf("%0d cycles with a discarded key", discards));
       $display("keys %0d + %0d, longest wait %0d cycle(s), discards %0d", keys_out[0], keys_out[1],
                max_wait, discards);
+      if (test_name == "paced_mixed") begin
+        check(max_issue > 0, "no paced key issue measured");
+        $display("longest first beat to key issue %0d cycles", max_issue);
+      end
     end
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED checks=%0d", checks);
