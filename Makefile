@@ -10,6 +10,7 @@ BUILDS     := inv_fce_nic inv_fce_lookup
 POINTS     := min default max slice4
 
 export TMPDIR ?= /tmp
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
 .PHONY: all ci lint test elab coverage formal mutants rewrite synth pnr clean
 
@@ -33,19 +34,21 @@ lint:
 	done
 
 # -----------------------------------------------------------------------------
-# Simulation
+# Simulation, always with coverage instrumentation so that make coverage can
+# merge the data of the last run instead of simulating again
 # -----------------------------------------------------------------------------
 test:
-	$(PYTHON) dv/run_tests.py --jobs $(JOBS) $(if $(TESTS),'$(TESTS)')
+	$(PYTHON) dv/run_tests.py --coverage --build-root $(BUILD)/sim --jobs $(JOBS) $(if $(TESTS),'$(TESTS)')
 
 # -----------------------------------------------------------------------------
 # Elaboration: latches, loops, undriven and multiply driven nets
 # -----------------------------------------------------------------------------
 elab:
-	@set -e; mkdir -p $(BUILD)/elab; for build in $(BUILDS); do \
+	@mkdir -p $(BUILD)/elab; pids=""; for build in $(BUILDS); do \
 	  echo "elab $$build"; \
-	  yosys -q -l $(BUILD)/elab/$$build.log -c syn/elab.tcl -- $$build; \
-	done
+	  yosys -q -l $(BUILD)/elab/$$build.log -c syn/elab.tcl -- $$build & pids="$$pids $$!"; \
+	done; fail=0; for pid in $$pids; do wait $$pid || fail=1; done; \
+	[ $$fail = 0 ] || { echo "elab failed (see $(BUILD)/elab/*.log)"; exit 1; }
 
 # -----------------------------------------------------------------------------
 # Layout flow, outside CI
@@ -60,14 +63,16 @@ clean:
 # Mutants: deliberate one-line test bugs, each run on a copy
 # -----------------------------------------------------------------------------
 mutants:
-	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)
+	$(PYTHON) scripts/mutants.py run --build-root $(BUILD) --jobs $(JOBS)
 
 # -----------------------------------------------------------------------------
-# Coverage: every test with line and branch coverage, then the merged figure
+# Coverage: line, branch and cover point figures of the last make test; the
+# suite runs first only when that data is missing, partial or stale
 # -----------------------------------------------------------------------------
 coverage:
-	$(PYTHON) dv/run_tests.py --coverage --jobs $(JOBS) $(if $(TESTS),'$(TESTS)')
-	$(PYTHON) scripts/coverage.py
+	@$(PYTHON) scripts/coverage.py --build-root $(BUILD)/sim --data-ready || \
+	  $(PYTHON) dv/run_tests.py --coverage --build-root $(BUILD)/sim --jobs $(JOBS)
+	$(PYTHON) scripts/coverage.py --build-root $(BUILD)/sim
 
 # -----------------------------------------------------------------------------
 # Formal: every SymbiYosys task under formal/, each must pass

@@ -2,26 +2,43 @@
 # =============================================================================
 # run_tests.py : build and run the Verilator testbenches
 # =============================================================================
-"""Builds each (testbench, point) pair once and runs its tests.
+"""Builds each testbench once per parameter set and runs its tests.
 
 Every testbench folder dv/tb/<name>/ holds files.f (sources, relative to the
 folder) and tests.txt, one test a line: name, point, then plusargs. A test
 passes only when the simulator exits 0, prints "TEST PASSED checks=N" with N
-above zero, and prints no error. Tests named in dv/known_failures.txt run
-and are reported, but do not fail the run.
+above zero, and prints no error. A build failure or a time-out fails every
+test it touches. Tests named in dv/known_failures.txt run and are reported,
+but do not fail the run.
+
+Points that give a testbench top the same parameter values share one build.
+Builds and simulations share one pool of CPU slots. A test starts as soon as
+its build is done, and the longest chains (build plus longest test) start
+first. Durations come from the last run in the same build folder, else from
+dv/test_durations.txt, else from a guess by point and source size. With
+--coverage every build carries line, branch and cover point instrumentation
+and every test writes <test>.dat next to its log. run.json in the build
+folder records the run for scripts/coverage.py.
 """
 
 import argparse
-import concurrent.futures
+import hashlib
+import json
 import os
 import pathlib
 import re
+import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TB_DIR = ROOT / "dv" / "tb"
+COVER_BIND = ROOT / "dv" / "cover" / "inv_cover_points.sv"
+sys.path.insert(0, str(ROOT / "scripts"))
+import flist  # noqa: E402
 
 POINTS = {
     "min": {"NUM_BANKS": 2, "BANK_ENTRIES": 1024, "TCAM_ENTRIES": 64, "TCAM_SLICE_BITS": 8},
@@ -34,7 +51,24 @@ POINTS = {
 PASS_RE = re.compile(r"^TEST PASSED checks=(\d+)\s*$", re.M)
 ERROR_RE = re.compile(r"(%Error|%Fatal|Assertion failed|assertion .* failed|TEST FAILED)", re.I)
 
+DURATIONS = ROOT / "dv" / "test_durations.txt"
 
+# Guesses for work that neither the build folder nor dv/test_durations.txt
+# has a duration for. Durations only order the work, never decide a result.
+POINT_WEIGHT = {"na": 1.0, "min": 1.5, "slice4": 2.5, "default": 2.5, "max": 3.0}
+BUILD_GUESS = 60.0
+TEST_GUESS = 20.0
+
+# Without C++ optimization (-O0) a model compiles in about half the CPU time
+# and simulates about seven times slower (exact_path at the minimum point), so
+# a build whose recorded tests are all short is compiled that way.
+O0_COMPILE_SHARE = 0.5
+O0_SLOWDOWN = 7.0
+
+
+# -----------------------------------------------------------------------------
+# Test list
+# -----------------------------------------------------------------------------
 def read_tests(only):
     tests = []
     for tests_file in sorted(TB_DIR.glob("*/tests.txt")):
@@ -44,6 +78,8 @@ def read_tests(only):
             if not line:
                 continue
             fields = line.split()
+            if len(fields) < 2:
+                raise SystemExit(f"{tests_file}: no point in line '{line}'")
             name, point, plusargs = fields[0], fields[1], fields[2:]
             if point not in POINTS:
                 raise SystemExit(f"{tests_file}: unknown point {point}")
@@ -66,55 +102,244 @@ def read_known():
     return known
 
 
-def build(tb, point, build_root, coverage):
-    out = build_root / f"{tb}_{point}"
-    out.mkdir(parents=True, exist_ok=True)
+def source_digest():
+    """Digest of every file under rtl/ and dv/, so coverage data can be
+    matched to the tree that produced it."""
+    digest = hashlib.sha256()
+    for folder in ("rtl", "dv"):
+        for path in sorted((ROOT / folder).rglob("*")):
+            if path.is_file() and "__pycache__" not in path.parts:
+                digest.update(str(path.relative_to(ROOT)).encode())
+                digest.update(path.read_bytes())
+    return digest.hexdigest()
+
+
+def top_parameters(tb):
+    """Names of the point parameters that the testbench top declares."""
+    top = TB_DIR / tb / f"tb_{tb}.sv"
+    text = top.read_text() if top.exists() else ""
+    names = set()
+    for param in POINTS["default"]:
+        if re.search(rf"\bparameter\b[^;=]*\b{param}\s*=", text):
+            names.add(param)
+    return names
+
+
+def source_size(tb):
+    """Size of a testbench's sources relative to a mid-sized unit, used to
+    guess build and run times before any are recorded."""
+    files = {"files": [], "incdirs": [], "defines": []}
+    flist.expand(str(TB_DIR / tb / "files.f"), str(TB_DIR / tb), files, [])
+    return sum(os.path.getsize(path) for path in files["files"]) / 150e3
+
+
+def build_key(tb, point):
+    declared = top_parameters(tb)
+    return tb, tuple(sorted((param, value) for param, value in POINTS[point].items()
+                            if param in declared))
+
+
+# -----------------------------------------------------------------------------
+# Processes
+# -----------------------------------------------------------------------------
+RUNNING = set()
+
+
+def stop_all(signum, frame):
+    """Ends the builds and simulations in flight, each in its own group."""
+    for pid in list(RUNNING):
+        try:
+            os.killpg(pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    sys.exit(f"stopped by signal {signum}")
+
+
+def execute(cmd, cwd, log, timeout, env=None):
+    """Runs cmd in its own process group with its output in log. Returns the
+    exit code (None on a time-out), wall seconds and the CPU seconds of the
+    process and its children."""
+    start = time.time()
+    expired = threading.Event()
+    with open(log, "w") as handle:
+        proc = subprocess.Popen(cmd, cwd=cwd, env=env, stdout=handle, stderr=subprocess.STDOUT,
+                                start_new_session=True)
+
+        def expire():
+            expired.set()
+            try:
+                os.killpg(proc.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+
+        RUNNING.add(proc.pid)
+        timer = threading.Timer(timeout, expire)
+        timer.start()
+        _, status, usage = os.wait4(proc.pid, 0)
+        timer.cancel()
+        RUNNING.discard(proc.pid)
+        proc.returncode = os.waitstatus_to_exitcode(status)
+    if expired.is_set():
+        with open(log, "a") as handle:
+            handle.write(f"\nTIMEOUT after {timeout} s\n")
+        return None, time.time() - start, usage.ru_utime + usage.ru_stime
+    return proc.returncode, time.time() - start, usage.ru_utime + usage.ru_stime
+
+
+def coverage_config(tb, out):
+    """Writes a Verilator configuration that leaves the testbench files out of
+    line coverage. They are not counted, and their points would only slow
+    the simulation."""
+    files = {"files": [], "incdirs": [], "defines": []}
+    missing = []
+    flist.expand(str(TB_DIR / tb / "files.f"), str(TB_DIR / tb), files, missing)
+    rtl_names = {path.name for path in (ROOT / "rtl").rglob("*.sv")}
+    lines = ["`verilator_config"]
+    for path in files["files"]:
+        path = pathlib.Path(path)
+        if not path.is_relative_to(ROOT / "rtl") and path.name not in rtl_names:
+            lines.append(f'coverage_off -file "*/{path.name}"')
+    config = out / "coverage_off.vlt"
+    config.write_text("\n".join(lines) + "\n")
+    return config
+
+
+def build(tb, params, out, coverage, build_jobs, timeout, unoptimized=False):
+    obj = out / "obj"
     top = f"tb_{tb}"
-    cmd = ["verilator", "--binary", "--timing", "--assert", "-j", "2",
+    cmd = ["verilator", "--binary", "--timing", "--assert", "-j", str(build_jobs),
            "-O2", "--x-assign", "unique", "--x-initial", "unique", "--timescale", "1ns/1ps",
            "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-UNOPTFLAT",
-           "--top-module", top, "-Mdir", str(out / "obj"), "-o", top,
-           "-F", str(TB_DIR / tb / "files.f")]
+           "--top-module", top, "-Mdir", str(obj), "-o", top]
+    if unoptimized:
+        cmd += ["-MAKEFLAGS", "OPT_FAST=-O0"]
+    # absolute source paths, because testbenches find their case files from
+    # `__FILE__ while they run in the build folder
+    cmd += ["-F", str(TB_DIR / tb / "files.f")]
     if coverage:
-        cmd += ["--coverage-line", "--coverage-user", "-DINV_COVERAGE"]
-    for param, value in POINTS[point].items():
+        out.mkdir(parents=True, exist_ok=True)
+        cmd += ["--coverage-line", "--coverage-user", "-DINV_COVERAGE",
+                str(coverage_config(tb, out)), str(COVER_BIND)]
+    for param, value in params:
         cmd.append(f"-G{param}={value}")
-    log = out / "build.log"
-    start = time.time()
-    with open(log, "w") as handle:
-        result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
-    return result.returncode == 0, out, time.time() - start
+
+    # A folder built with other options is cleared first, because make would
+    # keep objects compiled with the old defines.
+    stamp = obj / "build_command.txt"
+    wanted = " ".join(cmd[:4] + cmd[6:])
+    if obj.exists() and (not stamp.exists() or stamp.read_text() != wanted):
+        shutil.rmtree(obj)
+    out.mkdir(parents=True, exist_ok=True)
+    binary = obj / top
+    if binary.exists():
+        binary.unlink()
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        env.setdefault("OBJCACHE", "ccache")
+        env.setdefault("CCACHE_DIR", str(out.parent / "ccache"))
+    code, seconds, cpu = execute(cmd, ROOT, out / "build.log", timeout, env)
+    ok = code == 0 and binary.exists()
+    if ok:
+        stamp.write_text(wanted)
+    return ok, seconds, cpu
 
 
-def run(tb, name, point, plusargs, out, seed_base, timeout):
-    binary = out / "obj" / f"tb_{tb}"
+def run(tb, name, plusargs, obj, out, seed_base, timeout, coverage):
+    binary = obj / f"tb_{tb}"
     log = out / f"{name}.log"
-    cmd = [str(binary), f"+test={name}", f"+verilator+seed+{seed_base}",
-           "+verilator+rand+reset+2", f"+verilator+coverage+file+{name}.dat"] + plusargs
-    start = time.time()
-    try:
-        result = subprocess.run(cmd, cwd=out, capture_output=True, text=True, timeout=timeout)
-        text = result.stdout + result.stderr
-        code = result.returncode
-    except subprocess.TimeoutExpired as exc:
-        text = (exc.stdout or b"").decode(errors="replace") if isinstance(exc.stdout, bytes) else (exc.stdout or "")
-        text += "\nTIMEOUT\n"
-        code = -1
-    log.write_text(text)
+    data = out / f"{name}.dat"
+    out.mkdir(parents=True, exist_ok=True)
+    for stale in (log, data):
+        if stale.exists():
+            stale.unlink()
+    cmd = [str(binary), f"+test={name}", f"+verilator+seed+{seed_base}", "+verilator+rand+reset+2"]
+    if coverage:
+        cmd.append(f"+verilator+coverage+file+{data.name}")
+    cmd += plusargs
+    code, seconds, cpu = execute(cmd, out, log, timeout)
+    text = log.read_text(errors="replace")
     match = PASS_RE.search(text)
-    passed = code == 0 and match is not None and int(match.group(1)) > 0 and not ERROR_RE.search(text)
-    return passed, log, time.time() - start
+    passed = (code == 0 and match is not None and int(match.group(1)) > 0
+              and not ERROR_RE.search(text))
+    return passed, log, seconds, cpu
+
+
+# -----------------------------------------------------------------------------
+# Scheduling
+# -----------------------------------------------------------------------------
+class Pool:
+    """CPU slots shared by builds and simulations, one slot each. A build
+    compiles with one process while other builds wait and with --build-jobs
+    once slots are spare. Ready work starts longest chain first."""
+
+    def __init__(self, slots):
+        self.slots = slots
+        self.free = slots
+        self.ready = []
+        self.lock = threading.Condition()
+        self.active = 0
+
+    def add(self, priority, jobs, action):
+        with self.lock:
+            self.ready.append((priority, jobs, action))
+            self.ready.sort(key=lambda item: -item[0])
+            self.lock.notify_all()
+
+    def run(self, pending):
+        """pending() tells how many tasks are still to be added later."""
+        threads = []
+        while True:
+            with self.lock:
+                while True:
+                    if self.ready and self.free > 0:
+                        break
+                    if not self.ready and self.active == 0 and pending() == 0:
+                        for thread in threads:
+                            thread.join()
+                        return
+                    self.lock.wait()
+                priority, jobs, action = self.ready.pop(0)
+                # one compiler per build while builds wait for slots, so that
+                # parallel builds do not oversubscribe the cores and memory
+                if jobs > 1 and sum(1 for item in self.ready if item[1] > 1) >= self.free:
+                    jobs = 1
+                self.free -= 1
+                self.active += 1
+
+            def work(action=action, jobs=jobs):
+                try:
+                    action(jobs)
+                finally:
+                    with self.lock:
+                        self.free += 1
+                        self.active -= 1
+                        self.lock.notify_all()
+
+            thread = threading.Thread(target=work, daemon=True)
+            threads.append(thread)
+            thread.start()
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("only", nargs="*", help="regular expressions on tb/test/point")
     parser.add_argument("--build-root", default=str(ROOT / "build" / "sim"))
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
-    parser.add_argument("--timeout", type=int, default=1200)
-    parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2,
+                        help="CPU slots shared by builds and simulations")
+    parser.add_argument("--build-jobs", type=int, default=2,
+                        help="compiler processes per build when slots are spare")
+    parser.add_argument("--timeout", type=int, default=1200, help="seconds per test")
+    parser.add_argument("--build-timeout", type=int, default=2400, help="seconds per build")
+    parser.add_argument("--coverage", action="store_true",
+                        help="instrument for line, branch and cover point coverage")
+    parser.add_argument("--optimize", choices=("auto", "always"), default="auto",
+                        help="auto compiles builds with only short recorded tests at -O0")
+    parser.add_argument("--save-durations", action="store_true",
+                        help="write the CPU seconds of this run to dv/test_durations.txt")
     args = parser.parse_args()
 
+    signal.signal(signal.SIGTERM, stop_all)
+    signal.signal(signal.SIGINT, stop_all)
     tests = read_tests(args.only)
     known = read_known()
     if not tests:
@@ -122,34 +347,117 @@ def main():
         print("0 passed, 1 failed")
         return 1
     build_root = pathlib.Path(args.build_root).resolve()
-    if args.coverage:
-        build_root = build_root.parent / "cov"
+    build_root.mkdir(parents=True, exist_ok=True)
+    started = time.time()
+    manifest_path = build_root / "run.json"
+    if manifest_path.exists():
+        manifest_path.unlink()
+    digest = source_digest()
 
-    pairs = sorted({(tb, point) for tb, _, point, _ in tests})
-    built = {}
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        jobs = {pool.submit(build, tb, point, build_root, args.coverage): (tb, point) for tb, point in pairs}
-        for job in concurrent.futures.as_completed(jobs):
-            ok, out, seconds = job.result()
-            built[jobs[job]] = (ok, out)
-            print(f"build {jobs[job][0]}/{jobs[job][1]}: {'ok' if ok else 'FAILED'} ({seconds:.0f} s)", flush=True)
+    # CPU seconds of earlier runs: the committed list, then this folder's own
+    history = {"build": {}, "test": {}}
+    if DURATIONS.exists():
+        for line in DURATIONS.read_text().splitlines():
+            fields = line.split("#", 1)[0].split()
+            if len(fields) == 3 and fields[0] in history:
+                history[fields[0]][fields[1]] = float(fields[2])
+    history_path = build_root / "durations.json"
+    try:
+        for kind, values in json.loads(history_path.read_text()).items():
+            history.setdefault(kind, {}).update(values)
+    except (OSError, ValueError):
+        pass
 
+    # one build per testbench and parameter set, in the folder of its first point
+    builds = {}
+    for tb, name, point, plusargs in tests:
+        key = build_key(tb, point)
+        entry = builds.setdefault(key, {"tb": tb, "params": key[1], "points": [], "tests": [],
+                                        "out": build_root / f"{tb}_{point}"})
+        if point not in entry["points"]:
+            entry["points"].append(point)
+        entry["tests"].append((name, point, plusargs))
+
+    sizes = {tb: source_size(tb) for tb, _, _, _ in tests}
+
+    def build_guess(entry):
+        label = f"{entry['tb']}/{entry['points'][0]}"
+        guess = BUILD_GUESS * POINT_WEIGHT[entry["points"][0]] * sizes[entry["tb"]]
+        return history["build"].get(label, guess)
+
+    def test_guess(tb, name, point):
+        guess = TEST_GUESS * POINT_WEIGHT[point] * sizes[tb]
+        return history["test"].get(f"{tb}/{name}/{point}", guess)
+
+    pool = Pool(max(1, args.jobs))
+    lock = threading.Lock()
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs * 2)) as pool:
-        jobs = {}
-        for tb, name, point, plusargs in tests:
-            ok, out = built[(tb, point)]
-            if not ok:
-                results.append((tb, name, point, False, out / "build.log", 0.0))
-                continue
-            jobs[pool.submit(run, tb, name, point, plusargs, out, 1, args.timeout)] = (tb, name, point)
-        for job in concurrent.futures.as_completed(jobs):
-            tb, name, point = jobs[job]
-            passed, log, seconds = job.result()
-            results.append((tb, name, point, passed, log, seconds))
+    build_times = []
+    unoptimized_builds = set()
+    unoptimized_tests = set()
+    remaining = [len(builds)]
 
+    def start_tests(entry, ok):
+        obj = entry["out"] / "obj"
+        for name, point, plusargs in entry["tests"]:
+            tb = entry["tb"]
+            out = build_root / f"{tb}_{point}"
+            if not ok:
+                with lock:
+                    results.append((tb, name, point, False, entry["out"] / "build.log", 0.0, 0.0))
+                continue
+
+            def action(granted, tb=tb, name=name, point=point, plusargs=plusargs, out=out):
+                passed, log, seconds, cpu = run(tb, name, plusargs, obj, out, 1, args.timeout,
+                                                args.coverage)
+                with lock:
+                    results.append((tb, name, point, passed, log, seconds, cpu))
+                print(f"done  {tb}/{name}/{point} {'passed' if passed else 'failed'} "
+                      f"({seconds:.1f} s, {cpu:.1f} s CPU)", flush=True)
+
+            pool.add(test_guess(tb, name, point), 1, action)
+
+    def short_tests(entry):
+        """True when every test of the build has a recorded duration and all
+        together would lose less to -O0 than the build saves."""
+        label = f"{entry['tb']}/{entry['points'][0]}"
+        names = [f"{entry['tb']}/{name}/{point}" for name, point, _ in entry["tests"]]
+        if label not in history["build"] or any(name not in history["test"] for name in names):
+            return False
+        total = sum(history["test"][name] for name in names)
+        return total * (O0_SLOWDOWN - 1) < O0_COMPILE_SHARE * history["build"][label]
+
+    for key, entry in builds.items():
+        longest = max(test_guess(entry["tb"], name, point) for name, point, _ in entry["tests"])
+
+        def action(granted, entry=entry):
+            unoptimized = args.optimize == "auto" and short_tests(entry)
+            entry["unoptimized"] = unoptimized
+            ok, seconds, cpu = build(entry["tb"], entry["params"], entry["out"], args.coverage,
+                                     granted, args.build_timeout, unoptimized)
+            label = f"{entry['tb']}/{entry['points'][0]}"
+            shared = f" shared by {'/'.join(entry['points'])}" if len(entry["points"]) > 1 else ""
+            print(f"build {label}: {'ok' if ok else 'FAILED'} ({seconds:.0f} s, "
+                  f"{cpu:.0f} s CPU, -j {granted}{', -O0' if unoptimized else ''}){shared}",
+                  flush=True)
+            with lock:
+                build_times.append((label, ok, seconds, cpu, granted))
+                if unoptimized:
+                    unoptimized_builds.add(label)
+                    for name, point, _ in entry["tests"]:
+                        unoptimized_tests.add(f"{entry['tb']}/{name}/{point}")
+            start_tests(entry, ok)
+            with lock:
+                remaining[0] -= 1
+
+        pool.add(build_guess(entry) + longest, args.build_jobs, action)
+
+    pool.run(lambda: remaining[0])
+
+    # report
     passed = failed = expected = 0
-    for tb, name, point, ok, log, seconds in sorted(results):
+    records = []
+    for tb, name, point, ok, log, seconds, cpu in sorted(results):
         full = f"{tb}/{name}/{point}"
         if ok:
             status = "PASS"
@@ -160,9 +468,51 @@ def main():
         else:
             status = "FAIL"
             failed += 1
-        print(f"{status:5} {full} ({seconds:.1f} s) {log.relative_to(ROOT) if log.is_relative_to(ROOT) else log}")
+        shown = log.relative_to(ROOT) if log.is_relative_to(ROOT) else log
+        print(f"{status:5} {full} ({seconds:.1f} s) {shown}")
+        records.append({"test": full, "status": status, "seconds": round(seconds, 1),
+                        "cpu": round(cpu, 1), "log": str(log),
+                        "data": str(log.with_suffix(".dat")) if args.coverage else None})
+        # durations are kept as if optimized, so that the choice stays stable
+        if ok:
+            factor = 1.0 / O0_SLOWDOWN if full in unoptimized_tests else 1.0
+            history["test"][full] = round(cpu * factor, 1)
+    for label, ok, seconds, cpu, granted in build_times:
+        if ok:
+            factor = 1.0 / O0_COMPILE_SHARE if label in unoptimized_builds else 1.0
+            history["build"][label] = round(cpu * factor, 1)
+    selected = {f"{tb}/{name}/{point}" for tb, name, point, _ in tests}
     for full, reason in sorted(known.items()):
-        print(f"known issue: {full}: {reason}")
+        if full in selected:
+            print(f"known issue: {full}: {reason}")
+
+    total = time.time() - started
+    slowest = sorted(results, key=lambda item: -item[5])[:10]
+    print("slowest tests: " + ", ".join(f"{tb}/{name}/{point} {seconds:.0f} s"
+                                        for tb, name, point, _, _, seconds, _ in slowest))
+    print(f"builds: {len(build_times)}, {sum(item[2] for item in build_times):.0f} s wall, "
+          f"{sum(item[3] for item in build_times):.0f} s CPU; tests: {len(results)}, "
+          f"{sum(item[5] for item in results):.0f} s wall, {sum(item[6] for item in results):.0f} s CPU; "
+          f"total {total:.0f} s on {args.jobs} slots")
+
+    manifest = {"coverage": args.coverage, "filter": args.only, "digest": digest,
+                "seconds": round(total, 1), "jobs": args.jobs, "tests": records,
+                "builds": [{"build": label, "ok": ok, "seconds": round(seconds, 1),
+                            "cpu": round(cpu, 1), "jobs": granted}
+                           for label, ok, seconds, cpu, granted in sorted(build_times)]}
+    manifest_path.write_text(json.dumps(manifest, indent=1) + "\n")
+    history_path.write_text(json.dumps(history, indent=1, sort_keys=True) + "\n")
+    if args.save_durations:
+        lines = ["# " + "=" * 77,
+                 "# test_durations.txt : CPU seconds per build and test",
+                 "# " + "=" * 77,
+                 "# Written by dv/run_tests.py --save-durations. The runner starts the",
+                 "# longest work first; an entry that is missing or out of date changes",
+                 "# only that order."]
+        for kind in ("build", "test"):
+            for label, value in sorted(history[kind].items()):
+                lines.append(f"{kind:5} {label:48} {value:8.1f}")
+        DURATIONS.write_text("\n".join(lines) + "\n")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 

@@ -1242,6 +1242,34 @@ module tb_lookup #(
     check(early_commits > 0, "some keys saw a command before its completion");
   endtask
 
+  // ===========================================================================
+  // other_opcode: NOP and the undefined opcodes among random commands under
+  // keys; each completes BAD_ARG at once and changes no table
+  // ===========================================================================
+  task automatic test_other_opcode();
+    inv_cmd_t    value;
+    int unsigned commands;
+    int unsigned issued;
+
+    if (!$value$plusargs("commands=%d", commands)) commands = 200;
+    random_setup();
+    load_schedule = 1'b1;
+    issued        = 0;
+    for (int unsigned count = 0; count < commands; count++) begin
+      random_command();
+      if (count % 10 == 9) begin
+        value        = new_cmd(CMD_NOP);
+        value.opcode = (issued % 8 == 0) ? CMD_NOP : inv_opcode_e'(4'(9 + issued % 7));
+        value.key    = random_key();
+        value.slot   = TSLOT_W'($urandom_range(TCAM_ENTRIES - 1));
+        run_cmd(value);
+        issued++;
+      end
+    end
+    check(issued > 0 && status_count.exists(int'(ST_BAD_ARG))
+          && status_count[int'(ST_BAD_ARG)] >= issued, "every other opcode completed BAD_ARG");
+  endtask
+
   task automatic random_setup();
     free_rules.delete();
     for (int unsigned rule = 0; rule < 400; rule++) begin
@@ -1386,6 +1414,7 @@ module tb_lookup #(
       "delete_drain":   test_delete_drain();
       "random_mixed":   test_random_mixed();
       "reset_mid":      test_reset_mid();
+      "other_opcode":   test_other_opcode();
       default: begin
         $display("TEST FAILED unknown test %s", test);
         $fatal(1);
