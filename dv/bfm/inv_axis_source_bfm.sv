@@ -22,6 +22,14 @@ module inv_axis_source_bfm #(
   localparam longint TICKS_PER_CYCLE = 2000;
   localparam longint TICKS_PER_BYTE = 72;
 
+  // Paced mode spreads the beats of a frame as a MAC would hand them over.
+  // Beat k comes by the first beat's cycle plus the wire time of the bytes
+  // after the first beat, rounded up, or in the cycle after beat k - 1 when
+  // that is later, and up to jitter cycles earlier.
+  bit paced;
+  int unsigned jitter;
+  longint due[$];
+
   inv_frame pending[$];
   inv_frame current;
   int unsigned beat_index;
@@ -30,17 +38,21 @@ module inv_axis_source_bfm #(
   bit busy;
   inv_rng rng;
 
-  // frames started and beats driven, for the testbench
+  // frames started, beats driven and idle cycles inside frames
   int unsigned frames_started;
   int unsigned beats_driven;
+  int unsigned idle_inside;
 
   initial begin
     rng            = new(SEED);
+    paced          = 1'b0;
+    jitter         = 0;
     current        = null;
     busy           = 1'b0;
     next_start     = 0;
     frames_started = 0;
     beats_driven   = 0;
+    idle_inside    = 0;
     tvalid_o       = 1'b0;
     tdata_o        = '0;
     tkeep_o        = '0;
@@ -70,6 +82,32 @@ module inv_axis_source_bfm #(
     next_start = now * TICKS_PER_CYCLE;
   endfunction
 
+  function automatic void set_paced(bit enable, int unsigned spread);
+    paced  = enable;
+    jitter = spread;
+  endfunction
+
+  // cycle of each later beat, counted from the first
+  function automatic void plan_beats(int unsigned length);
+    longint previous;
+    int unsigned beats;
+    due.delete();
+    previous = 0;
+    beats = (length + KEEP_W - 1) / KEEP_W;
+    for (int unsigned beat = 1; beat < beats; beat++) begin
+      longint through;
+      longint latest;
+      longint chosen;
+      through = longint'((length < (beat + 1) * KEEP_W) ? length : (beat + 1) * KEEP_W);
+      latest  = ((through - KEEP_W) * TICKS_PER_BYTE + TICKS_PER_CYCLE - 1) / TICKS_PER_CYCLE;
+      if (latest < previous + 1) latest = previous + 1;
+      chosen = latest - longint'(rng.below(jitter + 1));
+      if (chosen < previous + 1) chosen = previous + 1;
+      due.push_back(chosen);
+      previous = chosen;
+    end
+  endfunction
+
   function automatic logic [BEAT_W-1:0] garbage();
     logic [BEAT_W-1:0] value;
     for (int word = 0; word < BEAT_W / 32; word++) value[word*32+:32] = rng.next();
@@ -95,6 +133,8 @@ module inv_axis_source_bfm #(
       end else if (head.burst || now * TICKS_PER_CYCLE >= next_start) begin
         current = pending.pop_front();
         beat_index = 0;
+        due.delete();
+        if (paced) plan_beats(current.data.size());
         if (current.burst || next_start < (now - 1) * TICKS_PER_CYCLE) begin
           next_start = now * TICKS_PER_CYCLE;
         end
@@ -102,7 +142,15 @@ module inv_axis_source_bfm #(
       end
     end
 
-    if (current != null) begin
+    if (current != null && beat_index != 0 && due.size() != 0 &&
+        now < current.first_cycle + due[beat_index-1]) begin
+      idle_inside++;
+      tvalid_o <= 1'b0;
+      tdata_o  <= garbage();
+      tkeep_o  <= rng.next() & 64'hFFFF;
+      tlast_o  <= rng.next() & 1;
+      tuser_o  <= rng.next() & 1;
+    end else if (current != null) begin
       logic [BEAT_W-1:0] data;
       logic [KEEP_W-1:0] keep;
       int base;

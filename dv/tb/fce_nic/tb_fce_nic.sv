@@ -17,17 +17,21 @@ module tb_fce_nic #(
   localparam int unsigned NUM_COUNTERS = 15;
   // a frame is looked up before its first beat is due on tx
   localparam int unsigned LOOKUP_BOUND = 48;
-  localparam int unsigned MAX_LATENCY = 48;
-  // beats arriving within this many cycles are always cut through
-  localparam int unsigned CUT_SPAN = 16;
+  localparam int unsigned PASS_LATENCY = 43;
+  // frames whose beats arrive within W_CT cycles are cut through
+  localparam int unsigned CUT_SPAN = 29;
   localparam int unsigned BYTES_LIMIT = 9280;
+  // STATS_READ posts its completion within STATS_READ_BOUND cycles of its
+  // doorbell response, irq_o follows within IRQ_DELAY cycles, and a pass of
+  // the aging scan ends within AGE_PASS_FACTOR x RULE_IDS cycles of its tick
+  localparam int unsigned STATS_READ_BOUND = 96;
+  localparam int unsigned IRQ_DELAY = 2;
+  localparam int unsigned AGE_PASS_FACTOR = 11;
   // bounds the specification leaves open, chosen here: completion polling
-  // adds up to POLL_SLACK cycles to a command, records are offered within
-  // PASS_SLACK cycles of their frame, and a STATS_READ completes within
-  // STATS_READ_BOUND cycles of its doorbell at line rate
+  // adds up to POLL_SLACK cycles to a command, and records are offered
+  // within PASS_SLACK cycles of their frame
   localparam int unsigned POLL_SLACK = 64;
   localparam int unsigned PASS_SLACK = 48;
-  localparam int unsigned STATS_READ_BOUND = 256;
 
   // counter indices, offset / 4 in a counter block
   localparam int C_FRAMES_IN = 0;
@@ -294,6 +298,16 @@ module tb_fce_nic #(
       .rresp_i  (axil_rresp)
   );
 
+  // last rise of irq_o, the cycle a completion was posted when only the cpl
+  // cause is enabled and the queue was empty
+  logic   irq_last = 1'b0;
+  longint irq_rise = -1;
+
+  always @(posedge clk) begin
+    if (irq && !irq_last) irq_rise = cycle;
+    irq_last = irq;
+  end
+
   // ===========================================================================
   // Check bookkeeping
   // ===========================================================================
@@ -329,6 +343,9 @@ module tb_fce_nic #(
   bit            tokens_ample    [2];
   bit            check_latency;
   bit            check_checksums;
+  bit            paced;
+  int unsigned   deep_percent;
+  int unsigned   deep_frames     [2];
   longint        latency_ref     [2];
   int unsigned   latency_count   [2];
   int unsigned   floor_ver       [2];
@@ -361,6 +378,7 @@ module tb_fce_nic #(
       rec_low[port]                = 0;
       rec_high[port]               = 0;
       tx_total[port]               = 0;
+      deep_frames[port]            = 0;
       exc_total[port]              = 0;
       for (int idx = 0; idx < NUM_COUNTERS; idx++) begin
         exp_low[port][idx]  = 0;
@@ -552,6 +570,11 @@ module tb_fce_nic #(
     spec.payload_seed = 32'hF00D_0000 + next_frame_id;
     frame = new(next_frame_id, port, build_frame(spec));
     next_frame_id++;
+    // L4 ports in the second beat
+    if (spec.ipv4 && 14 + 4 * spec.tags + 20 + spec.ip_options + 4 > KEEP_W &&
+        frame.data.size() > KEEP_W) begin
+      deep_frames[port]++;
+    end
     return frame;
   endfunction
 
@@ -596,25 +619,56 @@ module tb_fce_nic #(
   // ===========================================================================
   // Offline matching of frames, outputs and records
   // ===========================================================================
+  // Commands complete in doorbell order, so both counts below are prefixes
+  // of the history and are found by bisection (history_ordered checks it).
+
   // commands whose completion was read before cycle t
   function automatic int unsigned done_before(longint at_cycle);
-    int unsigned count;
-    count = 0;
-    foreach (u_host.history[idx]) begin
-      if (u_host.history[idx].done && u_host.history[idx].done_cycle < at_cycle) count++;
-      else break;
+    int unsigned low;
+    int unsigned high;
+    low  = 0;
+    high = u_host.history.size();
+    while (low < high) begin
+      int unsigned middle;
+      middle = (low + high) / 2;
+      if (u_host.history[middle].done && u_host.history[middle].done_cycle < at_cycle) begin
+        low = middle + 1;
+      end else begin
+        high = middle;
+      end
     end
-    return count;
+    return low;
   endfunction
 
   // commands whose doorbell write started before cycle t
   function automatic int unsigned rung_before(longint at_cycle);
-    int unsigned count;
-    count = 0;
-    foreach (u_host.history[idx]) begin
-      if (u_host.history[idx].doorbell_cycle < at_cycle) count++;
+    int unsigned low;
+    int unsigned high;
+    low  = 0;
+    high = u_host.history.size();
+    while (low < high) begin
+      int unsigned middle;
+      middle = (low + high) / 2;
+      if (u_host.history[middle].doorbell_cycle < at_cycle) low = middle + 1;
+      else high = middle;
     end
-    return count;
+    return low;
+  endfunction
+
+  function automatic void history_ordered();
+    int disorder;
+    disorder = -1;
+    for (int idx = 1; idx < u_host.history.size() && disorder < 0; idx++) begin
+      inv_cmd_rec older;
+      inv_cmd_rec newer;
+      older = u_host.history[idx-1];
+      newer = u_host.history[idx];
+      if (newer.doorbell_cycle < older.doorbell_cycle ||
+          (newer.done && !(older.done && newer.done_cycle >= older.done_cycle))) begin
+        disorder = idx;
+      end
+    end
+    check(disorder < 0, $sformatf("command history out of order at entry %0d", disorder));
   endfunction
 
   function automatic void add_count(int port, int index, bit low, bit high, longint amount = 1);
@@ -842,14 +896,14 @@ module tb_fce_nic #(
           latency = out.first_cycle - frame.first_cycle;
           checks++;
           if (latency_ref[port] < 0) latency_ref[port] = latency;
-          if (latency != latency_ref[port] || latency > MAX_LATENCY) begin
+          if (latency != PASS_LATENCY) begin
             fail($sformatf(
-                 "frame %0d port %0d latency %0d, earlier frames %0d (limit %0d)",
+                 "frame %0d port %0d latency %0d, earlier frames %0d (PASS_LATENCY %0d)",
                  frame.id,
                  port,
                  latency,
                  latency_ref[port],
-                 MAX_LATENCY
+                 PASS_LATENCY
                  ));
           end
           latency_count[port]++;
@@ -1063,6 +1117,7 @@ module tb_fce_nic #(
   // every frame sent so far against the model, then the counters
   task automatic settle_now();
     drain();
+    history_ordered();
     match_port(0);
     match_port(1);
     match_records();
@@ -1112,6 +1167,8 @@ module tb_fce_nic #(
     rng = stim.rng;
     check_latency = 1'b0;
     check_checksums = 1'b0;
+    paced = 1'b0;
+    deep_percent = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("cycles=%d", watchdog_limit)) watchdog_limit = 4_000_000;
     note($sformatf(

@@ -15,9 +15,64 @@ typedef struct {
 
 flow_t flow_pool[$];
 
+// a flow whose L4 ports lie in the second beat, behind two tags or one and
+// IPv4 options
+function automatic inv_frame_spec_t deep_flow();
+  inv_frame_spec_t spec;
+  spec            = random_flow(0);
+  spec.tags       = rng.chance(75) ? 2 : 1;
+  spec.outer_tpid = rng.chance(50) ? TPID_STAG : TPID_CTAG;
+  spec.outer_tci  = {3'(rng.next()), 1'b0, 12'(rng.below(8) + 1)};
+  spec.inner_tci  = 16'(rng.next());
+  spec.ip_options = (spec.tags == 2) ? 4 * int'(rng.range(6, 10)) : 4 * int'(rng.range(7, 10));
+  return spec;
+endfunction
 
+// flows of the traffic, with deep headers in the paced tests
+function automatic inv_frame_spec_t test_flow();
+  if (deep_percent != 0 && rng.chance(deep_percent)) return deep_flow();
+  return random_flow(30);
+endfunction
 
+// Paced tests spread the rx beats within their wire time, carry deep
+// headers on half of the flows and check the pass latency throughout.
+localparam int unsigned PACE_JITTER = 2;
 
+task automatic start_paced();
+  paced = 1'b1;
+  deep_percent = 50;
+  u_rx0.set_paced(1'b1, PACE_JITTER);
+  u_rx1.set_paced(1'b1, PACE_JITTER);
+  check_latency = 1'b1;
+endtask
+
+// a pass of the aging scan ends within P cycles of its tick
+function automatic longint age_pass_bound();
+  return longint'(AGE_PASS_FACTOR) * RULE_IDS;
+endfunction
+
+// the shortest tick that starts a pass at every tick
+function automatic int unsigned age_tick_choice();
+  return AGE_PASS_FACTOR * RULE_IDS;
+endfunction
+
+// frames per port of a test, shortened by +frames at the large points
+function automatic int unsigned frames_or(int unsigned usual);
+  int unsigned count;
+  if (!$value$plusargs("frames=%d", count)) count = usual;
+  return count;
+endfunction
+
+// the paced stimulus did what it claims on both ports
+task automatic check_paced();
+  check(u_rx0.idle_inside > 0 && u_rx1.idle_inside > 0, $sformatf(
+        "paced sources left %0d and %0d idle cycles inside frames", u_rx0.idle_inside,
+        u_rx1.idle_inside));
+  check(deep_frames[0] > 0 && deep_frames[1] > 0, $sformatf(
+        "%0d and %0d frames with L4 ports in the second beat", deep_frames[0], deep_frames[1]));
+  note($sformatf("paced: %0d and %0d idle cycles inside frames, %0d and %0d deep frames",
+                 u_rx0.idle_inside, u_rx1.idle_inside, deep_frames[0], deep_frames[1]));
+endtask
 
 function automatic int unsigned alloc_rule();
   int unsigned rule_id;
@@ -80,7 +135,7 @@ task automatic install_flows(input int unsigned count, input bit allow_push,
     flow_t flow;
     int unit;
     unit = rng.chance(tcam_percent) ? -1 : int'(rng.below(NUM_BANKS));
-    add_flow_rule(random_flow(30), unit, random_action(allow_push), 1 + rng.below(1000), flow);
+    add_flow_rule(test_flow(), unit, random_action(allow_push), 1 + rng.below(1000), flow);
     flow_pool.push_back(flow);
     if (u_host.outstanding.size() > 4) u_host.wait_all(100000);
   end
@@ -102,7 +157,7 @@ task automatic offer_traffic(input int unsigned port, input int unsigned count,
                              input int unsigned lengths[$], input int unsigned miss_percent);
   for (int idx = 0; idx < int'(count); idx++) begin
     inv_frame_spec_t spec;
-    if (flow_pool.size() == 0 || rng.chance(miss_percent)) spec = random_flow(30);
+    if (flow_pool.size() == 0 || rng.chance(miss_percent)) spec = test_flow();
     else spec = flow_pool[rng.below(flow_pool.size())].spec;
     spec.length = int'(lengths[rng.below(lengths.size())]);
     send_frame(make_frame(port, spec));
@@ -116,20 +171,145 @@ task automatic print_latency();
   end
 endtask
 
-task automatic read_events(output inv_evt_t events[$], output longint seen[$]);
+// =============================================================================
+// Events and timed commands
+// =============================================================================
+// An event was offered before the read that returned it and after the start
+// of the last read that found the queue empty, less a margin for the queue.
+localparam int unsigned EVENT_MARGIN = 4;
+
+typedef struct {
+  inv_evt_t entry;
+  longint   seen;
+  longint   after;
+} evt_log_t;
+
+evt_log_t evt_log[$];
+longint   evt_empty_read = 0;
+
+task automatic poll_events();
   logic [31:0] head;
   logic [31:0] rule;
   logic [31:0] info;
+  longint start;
   longint done;
   forever begin
+    start = cycle;
     u_host.reg_read_timed(REG_EVT_HEAD, head, done);
-    if (!head[0]) break;
+    if (!head[0]) begin
+      evt_empty_read = start - EVENT_MARGIN;
+      break;
+    end
     u_host.reg_read(REG_EVT_RULE, rule);
     u_host.reg_read(REG_EVT_INFO, info);
-    events.push_back('{kind: inv_evt_kind_e'(head[7:4]), rule_id: RULE_ID_W'(rule), info: info});
-    seen.push_back(done);
+    evt_log.push_back('{
+                      entry: '{kind: inv_evt_kind_e'(head[7:4]), rule_id: RULE_ID_W'(rule), info: info},
+                      seen: done,
+                      after: evt_empty_read
+                      });
     u_host.reg_write(REG_EVT_POP, 32'h1);
   end
+endtask
+
+function automatic int find_event(int unsigned rule_id);
+  foreach (evt_log[idx]) if (evt_log[idx].entry.rule_id == rule_id) return idx;
+  return -1;
+endfunction
+
+// poll until the rule's event is in, or the cycle passes the deadline
+task automatic wait_event(input int unsigned rule_id, input longint deadline,
+                          input int unsigned poll);
+  while (find_event(rule_id) < 0 && cycle <= deadline) begin
+    poll_events();
+    if (find_event(rule_id) < 0) repeat (poll) @(posedge clk);
+  end
+endtask
+
+// A rule with timeout T that is never hit, inserted with the tick already
+// set, offers its event between (T - 1) x tick - P and T x tick + P cycles
+// after its completion. The completion lies between the doorbell's accept
+// and the poll that read it, so only a certain violation fails.
+function automatic void check_expiry_window(int unsigned rule_id, int unsigned timeout,
+                                            inv_cmd_rec rec, longint tick);
+  int idx;
+  longint lower;
+  longint upper;
+  lower = longint'(timeout - 1) * tick - age_pass_bound();
+  upper = longint'(timeout) * tick + age_pass_bound();
+  idx   = find_event(rule_id);
+  if (idx < 0) begin
+    fail($sformatf("rule %0d with timeout %0d never expired, inserted at %0d, tick %0d", rule_id,
+                   timeout, rec.done_cycle, tick));
+    return;
+  end
+  check(evt_log[idx].seen - rec.accept_cycle >= lower && evt_log[idx].after - rec.done_cycle <= upper,
+        $sformatf(
+        "rule %0d timeout %0d expired %0d to %0d cycles after its insert, window %0d to %0d",
+        rule_id,
+        timeout,
+        evt_log[idx].after - rec.done_cycle,
+        evt_log[idx].seen - rec.accept_cycle,
+        lower,
+        upper
+        ));
+  note($sformatf("rule %0d timeout %0d expired %0d cycles after its insert, window %0d to %0d",
+                 rule_id, timeout, evt_log[idx].seen - rec.done_cycle, lower, upper));
+endfunction
+
+// a ternary rule no frame hits, with an idle timeout
+task automatic idle_rule(input int unsigned slot, input int unsigned rule_id,
+                         input int unsigned timeout, output inv_cmd_rec rec);
+  inv_cmd_t cmd;
+  cmd = blank_cmd(CMD_TCAM_WRITE);
+  cmd.slot = TSLOT_W'(slot);
+  cmd.key = key_of(random_flow(0), 0);
+  cmd.mask = full_mask();
+  cmd.rule_id = RULE_ID_W'(rule_id);
+  cmd.prio = 1;
+  cmd.action = forward_to(9);
+  cmd.timeout = TIMEOUT_W'(timeout);
+  u_host.run_expect(cmd, ST_OK, rec);
+endtask
+
+// completion time of a command from the rise of irq_o, with only the cpl
+// cause enabled and no other command in the queue
+task automatic timed_stats_read(input int unsigned rule_id, input bit clear, output inv_cmd_rec rec,
+                                output longint latency);
+  stats_read(rule_id, clear, rec);
+  if (irq_rise >= rec.response_cycle && irq_rise <= rec.done_cycle) begin
+    latency = irq_rise - rec.response_cycle;
+  end else begin
+    latency = rec.done_cycle - rec.response_cycle;
+    fail($sformatf("STATS_READ of rule %0d raised no irq_o edge", rule_id));
+  end
+  check(rec.done && rec.status == ST_OK && latency <= STATS_READ_BOUND + IRQ_DELAY, $sformatf(
+        "STATS_READ of rule %0d: %s, posted %0d cycles after its doorbell response, bound %0d",
+        rule_id, rec.status.name(), latency, STATS_READ_BOUND));
+endtask
+
+// one frame of each pool flow every few hundred cycles, so hot rules stay
+// hit while the ports are otherwise idle
+task automatic keep_alive(ref bit enable);
+  while (enable) begin
+    foreach (flow_pool[idx]) begin
+      inv_frame_spec_t spec;
+      spec = flow_pool[idx].spec;
+      spec.length = 64;
+      send_frame(make_frame(0, spec));
+      send_frame(make_frame(1, spec));
+    end
+    repeat (400) @(posedge clk);
+  end
+endtask
+
+// frames from the pool at line rate on both ports until stop is set
+task automatic stream_traffic(ref bit stop, input int unsigned lengths[$]);
+  while (!stop) begin
+    offer_traffic(0, 64, lengths, 0);
+    offer_traffic(1, 64, lengths, 0);
+    while (!stop && u_rx0.pending.size() > 32) @(posedge clk);
+  end
+  wait_sources();
 endtask
 
 // =============================================================================
@@ -214,8 +394,10 @@ endtask
 task automatic test_line_rate();
   int unsigned count;
   int unsigned first_future;
+  int unsigned lengths[$];
   bit traffic_done;
   if (!$value$plusargs("frames=%d", count)) count = 3000;
+  lengths = paced ? '{60, 64, 65, 129} : '{60, 61, 64, 65};
   start_up();
   setup_profiles();
   install_flows(6 * NUM_BANKS + 8, 1'b1, 25);
@@ -225,7 +407,7 @@ task automatic test_line_rate();
   first_future  = flow_pool.size();
   for (int idx = 0; idx < int'(count * 4 / 500) + 2; idx++) begin
     flow_t flow;
-    flow.spec = random_flow(30);
+    flow.spec = test_flow();
     flow.unit = -2;
     flow.rule_id = 0;
     flow.rec = null;
@@ -235,8 +417,8 @@ task automatic test_line_rate();
   traffic_done = 1'b0;
   fork
     begin
-      offer_traffic(0, count, '{60, 61, 64, 65}, 5);
-      offer_traffic(1, count, '{60, 61, 64, 65}, 5);
+      offer_traffic(0, count, lengths, 5);
+      offer_traffic(1, count, lengths, 5);
       wait_sources();
       traffic_done = 1'b1;
     end
@@ -294,10 +476,10 @@ task automatic test_accounting();
   tokens_ample[0] = 1'b0;
   tokens_ample[1] = 1'b0;
   for (int port = 0; port < 2; port++) begin
-    for (int idx = 0; idx < 300; idx++) begin
+    for (int idx = 0; idx < int'(frames_or(300)); idx++) begin
       inv_frame frame;
       inv_frame_spec_t spec;
-      spec = rng.chance(25) ? random_flow(30) : flow_pool[rng.below(flow_pool.size())].spec;
+      spec = rng.chance(25) ? test_flow() : flow_pool[rng.below(flow_pool.size())].spec;
       spec.length = 60 + rng.below(200);
       frame = make_frame(port, spec);
       case (rng.below(
@@ -319,7 +501,7 @@ task automatic test_accounting();
   for (int idx = 0; idx < 40; idx++) begin
     inv_frame frame;
     inv_frame_spec_t spec;
-    spec = random_flow(30);
+    spec = test_flow();
     spec.length = 60 + rng.below(100);
     frame = make_frame(idx % 2, spec);
     frame.gap = 30;
@@ -589,6 +771,27 @@ task automatic test_rewrite();
   spec.ttl = 8'd2;
   spec.length = 60;
   shapes.push_back(spec);  // TTL of two, minimum frame
+  if (paced) begin
+    spec = default_spec();
+    spec.tags = 2;
+    spec.outer_tpid = TPID_STAG;
+    spec.outer_tci = 16'h6007;
+    spec.inner_tci = 16'h0042;
+    spec.ip_options = 40;
+    spec.length = 160;
+    shapes.push_back(spec);  // two tags, 40 bytes of options, TCP
+    spec.proto = PROTO_UDP;
+    spec.ip_options = 24;
+    spec.length = 130;
+    shapes.push_back(spec);  // two tags, 24 bytes of options, UDP
+    spec = default_spec();
+    spec.tags = 1;
+    spec.outer_tci = 16'h0FFE;
+    spec.ip_options = 36;
+    spec.ttl = 8'd1;
+    spec.length = 120;
+    shapes.push_back(spec);  // one tag, options, TTL of one
+  end
 
   // one action per rewrite, then combinations
   action = forward_to(10);
@@ -965,8 +1168,8 @@ task automatic test_hitless_update();
   traffic_done = 1'b0;
   fork
     begin
-      offer_traffic(0, 4000, '{60, 64, 65, 128}, 5);
-      offer_traffic(1, 4000, '{60, 64, 65, 128}, 5);
+      offer_traffic(0, frames_or(4000), '{60, 64, 65, 128}, 5);
+      offer_traffic(1, frames_or(4000), '{60, 64, 65, 128}, 5);
       wait_sources();
       traffic_done = 1'b1;
     end
@@ -1054,8 +1257,8 @@ task automatic test_tcam_retire_hitless();
   traffic_done = 1'b0;
   fork
     begin
-      offer_traffic(0, 3000, '{60, 64, 65}, 0);
-      offer_traffic(1, 3000, '{60, 64, 65}, 0);
+      offer_traffic(0, frames_or(3000), '{60, 64, 65}, 0);
+      offer_traffic(1, frames_or(3000), '{60, 64, 65}, 0);
       wait_sources();
       traffic_done = 1'b1;
     end
@@ -1165,33 +1368,49 @@ endtask
 // =============================================================================
 task automatic test_stats_under_load();
   int unsigned tick;
-  int unsigned aging;
   flow_t flow;
   inv_cmd_rec rec;
-  bit traffic_done;
+  inv_cmd_rec probe_first;
+  inv_cmd_rec probe_last;
+  inv_cmd_rec window_rec[2];
+  int unsigned window_rule[2];
+  int unsigned window_timeout[2];
+  bit keeping;
+  bit stop;
   longint read_sum[4];
   longint byte_sum[4];
   longint worst_read;
-  inv_evt_t events[$];
-  longint seen[$];
-  longint inserted_idle;
-  int unsigned idle_rules[3];
-  int unsigned idle_timeout[3];
-  longint pass_cycles;
+  int unsigned reads;
+  longint aging_start;
+  longint traffic_start;
   longint traffic_end;
+  longint deadline;
+  longint load;
+  bit windows;
+  int first_index;
+  int last_index;
   localparam int unsigned EVENT_POLL = 100;
   start_up();
   setup_profiles();
-  if (!$value$plusargs("tick=%d", tick)) tick = 8 * RULE_IDS;
-  // the aging part needs a few passes at line rate, too long for the
-  // larger points, where +aging=0 leaves it out
-  if (!$value$plusargs("aging=%d", aging)) aging = 1;
-  u_host.reg_write(REG_AGE_TICK, aging ? tick : 0);
+  if (!$value$plusargs("tick=%d", tick)) tick = age_tick_choice();
+  if (!$value$plusargs("load=%d", load)) load = 64'h7FFF_FFFF_FFFF;
+  // the expiry windows hold only for a tick of at least P
+  windows = (tick >= age_pass_bound());
+  if (!windows) begin
+    note($sformatf("AGE_TICK %0d below P %0d: expiry windows not checked", tick, age_pass_bound()));
+  end
+  // STATS_READ is timed by the rise of irq_o
+  u_host.reg_write(REG_IRQ_ENABLE, 32'h1);
 
-  // four hot rules, hit all the time, with short timeouts
+  // Four hot rules, hit all the time, with the shortest timeout. Their
+  // flows differ in every field a profile keeps, so no frame of one flow
+  // hits another flow's rule.
   for (int idx = 0; idx < 4; idx++) begin
     inv_cmd_t cmd;
     flow.spec = random_flow(30);
+    flow.spec.eth_dst[7:0] = 8'(idx);
+    flow.spec.ip_src[23:16] = 8'(idx);
+    flow.spec.ip_dst[23:8] = {8'(4 + idx), 8'(idx)};
     flow.unit = idx % NUM_BANKS;
     flow.rule_id = 10 + idx;
     cmd = blank_cmd(CMD_EXACT_INSERT);
@@ -1205,64 +1424,75 @@ task automatic test_stats_under_load();
     flow_pool.push_back(flow);
   end
 
-  // idle rules at both ends of the rule ID space
-  idle_rules = '{1, RULE_IDS / 2, RULE_IDS - 1};
-  idle_timeout = '{1, 2, 1};
-  inserted_idle = cycle;
-  for (int idx = 0; idx < 3; idx++) begin
-    inv_cmd_t cmd;
-    cmd = blank_cmd(CMD_TCAM_WRITE);
-    cmd.slot = TSLOT_W'(idx + 1);
-    cmd.key = key_of(random_flow(0), 0);
-    cmd.mask = full_mask();
-    cmd.rule_id = RULE_ID_W'(idle_rules[idx]);
-    cmd.prio = 1;
-    cmd.action = forward_to(9);
-    cmd.timeout = TIMEOUT_W'(idle_timeout[idx]);
-    u_host.run_expect(cmd, ST_OK, rec);
-  end
+  // Two idle rules at the ends of the rule ID space, inserted before aging
+  // starts, so the first pass reports both and their events lie within P.
+  idle_rule(1, 1, 1, probe_first);
+  idle_rule(2, RULE_IDS - 1, 1, probe_last);
 
   foreach (read_sum[idx]) begin
     read_sum[idx] = 0;
     byte_sum[idx] = 0;
   end
-  worst_read   = 0;
-  traffic_done = 1'b0;
+  worst_read = 0;
+  reads = 0;
+  keeping = 1'b1;
+  stop = 1'b0;
   fork
+    keep_alive(keeping);
     begin
-      int unsigned per_port;
-      per_port = aging ? (3 * tick + 12 * RULE_IDS) / 3 : 10000;
-      offer_traffic(0, per_port, '{60, 64, 65}, 0);
-      offer_traffic(1, per_port, '{60, 64, 65}, 0);
-      wait_sources();
-      traffic_done = 1'b1;
-    end
-    begin
-      // reads, half of them clearing, while the ports run at line rate
-      while (!traffic_done) begin
-        int unsigned which;
-        bit clear;
-        which = rng.below(4);
-        clear = rng.chance(50);
-        stats_read(10 + which, clear, rec);
-        if (rec.latency() > worst_read) worst_read = rec.latency();
-        if (clear) begin
-          read_sum[which] += rec.data0;
-          byte_sum[which] += rec.data1;
+      repeat (200) @(posedge clk);
+      u_host.reg_write(REG_AGE_TICK, tick);
+      aging_start = cycle;
+      wait_event(1, aging_start + tick + age_pass_bound(), EVENT_POLL);
+      keeping = 1'b0;
+
+      // idle rules inserted with the tick set, checked against the window
+      window_rule = '{2, RULE_IDS / 2};
+      window_timeout = '{1, 2};
+      if (windows) begin
+        for (int idx = 0; idx < 2; idx++) begin
+          idle_rule(3 + idx, window_rule[idx], window_timeout[idx], window_rec[idx]);
         end
-        repeat (50 + rng.below(200)) @(posedge clk);
       end
-    end
-    begin
-      while (!traffic_done) begin
-        read_events(events, seen);
-        repeat (EVENT_POLL) @(posedge clk);
-      end
+
+      // line rate on both ports and STATS_READ until the first pass ends,
+      // or for at most +load cycles of it
+      traffic_start = cycle;
+      deadline = aging_start + tick + 2 * age_pass_bound();
+      fork
+        begin
+          stream_traffic(stop, '{60, 64, 65});
+          traffic_end = cycle;
+        end
+        begin
+          wait_event(RULE_IDS - 1, deadline, EVENT_POLL);
+          stop = 1'b1;
+        end
+        begin
+          while (!stop && cycle - traffic_start < load) @(posedge clk);
+          stop = 1'b1;
+        end
+        begin
+          while (!stop) begin
+            int unsigned which;
+            bit clear;
+            longint latency;
+            which = rng.below(4);
+            clear = rng.chance(50);
+            timed_stats_read(10 + which, clear, rec, latency);
+            reads++;
+            if (latency > worst_read) worst_read = latency;
+            if (clear) begin
+              read_sum[which] += rec.data0;
+              byte_sum[which] += rec.data1;
+            end
+            repeat (50 + rng.below(200)) @(posedge clk);
+          end
+        end
+      join
     end
   join
-  traffic_end = cycle;
   settle();
-  read_events(events, seen);
 
   // nothing lost, nothing counted twice
   for (int idx = 0; idx < 4; idx++) begin
@@ -1281,81 +1511,72 @@ task automatic test_stats_under_load();
         counter.packets_low
         ));
   end
-  note($sformatf("worst STATS_READ at line rate: %0d cycles", worst_read));
-  check(worst_read <= STATS_READ_BOUND, $sformatf(
-        "STATS_READ took %0d cycles at line rate, bound %0d", worst_read, STATS_READ_BOUND));
+  check(reads > 0, "no STATS_READ under load");
+  note($sformatf("worst STATS_READ at line rate: %0d cycles over %0d reads", worst_read, reads));
 
-  // expiry of the idle rules inside their windows, and of a hot rule only
-  // once the traffic has stopped; with aging stopped, no event at all
-  if (!aging) begin
-    check(events.size() == 0, $sformatf("%0d events with AGE_TICK 0", events.size()));
-  end else begin
-    longint expired[3];
-    expired = '{-1, -1, -1};
-    foreach (events[idx]) begin
-      int found;
-      bit hot;
-      found = -1;
-      hot   = (events[idx].rule_id >= 10 && events[idx].rule_id < 14);
-      for (int rule = 0; rule < 3; rule++)
-      if (events[idx].rule_id == idle_rules[rule]) found = rule;
-      check(
-          events[idx].kind == EVT_EXPIRY && events[idx].info == 0 &&
-              (found >= 0 || (hot && seen[idx] > traffic_end)),
-          $sformatf(
-          "event kind %0d rule %0d info %0d at %0d, traffic ended at %0d",
-          events[idx].kind,
-          events[idx].rule_id,
-          events[idx].info,
-          seen[idx],
-          traffic_end
-          ));
-      if (found >= 0) begin
-        longint age;
-        age = seen[idx] - inserted_idle;
-        check(expired[found] < 0, $sformatf("rule %0d expired twice", idle_rules[found]));
-        expired[found] = seen[idx];
-        check(
-            age >= longint'(idle_timeout[found] - 1) * tick &&
-                age <= longint'(idle_timeout[found] + 1) * tick + 8 * RULE_IDS + EVENT_POLL + 200,
-            $sformatf(
-            "rule %0d timeout %0d expired after %0d cycles, tick %0d",
-            idle_rules[found],
-            idle_timeout[found],
-            age,
-            tick
-            ));
-      end
+  // the first pass, under load from its first visits on
+  first_index = find_event(1);
+  last_index  = find_event(RULE_IDS - 1);
+  check(first_index >= 0 && last_index >= 0, $sformatf(
+        "first pass: rule 1 %s and rule %0d %s by cycle %0d, AGE_TICK %0d written at %0d",
+        (first_index >= 0) ? "expired" : "never expired",
+        RULE_IDS - 1,
+        (last_index >= 0) ? "expired" : "never expired",
+        traffic_end,
+        tick,
+        aging_start
+        ));
+  if (first_index >= 0 && last_index >= 0) begin
+    longint spread;
+    spread = evt_log[last_index].after - evt_log[first_index].seen;
+    if (evt_log[first_index].after - evt_log[last_index].seen > spread) begin
+      spread = evt_log[first_index].after - evt_log[last_index].seen;
     end
-    for (int rule = 0; rule < 3; rule++) begin
-      check(expired[rule] >= 0, $sformatf("idle rule %0d never expired", idle_rules[rule]));
-    end
-    if (events.size() == 0) begin
-      // whether the scanner was only starved: events once the ports stop
-      longint   stopped;
-      inv_evt_t late_events[$];
-      longint   late_seen  [$];
-      stopped = cycle;
-      while (late_events.size() == 0 && cycle - stopped < 2 * tick + 8 * RULE_IDS) begin
-        repeat (EVENT_POLL) @(posedge clk);
-        read_events(late_events, late_seen);
-      end
-      note($sformatf(
-           "with the ports idle the first expiry came %s %0d cycles after they stopped",
-           (late_events.size() == 0) ? "not even" : "",
-           cycle - stopped
-           ));
-    end
+    note($sformatf(
+         "age pass about %0d cycles for %0d rule IDs, line rate from %0d to %0d of it, P %0d",
+         evt_log[last_index].seen - evt_log[first_index].seen,
+         RULE_IDS,
+         traffic_start - evt_log[first_index].seen,
+         traffic_end - evt_log[first_index].seen,
+         age_pass_bound()
+         ));
+    check(spread <= age_pass_bound(), $sformatf(
+          "events of one pass %0d cycles apart, P %0d", spread, age_pass_bound()));
+  end
 
-    // rules 1 and RULE_IDS - 1 share a timeout, so their expiries lie a
-    // pass apart, or a pass less a tick when the later ID went first
-    if (expired[0] >= 0 && expired[2] >= 0) begin
-      pass_cycles = expired[2] - expired[0];
-      if (pass_cycles < 0) pass_cycles += tick;
-      note($sformatf("age pass about %0d cycles for %0d rule IDs", pass_cycles, RULE_IDS));
-      check(pass_cycles + EVENT_POLL >= RULE_IDS / 2 && pass_cycles <= 8 * RULE_IDS, $sformatf(
-            "age pass of %0d cycles outside %0d..%0d", pass_cycles, RULE_IDS / 2, 8 * RULE_IDS));
+  // the window rules, with the ports idle once the pass is measured
+  if (windows) begin
+    for (int idx = 0; idx < 2; idx++) begin
+      wait_event(window_rule[idx],
+                 window_rec[idx].done_cycle + window_timeout[idx] * tick + age_pass_bound() +
+                     EVENT_POLL, EVENT_POLL);
     end
+    poll_events();
+    for (int idx = 0; idx < 2; idx++) begin
+      check_expiry_window(window_rule[idx], window_timeout[idx], window_rec[idx], tick);
+    end
+  end
+
+  // hot rules expire only once their hits have stopped, every event once
+  foreach (evt_log[idx]) begin
+    bit hot;
+    bit idle;
+    hot  = (evt_log[idx].entry.rule_id >= 10 && evt_log[idx].entry.rule_id < 14);
+    idle = (evt_log[idx].entry.rule_id == 1 || evt_log[idx].entry.rule_id == RULE_IDS - 1 ||
+            (windows && (evt_log[idx].entry.rule_id == window_rule[0] ||
+                         evt_log[idx].entry.rule_id == window_rule[1])));
+    check(
+        evt_log[idx].entry.kind == EVT_EXPIRY && evt_log[idx].entry.info == 0 &&
+            (idle || (hot && evt_log[idx].after >= traffic_end)) &&
+            find_event(evt_log[idx].entry.rule_id) == idx,
+        $sformatf(
+        "event kind %0d rule %0d info %0d at %0d, traffic ended at %0d",
+        evt_log[idx].entry.kind,
+        evt_log[idx].entry.rule_id,
+        evt_log[idx].entry.info,
+        evt_log[idx].seen,
+        traffic_end
+        ));
   end
 endtask
 
@@ -1373,8 +1594,8 @@ task automatic test_reset_mid_traffic();
   start_up();
   setup_profiles();
   install_flows(4 * NUM_BANKS, 1'b1, 25);
-  offer_traffic(0, 400, '{60, 64, 200, 1500}, 10);
-  offer_traffic(1, 400, '{60, 64, 200, 1500}, 10);
+  offer_traffic(0, frames_or(400), '{60, 64, 200, 1500}, 10);
+  offer_traffic(1, frames_or(400), '{60, 64, 200, 1500}, 10);
 
   // reset in mid-frame on both ports
   u_host.poll_enable = 1'b0;
@@ -1461,8 +1682,8 @@ task automatic test_reset_mid_traffic();
   // normal operation with new rules
   flow_pool.delete();
   install_flows(4 * NUM_BANKS, 1'b1, 25);
-  offer_traffic(0, 400, '{60, 64, 200, 1500}, 10);
-  offer_traffic(1, 400, '{60, 64, 200, 1500}, 10);
+  offer_traffic(0, frames_or(400), '{60, 64, 200, 1500}, 10);
+  offer_traffic(1, frames_or(400), '{60, 64, 200, 1500}, 10);
   settle();
   check_flow_stats();
 endtask
@@ -1567,8 +1788,8 @@ task automatic test_delete_in_flight();
   traffic_done = 1'b0;
   fork
     begin
-      offer_traffic(0, 2000, '{60, 64, 65, 300}, 0);
-      offer_traffic(1, 2000, '{60, 64, 65, 300}, 0);
+      offer_traffic(0, frames_or(2000), '{60, 64, 65, 300}, 0);
+      offer_traffic(1, frames_or(2000), '{60, 64, 65, 300}, 0);
       wait_sources();
       traffic_done = 1'b1;
     end
@@ -1599,6 +1820,272 @@ task automatic test_delete_in_flight();
 endtask
 
 // =============================================================================
+// overload
+// =============================================================================
+// One-beat frames in every cycle on both ports, beyond line rate, all on one
+// rule that pushes a tag, with runts and MAC errors mixed in, random tx
+// stalls, STATS_READ polling and aging. Every frame is delivered or dropped
+// whole and counted, and no count is lost.
+task automatic test_overload();
+  flow_t flow;
+  inv_cmd_rec rec;
+  inv_cmd_rec probe_rec;
+  inv_cmd_rec idle_rec;
+  inv_cmd_t cmd;
+  inv_action_t action;
+  bit stop;
+  int unsigned count;
+  int unsigned tick;
+  int unsigned sent;
+  logic [31:0] start_counts[2][NUM_COUNTERS];
+  logic [31:0] end_counts[2][NUM_COUNTERS];
+  longint hits;
+  longint cleared_packets;
+  longint cleared_bytes;
+  longint worst_read;
+  int unsigned reads;
+  longint aging_start;
+  longint traffic_start;
+  longint traffic_end;
+  longint deadline;
+  inv_counter counter;
+  localparam int unsigned HOT_RULE = 21;
+  localparam int unsigned PROBE_RULE = 1;
+  // far enough into the ID space to be visited after the probe
+  localparam int unsigned IDLE_RULE = (RULE_IDS > 4097) ? 4096 : RULE_IDS - 1;
+  localparam int unsigned EVENT_POLL = 200;
+  start_up();
+  setup_profiles();
+  if (!$value$plusargs("tick=%d", tick)) tick = age_tick_choice();
+  // at least this many frames per port, and on until the idle rule expires
+  if (!$value$plusargs("frames=%d", count)) count = 20000;
+  u_host.reg_write(REG_AGE_TICK, tick);
+  aging_start = cycle;
+  u_host.reg_write(REG_IRQ_ENABLE, 32'h1);
+
+  // the rule every frame hits, which may go unhit for a while and so has
+  // no timeout
+  flow.spec = random_flow(0);
+  flow.unit = 0;
+  flow.rule_id = HOT_RULE;
+  action = forward_to(6);
+  action.vlan_op = VLAN_PUSH;
+  action.vlan_tci = 16'h5123;
+  cmd = blank_cmd(CMD_EXACT_INSERT);
+  cmd.bank = 0;
+  cmd.key = key_of(flow.spec, 0);
+  cmd.rule_id = RULE_ID_W'(HOT_RULE);
+  cmd.prio = 10;
+  cmd.action = action;
+  u_host.run_expect(cmd, ST_OK, rec);
+
+  // a probe rule shows where a pass starts, then an idle rule further on
+  // must expire under the overload
+  idle_rule(1, PROBE_RULE, 1, probe_rec);
+  wait_event(PROBE_RULE, probe_rec.done_cycle + tick + age_pass_bound(), EVENT_POLL);
+  idle_rule(2, IDLE_RULE, 1, idle_rec);
+
+  for (int port = 0; port < 2; port++) u_host.read_counters(port, start_counts[port]);
+  u_tx0.set_ready_percent(60);
+  u_tx1.set_ready_percent(85);
+  allow_late[0] = 1'b1;
+  allow_late[1] = 1'b1;
+  allow_out_full[0] = 1'b1;
+  allow_out_full[1] = 1'b1;
+  cleared_packets = 0;
+  cleared_bytes = 0;
+  worst_read = 0;
+  reads = 0;
+  sent = 0;
+  stop = 1'b0;
+  traffic_start = cycle;
+  deadline = idle_rec.done_cycle + tick + age_pass_bound();
+  fork
+    // one-beat frames on every cycle of both ports, runts and MAC errors
+    // mixed in
+    begin
+      while (!stop) begin
+        for (int idx = 0; idx < 64; idx++) begin
+          for (int port = 0; port < 2; port++) begin
+            inv_frame frame;
+            inv_frame_spec_t spec;
+            spec = flow.spec;
+            spec.length = 60 + rng.below(5);
+            frame = make_frame(port, spec);
+            case (rng.below(
+                16
+            ))
+              0: frame.data = frame.data[0:rng.below(59)];
+              1: frame.mac_error = 1'b1;
+              default: ;
+            endcase
+            frame.burst = 1'b1;
+            send_frame(frame);
+          end
+        end
+        sent += 64;
+        while (!stop && u_rx0.pending.size() > 32) @(posedge clk);
+      end
+      wait_sources();
+    end
+    begin
+      while (sent < count || (find_event(IDLE_RULE) < 0 && cycle <= deadline)) begin
+        poll_events();
+        repeat (EVENT_POLL) @(posedge clk);
+      end
+      stop = 1'b1;
+    end
+    begin
+      while (!stop) begin
+        bit clear;
+        longint latency;
+        clear = rng.chance(50);
+        timed_stats_read(HOT_RULE, clear, rec, latency);
+        reads++;
+        if (latency > worst_read) worst_read = latency;
+        if (clear) begin
+          cleared_packets += rec.data0;
+          cleared_bytes += rec.data1;
+        end
+        repeat (100 + rng.below(100)) @(posedge clk);
+      end
+    end
+  join
+  traffic_end = cycle;
+  settle();
+  poll_events();
+
+  // the rule counted exactly the frames classified, cleared or not
+  for (int port = 0; port < 2; port++) u_host.read_counters(port, end_counts[port]);
+  hits = longint'(end_counts[0][C_HITS] - start_counts[0][C_HITS]) +
+      (end_counts[1][C_HITS] - start_counts[1][C_HITS]);
+  check(hits > 0, "no frame hit the rule under overload");
+  stats_read(HOT_RULE, 1'b0, rec);
+  counter = model.counter_of(HOT_RULE);
+  check(cleared_packets + rec.data0 == hits, $sformatf(
+        "rule counted %0d + %0d packets, HITS grew by %0d", cleared_packets, rec.data0, hits));
+  check(cleared_packets + rec.data0 >= counter.packets_low &&
+        cleared_packets + rec.data0 <= counter.packets_high &&
+        cleared_bytes + rec.data1 >= counter.bytes_low &&
+        cleared_bytes + rec.data1 <= counter.bytes_high, $sformatf(
+        "rule counted %0d packets %0d bytes, model %0d..%0d and %0d..%0d",
+        cleared_packets + rec.data0,
+        cleared_bytes + rec.data1,
+        counter.packets_low,
+        counter.packets_high,
+        counter.bytes_low,
+        counter.bytes_high
+        ));
+  check_stats(PROBE_RULE);
+  check_stats(IDLE_RULE);
+  check(end_counts[0][C_LATE] != start_counts[0][C_LATE] ||
+        end_counts[1][C_LATE] != start_counts[1][C_LATE],
+        "one-beat frames on every cycle caused no late drop");
+  note($sformatf(
+       "overload: %0d cycles, %0d frames per port, %0d late, %0d hits, %0d STATS_READ, worst %0d cycles",
+       traffic_end - traffic_start,
+       sent,
+       (end_counts[0][C_LATE] - start_counts[0][C_LATE]) +
+           (end_counts[1][C_LATE] - start_counts[1][C_LATE]),
+       hits,
+       reads,
+       worst_read
+       ));
+  check(reads > 0, "no STATS_READ under overload");
+
+  // aging kept going: the idle rules expired in their windows
+  check_expiry_window(PROBE_RULE, 1, probe_rec, tick);
+  check_expiry_window(IDLE_RULE, 1, idle_rec, tick);
+  foreach (evt_log[idx]) begin
+    check(
+        evt_log[idx].entry.kind == EVT_EXPIRY && find_event(evt_log[idx].entry.rule_id) == idx &&
+            (evt_log[idx].entry.rule_id == PROBE_RULE ||
+             evt_log[idx].entry.rule_id == IDLE_RULE),
+        $sformatf(
+        "event kind %0d rule %0d at %0d, traffic ended at %0d",
+        evt_log[idx].entry.kind,
+        evt_log[idx].entry.rule_id,
+        evt_log[idx].seen,
+        traffic_end
+        ));
+  end
+endtask
+
+// =============================================================================
+// token_refill
+// =============================================================================
+task automatic miss_records(input int unsigned port, input int unsigned count, output longint sent,
+                            output longint last);
+  longint first;
+  longint sent_before;
+  longint refused_before;
+  longint refused;
+  exc_counts(port, sent_before, refused_before);
+  burst_of_misses(port, count, first, last);
+  settle();
+  exc_counts(port, sent, refused);
+  sent = sent - sent_before;
+  check(sent + refused - refused_before == count, $sformatf(
+        "port %0d: %0d sent + %0d refused for %0d misses", port, sent, refused - refused_before,
+        count));
+endtask
+
+// A TOKEN_CFG write refills its own bucket, also when it repeats the value.
+// The period is long, so a drained bucket gains at most one token per
+// period elapsed.
+task automatic test_token_refill();
+  longint sent;
+  longint last;
+  longint emptied;
+  longint gained;
+  localparam int unsigned PERIOD = 65535;
+  localparam int unsigned BURST = 6;
+  localparam int unsigned MISSES = 12;
+  localparam logic [31:0] VALUE = {12'h0, 4'(BURST), 16'(PERIOD)};
+  start_up();
+  setup_profiles();
+  set_tokens(0, PERIOD, BURST);
+  set_tokens(1, PERIOD, BURST);
+  reg_check(REG_TOKEN_CFG0, VALUE, "TOKEN_CFG0");
+
+  // drain port 0
+  miss_records(0, MISSES, sent, last);
+  emptied = last;
+  check(sent >= BURST && sent <= BURST + 1, $sformatf(
+        "port 0: %0d records from a full bucket of %0d", sent, BURST));
+
+  // the same value again refills it
+  set_tokens(0, PERIOD, BURST);
+  reg_check(REG_TOKEN_CFG0, VALUE, "TOKEN_CFG0 rewritten");
+  miss_records(0, MISSES, sent, last);
+  check(sent >= BURST && sent <= BURST + 1, $sformatf(
+        "port 0: %0d records after TOKEN_CFG0 was rewritten with its value, bucket of %0d", sent,
+        BURST));
+  emptied = last;
+
+  // a write of the other port's register does not
+  set_tokens(1, PERIOD, BURST);
+  miss_records(0, MISSES, sent, last);
+  gained = (last - emptied) / PERIOD + 1;
+  check(sent <= gained, $sformatf(
+        "port 0: %0d records after a TOKEN_CFG1 write, %0d tokens at most", sent, gained));
+
+  // port 1 likewise, from its own drained bucket
+  miss_records(1, MISSES, sent, last);
+  check(sent >= BURST && sent <= BURST + 1, $sformatf(
+        "port 1: %0d records from a full bucket of %0d", sent, BURST));
+  emptied = last;
+  miss_records(1, MISSES, sent, last);
+  gained = (last - emptied) / PERIOD + 1;
+  check(sent <= gained, $sformatf("port 1: %0d records from a drained bucket", sent));
+  set_tokens(1, PERIOD, BURST);
+  miss_records(1, MISSES, sent, last);
+  check(sent >= BURST && sent <= BURST + 1, $sformatf(
+        "port 1: %0d records after TOKEN_CFG1 was rewritten with its value, bucket of %0d", sent,
+        BURST));
+endtask
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 // Each test runs in a process of its own, which keeps every compiled
@@ -1626,7 +2113,12 @@ function automatic bit test_exists(string name);
       "stats_under_load",
       "reset_mid_traffic",
       "rule_hit_every_cycle",
-      "delete_in_flight":
+      "delete_in_flight",
+      "line_rate_paced",
+      "accounting_paced",
+      "rewrite_paced",
+      "overload",
+      "token_refill":
     return 1'b1;
     default: return 1'b0;
   endcase
@@ -1783,3 +2275,52 @@ initial begin
     test_finished = 1'b1;
   end
 end
+
+initial begin
+  wait (start_test);
+  if (test_name == "line_rate_paced") begin
+    start_paced();
+    test_line_rate();
+    check_paced();
+    test_finished = 1'b1;
+  end
+end
+
+initial begin
+  wait (start_test);
+  if (test_name == "accounting_paced") begin
+    start_paced();
+    test_accounting();
+    check_paced();
+    print_latency();
+    test_finished = 1'b1;
+  end
+end
+
+initial begin
+  wait (start_test);
+  if (test_name == "rewrite_paced") begin
+    start_paced();
+    test_rewrite();
+    check_paced();
+    print_latency();
+    test_finished = 1'b1;
+  end
+end
+
+initial begin
+  wait (start_test);
+  if (test_name == "overload") begin
+    test_overload();
+    test_finished = 1'b1;
+  end
+end
+
+initial begin
+  wait (start_test);
+  if (test_name == "token_refill") begin
+    test_token_refill();
+    test_finished = 1'b1;
+  end
+end
+
