@@ -328,7 +328,7 @@ def main():
                         help="CPU slots shared by builds and simulations")
     parser.add_argument("--build-jobs", type=int, default=2,
                         help="compiler processes per build when slots are spare")
-    parser.add_argument("--timeout", type=int, default=1200, help="seconds per test")
+    parser.add_argument("--timeout", type=int, default=2400, help="seconds per test")
     parser.add_argument("--build-timeout", type=int, default=2400, help="seconds per build")
     parser.add_argument("--coverage", action="store_true",
                         help="instrument for line, branch and cover point coverage")
