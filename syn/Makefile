@@ -21,8 +21,19 @@ ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 # each from its variant's file list.
 SYNTH_RUNS ?= inv_fce_nic:inv_fce_nic.f:default \
               inv_fce_lookup:inv_fce_lookup.f:default
-PNR_RUNS   ?= inv_ingress:inv_fce_nic.f:default \
+PNR_RUNS   ?= inv_resolve:inv_fce_nic.f:default \
+              inv_age:inv_fce_nic.f:default \
+              inv_profile:inv_fce_nic.f:default \
+              inv_ingress:inv_fce_nic.f:default \
+              inv_key_arb:inv_fce_nic.f:default \
               inv_stats:inv_fce_nic.f:min
+
+# Every unit of the nic variant at the default point, synthesized side by
+# side by make synth-units.
+UNITS      ?= inv_ingress inv_key_arb inv_profile inv_exact inv_cuckoo \
+              inv_exact_path inv_tcam_path inv_resolve inv_lookup inv_edit \
+              inv_excp inv_stats inv_age inv_ctrl
+UNIT_RUNS  ?= $(foreach unit,$(UNITS),$(unit):inv_fce_nic.f:default)
 
 run_design = $(word 1,$(subst :, ,$(1)))
 run_point  = $(word 3,$(subst :, ,$(1)))
@@ -38,7 +49,7 @@ snapshot = mkdir -p $(call run_rtl,$(1)) && \
 
 summary_of = $(BUILD_DIR)/reports/asap7/$(call run_design,$(1))/$(call run_point,$(1))/$(2)_summary.txt
 
-.PHONY: synth synth-one pnr pnr-one
+.PHONY: synth synth-units synth-one pnr pnr-one
 
 # -----------------------------------------------------------------------------
 # Synthesis, timed at the slow corner
@@ -55,6 +66,9 @@ synth:
 	  > $(BUILD_DIR)/synth_summary.txt 2>/dev/null; \
 	echo "== $(BUILD_DIR)/synth_summary.txt"; cat $(BUILD_DIR)/synth_summary.txt; \
 	exit $$status
+
+synth-units:
+	$(MAKE) --no-print-directory synth SYNTH_RUNS="$(UNIT_RUNS)"
 
 synth-one:
 	rm -f $(call summary_of,$(RUN),synth)
@@ -130,3 +144,54 @@ gls-one:
 	  echo "gls $$design $$point $$netlist: $${result:-no result}"; \
 	  case "$$result" in "TEST PASSED"*) ;; *) status=1 ;; esac; \
 	done; exit $$status
+
+# -----------------------------------------------------------------------------
+# Gate-level simulation of the tops
+# -----------------------------------------------------------------------------
+# Both variants are synthesized at the minimum point. Each netlist leaves
+# reset from unknown state in Icarus, and the nic netlist, flattened to its
+# cell functions, runs the top-level smoke test in Verilator under the
+# testbench's own file list with the RTL swapped out.
+GLS_TOP_RUNS ?= inv_fce_nic:inv_fce_nic.f:min inv_fce_lookup:inv_fce_lookup.f:min
+GLS_TOP_DIR   = $(BUILD_DIR)/gls_top
+MIN_PARAMS    = -GNUM_BANKS=2 -GBANK_ENTRIES=1024 -GTCAM_ENTRIES=64 -GTCAM_SLICE_BITS=8
+
+.PHONY: gls-top gls-top-reset gls-top-smoke
+gls-top:
+	$(MAKE) --no-print-directory synth SYNTH_RUNS="$(GLS_TOP_RUNS)"
+	$(MAKE) --no-print-directory -j 2 gls-top-reset gls-top-smoke
+
+gls-top-reset:
+	@mkdir -p $(GLS_TOP_DIR); status=0; \
+	for run in $(GLS_TOP_RUNS); do \
+	  design=$${run%%:*}; point=$${run##*:}; \
+	  netlist=$(BUILD_DIR)/results/asap7/$$design/$$point/1_2_yosys.v; \
+	  out=$(GLS_TOP_DIR)/$$design; mkdir -p $$out; \
+	  test -f $$netlist || { echo "gls-top $$design reset: no netlist"; status=1; continue; }; \
+	  iverilog -g2012 -o $$out/reset.vvp -s tb_gls_$${design#inv_} \
+	    $(CELL_MODELS) $(wildcard $(CURDIR)/models/*.sv) \
+	    $(REPO_DIR)/rtl/pkg/inv_pkg.sv $(REPO_DIR)/rtl/pkg/inv_reg_pkg.sv \
+	    $$netlist gls/tb_gls_$${design#inv_}.sv > $$out/reset.build.log 2>&1 || status=1; \
+	  vvp -n $$out/reset.vvp > $$out/reset.log 2>&1; \
+	  result=$$(grep -E "TEST (PASSED|FAILED)" $$out/reset.log | tail -n 1); \
+	  echo "gls-top $$design $$point reset from X (Icarus): $${result:-no result}"; \
+	  case "$$result" in "TEST PASSED"*) ;; *) status=1 ;; esac; \
+	done; exit $$status
+
+gls-top-smoke:
+	@netlist=$(BUILD_DIR)/results/asap7/inv_fce_nic/min/1_2_yosys.v; out=$(GLS_TOP_DIR)/inv_fce_nic; \
+	mkdir -p $$out; status=0; \
+	test -f $$netlist || { echo "gls-top inv_fce_nic min smoke: no netlist"; exit 1; }; \
+	yosys -q -l $$out/flatten.log -c gls/gate_sim.tcl -- $$netlist inv_fce_nic $$out/inv_fce_nic_gate.v \
+	  || status=1; \
+	verilator --binary --timing --assert -j $(NUM_CORES) -O2 --x-assign unique --x-initial unique \
+	  --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT \
+	  --top-module tb_fce_nic -Mdir $$out/obj -o tb_fce_nic $(MIN_PARAMS) \
+	  -F gls/fce_nic_gate.f $$out/inv_fce_nic_gate.v > $$out/smoke.build.log 2>&1 || status=1; \
+	(cd $$out && ./obj/tb_fce_nic +test=smoke +verilator+seed+1 +verilator+rand+reset+2) \
+	  > $$out/smoke.log 2>&1; \
+	result=$$(grep -E "TEST (PASSED|FAILED)" $$out/smoke.log | tail -n 1); \
+	if grep -qiE "%Error|%Fatal|assertion .*failed" $$out/smoke.log; then result="TEST FAILED (errors in log)"; fi; \
+	echo "gls-top inv_fce_nic min smoke (Verilator): $${result:-no result}"; \
+	case "$$result" in "TEST PASSED"*) ;; *) status=1 ;; esac; \
+	exit $$status

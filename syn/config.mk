@@ -59,8 +59,10 @@ export SDC_FILE              = $(SYN_DIR)/constraint.sdc
 # -----------------------------------------------------------------------------
 # Macros
 # -----------------------------------------------------------------------------
-MACROS := fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 \
-          fakeregfile_128x64 fakeregfile_64x64
+# Every macro the RAM tilers can choose, whether or not a point uses it.
+MACROS := fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 \
+          fakeram7_128x64 fakeram7_64x256 fakeram7_64x21 fakeram7_64x25 \
+          fakeram7_64x28 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 
 export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)

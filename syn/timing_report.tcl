@@ -83,12 +83,17 @@ if {$stage == "final"} {
 # Slack per corner
 # -----------------------------------------------------------------------------
 proc logic_levels {path_end} {
+  # outputs along the path, less the launching flop's own output
   set levels 0
-  foreach point [get_property $path_end points] {
-    set pin [get_property $point pin]
-    if {[get_property $pin direction] == "output" && ![get_property [get_property $pin cell] is_sequential]} {
+  set points [get_property $path_end points]
+  foreach point $points {
+    if {[get_property [get_property $point pin] direction] == "output"} {
       incr levels
     }
+  }
+  set start [get_property [lindex $points 0] pin]
+  if {[llength [get_ports -quiet [get_full_name $start]]] == 0 && $levels > 0} {
+    incr levels -1
   }
   return $levels
 }

@@ -21,8 +21,63 @@ module inv_ram_1r1w_asap7 #(
   // ---------------------------------------------------------------------------
   // Macro choice
   // ---------------------------------------------------------------------------
-  localparam int unsigned MACRO_DEPTH = (DEPTH <= 64) ? 64 : 128;
-  localparam int unsigned MACRO_WIDTH = 64;
+  // Costed like the single-port tiles, on the placed footprint of each
+  // fakeregfile macro.
+  localparam int unsigned CANDIDATES = 3;
+  localparam longint unsigned CHANNEL_NM = 10_000;
+  localparam longint unsigned HALO_NM = 2 * 2_000;
+
+  typedef struct packed {
+    int unsigned depth;
+    int unsigned width;
+    int unsigned x_nm;
+    int unsigned y_nm;
+  } macro_shape_t;
+
+  // candidate outlines, in the order of the tile cases below
+  localparam macro_shape_t CANDIDATE[CANDIDATES] = '{
+      '{depth: 128, width: 64, x_nm: 8_360, y_nm: 33_600},
+      '{depth: 64, width: 64, x_nm: 8_360, y_nm: 28_000},
+      '{depth: 32, width: 46, x_nm: 6_080, y_nm: 16_800}
+  };
+
+  function automatic longint unsigned tile_count(int unsigned index);
+    longint unsigned depth;
+    longint unsigned width;
+    depth = 64'(CANDIDATE[index].depth);
+    width = 64'(CANDIDATE[index].width);
+    return ((64'(DEPTH) + depth - 1) / depth) * ((64'(WIDTH) + width - 1) / width);
+  endfunction
+
+  function automatic longint unsigned tiles_area(int unsigned index);
+    longint unsigned x_nm;
+    longint unsigned y_nm;
+    x_nm = 64'(CANDIDATE[index].x_nm) + CHANNEL_NM;
+    y_nm = 64'(CANDIDATE[index].y_nm) + HALO_NM;
+    return tile_count(index) * x_nm * y_nm;
+  endfunction
+
+  function automatic int unsigned cheapest();
+    int unsigned best = 0;
+    for (int unsigned index = 1; index < CANDIDATES; index++) begin
+      longint unsigned area;
+      longint unsigned best_area;
+      logic smaller;
+      logic fewer;
+      area = tiles_area(index);
+      best_area = tiles_area(best);
+      smaller = area < best_area;
+      fewer = (area == best_area) && (tile_count(index) < tile_count(best));
+      if (smaller || fewer) begin
+        best = index;
+      end
+    end
+    return best;
+  endfunction
+
+  localparam int unsigned MACRO = cheapest();
+  localparam int unsigned MACRO_DEPTH = CANDIDATE[MACRO].depth;
+  localparam int unsigned MACRO_WIDTH = CANDIDATE[MACRO].width;
   localparam int unsigned MACRO_AW = $clog2(MACRO_DEPTH);
   localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
@@ -55,31 +110,61 @@ module inv_ram_1r1w_asap7 #(
   // ---------------------------------------------------------------------------
   for (genvar row = 0; row < ROWS; row++) begin : g_row
     for (genvar col = 0; col < COLS; col++) begin : g_col
-      if (MACRO_DEPTH == 64) begin : g_64x64
-        fakeregfile_64x64 u_macro (
-            .rclk     (clk_i),
-            .wclk     (clk_i),
-            .ren_in   (re_i && (rsel == SEL_W'(row))),
-            .raddr_in (MACRO_AW'(raddr_i)),
-            .rdata_out(rdata_rows[row][col*MACRO_WIDTH+:MACRO_WIDTH]),
-            .wen_in   (we_i && (wsel == SEL_W'(row))),
-            .waddr_in (MACRO_AW'(waddr_i)),
-            .wdata_in (wdata_wide[col*MACRO_WIDTH+:MACRO_WIDTH]),
-            .wmask_in ({MACRO_WIDTH{1'b1}})
-        );
-      end else begin : g_128x64
-        fakeregfile_128x64 u_macro (
-            .rclk     (clk_i),
-            .wclk     (clk_i),
-            .ren_in   (re_i && (rsel == SEL_W'(row))),
-            .raddr_in (MACRO_AW'(raddr_i)),
-            .rdata_out(rdata_rows[row][col*MACRO_WIDTH+:MACRO_WIDTH]),
-            .wen_in   (we_i && (wsel == SEL_W'(row))),
-            .waddr_in (MACRO_AW'(waddr_i)),
-            .wdata_in (wdata_wide[col*MACRO_WIDTH+:MACRO_WIDTH]),
-            .wmask_in ({MACRO_WIDTH{1'b1}})
-        );
-      end
+      logic                   ren;
+      logic                   wen;
+      logic [MACRO_WIDTH-1:0] wd;
+      logic [MACRO_WIDTH-1:0] rd;
+
+      assign ren = re_i && (rsel == SEL_W'(row));
+      assign wen = we_i && (wsel == SEL_W'(row));
+      assign wd = wdata_wide[col*MACRO_WIDTH+:MACRO_WIDTH];
+      assign rdata_rows[row][col*MACRO_WIDTH+:MACRO_WIDTH] = rd;
+
+      case (MACRO)
+        0: begin : g_fakeregfile_128x64
+          fakeregfile_128x64 u_macro (
+              .rclk     (clk_i),
+              .wclk     (clk_i),
+              .ren_in   (ren),
+              .raddr_in (MACRO_AW'(raddr_i)),
+              .rdata_out(rd),
+              .wen_in   (wen),
+              .waddr_in (MACRO_AW'(waddr_i)),
+              .wdata_in (wd),
+              .wmask_in ({MACRO_WIDTH{1'b1}})
+          );
+        end
+        1: begin : g_fakeregfile_64x64
+          fakeregfile_64x64 u_macro (
+              .rclk     (clk_i),
+              .wclk     (clk_i),
+              .ren_in   (ren),
+              .raddr_in (MACRO_AW'(raddr_i)),
+              .rdata_out(rd),
+              .wen_in   (wen),
+              .waddr_in (MACRO_AW'(waddr_i)),
+              .wdata_in (wd),
+              .wmask_in ({MACRO_WIDTH{1'b1}})
+          );
+        end
+        2: begin : g_fakeregfile_32x46
+          fakeregfile_32x46 u_macro (
+              .rclk     (clk_i),
+              .wclk     (clk_i),
+              .ren_in   (ren),
+              .raddr_in (MACRO_AW'(raddr_i)),
+              .rdata_out(rd),
+              .wen_in   (wen),
+              .waddr_in (MACRO_AW'(waddr_i)),
+              .wdata_in (wd),
+              .wmask_in ({MACRO_WIDTH{1'b1}})
+          );
+        end
+        default:
+        begin : g_none
+          $error("inv_ram_1r1w_asap7: no macro for index %0d", MACRO);
+        end
+      endcase
     end
   end
 

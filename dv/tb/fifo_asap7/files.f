@@ -7,5 +7,12 @@
 ../../../syn/models/fakeram7_2048x39.sv
 ../../../syn/models/fakeregfile_64x64.sv
 ../../../syn/models/fakeregfile_128x64.sv
+../../../syn/models/fakeram7_256x32.sv
+../../../syn/models/fakeram7_256x34.sv
+../../../syn/models/fakeram7_128x64.sv
+../../../syn/models/fakeram7_64x21.sv
+../../../syn/models/fakeram7_64x25.sv
+../../../syn/models/fakeram7_64x28.sv
+../../../syn/models/fakeregfile_32x46.sv
 ../fifo/tb_fifo.sv
 tb_fifo_asap7.sv
