@@ -12,7 +12,10 @@ draw  Lists the lines of the unit files where an operator of the fixed list
       requested count is reached, half of each kind, spread over the units.
 run   Applies each row to a copy of rtl/ and dv/ and runs its test. A row is
       killed when the test fails on a check or on its cycle watchdog. A
-      build error or a wall-clock time-out is not a kill.
+      build error, a crash without a failure message or a wall-clock
+      time-out is not a kill. A row whose test field is eqy:<file> names an
+      equivalence proof instead: the original tree and the faulty copy are
+      compared by eqy, and only a passing proof clears the row.
 """
 
 import argparse
@@ -45,6 +48,10 @@ OPERATORS = [
 
 CONTROL_WORDS = re.compile(
     r"rst|valid|ready|state|count|cnt|full|empty|req|gnt|grant|done|busy|ptr|drain|pending|phase|credit|last|first")
+# a failing test counts as a kill only with one of these in its log
+KILL_RE = re.compile(r"(Assertion failed|assertion \S+ failed|TEST FAILED|ERROR|watchdog)")
+EQY_PREFIX = "eqy:"
+
 SKIP_LINE = re.compile(r"^\s*(//|`INV_|assert|cover|localparam|parameter|import|`include|module|input|output)")
 
 
@@ -93,7 +100,7 @@ def read_table():
 def draw(args):
     rows = read_table()
     taken = {(row[2], row[3]) for row in rows}
-    next_id = len(rows) + 1
+    next_id = max((int(row[0][1:]) for row in rows), default=0) + 1
     per_unit = {}
     for unit, test in (item.split("=", 1) for item in args.unit):
         pool = {"control": [], "datapath": []}
@@ -128,53 +135,100 @@ def read_reasons(path):
     return reasons
 
 
-def baseline_passes(test):
+def baseline_passes(test, build_root):
     """A kill counts only if the same tests passed without the fault, in the
-    logs that make test left in build/sim."""
+    logs that make test left in <build>/sim."""
+    if test.startswith(EQY_PREFIX):
+        return (ROOT / test[len(EQY_PREFIX):]).is_file()
     sys.path.insert(0, str(ROOT / "dv"))
     import run_tests
     selected = run_tests.read_tests([f"^({test})$"])
     if not selected:
         return False
     for tb, name, point, _ in selected:
-        log = ROOT / "build" / "sim" / f"{tb}_{point}" / f"{name}.log"
+        log = build_root / "sim" / f"{tb}_{point}" / f"{name}.log"
         if not log.exists() or not run_tests.PASS_RE.search(log.read_text()):
             return False
     return True
 
 
-def run_one(row, timeout):
-    ident, unit, rel, number, kind, old, new, test = row
-    work = ROOT / "build" / "mutants" / ident
-    shutil.rmtree(work, ignore_errors=True)
-    for folder in ("rtl", "dv", "syn", "formal"):
-        shutil.copytree(ROOT / folder, work / folder)
-    target = work / rel
+def apply_fault(target, number, old, new):
+    """Faults the row's line, or the one line elsewhere in the file that
+    still holds the old text when edits above it have moved it. Returns the
+    line number used, or 0 when the line is gone."""
     lines = target.read_text().splitlines()
     index = int(number) - 1
     if index >= len(lines) or lines[index].split("//", 1)[0].strip() != old:
-        return ident, "line-gone"
+        same = [at for at, text in enumerate(lines) if text.split("//", 1)[0].strip() == old]
+        if len(same) != 1:
+            return 0
+        index = same[0]
     lines[index] = lines[index].replace(old, new, 1)
     target.write_text("\n".join(lines) + "\n")
+    return index + 1
+
+
+def prove_one(row, work, timeout, jobs):
+    """The shipped tree goes to gold/, the faulty copy to gate/, and the
+    row's eqy file compares them."""
+    ident, unit, rel, number, kind, old, new, test = row
+    shutil.copytree(ROOT / "rtl", work / "gold" / "rtl")
+    shutil.copytree(ROOT / "rtl", work / "gate" / "rtl")
+    used = apply_fault(work / "gate" / rel, number, old, new)
+    if not used:
+        return ident, "line-gone"
+    moved = "" if used == int(number) else f", line moved to {used}"
+    config = ROOT / test[len(EQY_PREFIX):]
+    cmd = ["eqy", "-f", "-j", str(jobs), "-d", str(work / "eqy"), str(config)]
+    try:
+        result = subprocess.run(cmd, cwd=work, capture_output=True, text=True, timeout=timeout)
+    except FileNotFoundError:
+        return ident, "eqy not found"
+    except subprocess.TimeoutExpired:
+        return ident, "eqy timeout"
+    (work / "eqy.log").write_text(result.stdout + result.stderr)
+    if result.returncode == 0 and re.search(r"DONE \(PASS", result.stdout):
+        return ident, "equivalent by proof (eqy)" + moved
+    return ident, f"eqy failed (exit {result.returncode}, see {work / 'eqy.log'}){moved}"
+
+
+def run_one(row, timeout, build_root, jobs):
+    ident, unit, rel, number, kind, old, new, test = row
+    work = build_root / "mutants" / ident
+    shutil.rmtree(work, ignore_errors=True)
+    # eqy proves each matched net on its own, about two thousand small
+    # proofs for the key arbiter, so it gets four times a test's time limit
+    if test.startswith(EQY_PREFIX):
+        return prove_one(row, work, timeout * 4, jobs)
+    for folder in ("rtl", "dv", "syn", "formal", "scripts"):
+        shutil.copytree(ROOT / folder, work / folder)
+    used = apply_fault(work / rel, number, old, new)
+    if not used:
+        return ident, "line-gone"
+    moved = "" if used == int(number) else f", line moved to {used}"
     cmd = [sys.executable, str(work / "dv" / "run_tests.py"), "--build-root", str(work / "sim"),
            "--jobs", "1", "--timeout", str(timeout), f"^({test})$"]
     result = subprocess.run(cmd, capture_output=True, text=True)
     text = result.stdout
-    (work / "run.log").write_text(text)
+    (work / "run.log").write_text(text + result.stderr)
     if re.search(r"^build .*: FAILED", text, re.M):
         return ident, "build-error"
+    # a runner that stops before its summary has run nothing
+    if not re.search(r"^\d+ passed, \d+ failed$", text, re.M):
+        return ident, "runner error (see run.log)"
     failing = re.findall(r"^FAIL\s+(\S+)", text, re.M)
     caught = []
     for full in failing:
         tb, name, point = full.split("/")
         log = work / "sim" / f"{tb}_{point}" / f"{name}.log"
-        if "TIMEOUT" not in (log.read_text() if log.exists() else "TIMEOUT"):
+        text = log.read_text() if log.exists() else "TIMEOUT"
+        if "TIMEOUT" not in text and KILL_RE.search(text):
             caught.append(full)
     if caught:
-        return ident, "killed by " + caught[0]
+        return ident, "killed by " + caught[0] + moved
     if failing:
-        return ident, "timeout"
-    return ident, "survived"
+        return ident, "failed without a check (time-out or crash)" + moved
+    return ident, "survived" + moved
 
 
 def run(args):
@@ -191,7 +245,8 @@ def run(args):
         print("0 passed, 1 failed")
         return 1
     still_open = read_reasons(ROOT / "dv" / "mutants_open.txt")
-    unproven = [row[0] for row in rows if not baseline_passes(row[7])]
+    build_root = pathlib.Path(args.build_root).resolve()
+    unproven = [row[0] for row in rows if not baseline_passes(row[7], build_root)]
     if unproven:
         print("tests of these rows have not passed on the unchanged tree (run make test first): "
               + " ".join(unproven))
@@ -199,17 +254,17 @@ def run(args):
         return 1
     results = {}
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for ident, outcome in pool.map(lambda row: run_one(row, args.timeout), rows):
+        for ident, outcome in pool.map(lambda row: run_one(row, args.timeout, build_root, args.jobs), rows):
             results[ident] = outcome
     killed = failed = known = 0
     for row in rows:
         outcome = results[row[0]]
-        if outcome == "survived" and row[0] in waived:
+        if outcome.startswith("survived") and row[0] in waived:
             outcome = "survived, waived"
-        elif outcome == "survived" and row[0] in still_open:
+        elif outcome.startswith("survived") and row[0] in still_open:
             outcome = "survived, open (known issue)"
             known += 1
-        ok = outcome.startswith("killed") or outcome.endswith("waived")
+        ok = outcome.startswith(("killed", "equivalent by proof")) or outcome.endswith("waived")
         killed += ok
         failed += not ok and not outcome.endswith("(known issue)")
         print(f"{row[0]} {row[2]}:{row[3]} {outcome}")
@@ -230,6 +285,8 @@ def main():
     run_parser.add_argument("--only", default="")
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--build-root", default=str(ROOT / "build"),
+                            help="holds sim/ from make test and receives mutants/")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)

@@ -78,6 +78,8 @@ module tb_exact_path
       .rule_op_done_i (rule_op_done)
   );
 
+  bind inv_exact_path relocation_check #(.NUM_BANKS(NUM_BANKS)) u_relocation_check (.clk_i(clk_i), .rst_ni(rst_ni), .key_valid_i(key_valid_i), .key_i(key_i), .hit_i(hit_o), .cmd_valid_i(cmd_valid_i), .cmd_i(cmd_i), .cmd_done_i(cmd_done_o), .cmd_status_i(cmd_status_o));
+
   // ===========================================================================
   // Bookkeeping
   // ===========================================================================
@@ -89,7 +91,8 @@ module tb_exact_path
   string           test_name;
   string           test_base;
 
-  localparam string TEST_NAMES[8] = '{
+  localparam string TEST_NAMES[9] = '{
+      "insert_load",
       "random_ops",
       "insert_exists",
       "insert_full",
@@ -146,6 +149,7 @@ module tb_exact_path
   // Key stream
   // ===========================================================================
   int unsigned key_load;
+  bit          two_of_three;
   bit          fixed_mode;
   inv_key_t    fixed_keys [$];
   inv_key_t    sweep_keys [$];
@@ -372,7 +376,7 @@ module tb_exact_path
       end else if (sweep_keys.size() != 0) begin
         key_valid <= 1'b1;
         key       <= sweep_keys.pop_front();
-      end else if ($urandom_range(99) < key_load) begin
+      end else if (two_of_three ? ((cycle % 3) != 0) : ($urandom_range(99) < key_load)) begin
         key_valid <= 1'b1;
         key       <= pick_key();
       end else begin
@@ -575,6 +579,7 @@ module tb_exact_path
   int unsigned     status_count  [inv_status_e];
   longint unsigned longest       [inv_status_e];
   longint unsigned start_cycle;
+  longint unsigned last_cycles;
 
   // One process runs every command, so its checks exist once in the build.
   inv_cmd_t        server_cmd;
@@ -635,6 +640,7 @@ module tb_exact_path
       return;
     end
     status_count[status]++;
+    last_cycles = done_cycle - start_cycle;
     if (done_cycle - start_cycle > longest[status]) begin
       longest[status] = done_cycle - start_cycle;
     end
@@ -1149,6 +1155,165 @@ module tb_exact_path
     sweep_live();
   endtask
 
+  // Insert and FULL times with every bank at 85% and keys on two cycles of
+  // three. The host may insert one rule every 500 cycles and a doorbell that
+  // finds the 8-entry command FIFO full is refused, so the mean must stay
+  // below the interval and the queue formed by the measured times must stay
+  // below the FIFO depth. A FULL result that alone outlasts eight intervals
+  // would fill the FIFO behind it.
+  localparam int unsigned INSERT_INTERVAL = 500;
+  localparam int unsigned CMD_FIFO = 8;
+
+  int unsigned search_starts;
+  int unsigned search_levels[5];
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_cuckoo.u_search.done_o) begin
+      search_starts++;
+      if (u_dut.u_cuckoo.u_search.found_o) begin
+        search_levels[u_dut.u_cuckoo.u_search.path_len_o]++;
+      end else begin
+        search_levels[0]++;
+      end
+    end
+  end
+
+  task automatic report_times(input string label, ref longint unsigned times[$]);
+    longint unsigned sum;
+    longint unsigned worst;
+    longint unsigned sorted[$];
+    sum   = 0;
+    worst = 0;
+    foreach (times[idx]) begin
+      sum += times[idx];
+      if (times[idx] > worst) worst = times[idx];
+    end
+    sorted = times;
+    sorted.sort();
+    if (times.size() != 0) begin
+      $display("%s: %0d inserts, mean %0d.%0d cycles, median %0d, 99th percentile %0d, worst %0d",
+               label, times.size(), sum / times.size(), (sum * 10 / times.size()) % 10,
+               sorted[sorted.size()/2], sorted[sorted.size()*99/100], worst);
+    end else begin
+      $display("%s: no inserts", label);
+    end
+  endtask
+
+  task automatic test_insert_load();
+    inv_status_e     status;
+    int unsigned     target;
+    int unsigned     samples;
+    int unsigned     bank;
+    int unsigned     victim;
+    int unsigned     searched;
+    longint unsigned ok_times   [$];
+    longint unsigned full_times [$];
+    longint unsigned near_times [$];
+    longint unsigned sum;
+    longint unsigned arrival;
+    longint unsigned finish;
+    longint unsigned starts     [$];
+    int unsigned     waiting;
+    int unsigned     most_waiting;
+    bit              filled     [NUM_BANKS];
+    int unsigned     left;
+
+    if (!$value$plusargs("samples=%d", samples)) begin
+      samples = 400;
+    end
+    // +random_keys offers a key on 66% of the cycles at random instead
+    two_of_three = !$test$plusargs("random_keys");
+    for (bank = 0; bank < NUM_BANKS; bank++) begin
+      set_profile(bank, random_profile(1'b0), status);
+    end
+
+    // fill every bank to 85% with random keys
+    target = (BANK_ENTRIES * 85 + 99) / 100;
+    for (bank = 0; bank < NUM_BANKS; bank++) begin
+      while (model.count(bank) < target) begin
+        insert(bank, random_key(), PRIO_W'($urandom()), status);
+        check(status == ST_OK, $sformatf("bank %0d: %s below 85%%", bank, status.name()));
+      end
+    end
+    $display("insert_load: every bank at %0d of %0d entries", target, BANK_ENTRIES);
+
+    // inserts at 85%, each followed by an unmeasured delete that keeps the load
+    search_starts = 0;
+    foreach (search_levels[idx]) search_levels[idx] = 0;
+    for (int unsigned idx = 0; idx < samples; idx++) begin
+      bank = idx % NUM_BANKS;
+      insert(bank, random_key(), PRIO_W'($urandom()), status);
+      if (status == ST_OK) begin
+        ok_times.push_back(last_cycles);
+      end else begin
+        check(status == ST_FULL, $sformatf("insert at 85%%: %s", status.name()));
+        full_times.push_back(last_cycles);
+      end
+      while (model.count(bank) > target) begin
+        victim = $urandom_range(live_keys[bank].size() - 1);
+        delete_key(bank, live_keys[bank][victim], status);
+        check(status == ST_OK, "delete of a live key");
+      end
+    end
+    searched = search_starts;
+    report_times("insert_load at 85%", ok_times);
+    $display("insert_load: %0d of %0d inserts searched, %0d without a path", searched, samples,
+             search_levels[0]);
+    $display("insert_load: paths of 1, 2, 3 and 4 moves: %0d %0d %0d %0d", search_levels[1],
+             search_levels[2], search_levels[3], search_levels[4]);
+
+    // the command queue under one insert every 500 cycles, from the measured times
+    arrival = 0;
+    finish = 0;
+    most_waiting = 0;
+    sum = 0;
+    foreach (ok_times[idx]) begin
+      sum += ok_times[idx];
+      arrival = idx * INSERT_INTERVAL;
+      starts.push_back((finish > arrival) ? finish : arrival);
+      finish = starts[idx] + ok_times[idx];
+      waiting = 0;
+      foreach (starts[prior]) begin
+        if (starts[prior] > arrival) waiting++;
+      end
+      if (waiting > most_waiting) most_waiting = waiting;
+    end
+    $display("insert_load: at one insert every %0d cycles at most %0d commands wait",
+             INSERT_INTERVAL, most_waiting);
+    check(ok_times.size() != 0, "inserts measured at 85%");
+    check(sum < longint'(ok_times.size()) * INSERT_INTERVAL, $sformatf(
+          "mean insert time at 85%% is %0d cycles, not below the insert interval",
+          sum / ((ok_times.size() != 0) ? ok_times.size() : 1)));
+    check(most_waiting < CMD_FIFO, $sformatf(
+          "%0d commands wait at one insert every %0d cycles", most_waiting, INSERT_INTERVAL));
+
+    // on to the first FULL of every bank: slow inserts and FULL results
+    foreach (filled[idx]) filled[idx] = 1'b0;
+    left = NUM_BANKS;
+    while (left != 0) begin
+      bank = $urandom_range(NUM_BANKS - 1);
+      if (filled[bank]) continue;
+      searched = search_starts;
+      insert(bank, random_key(), PRIO_W'($urandom()), status);
+      if (status == ST_FULL) begin
+        full_times.push_back(last_cycles);
+        filled[bank] = 1'b1;
+        left--;
+      end else if (search_starts != searched) begin
+        near_times.push_back(last_cycles);
+      end
+    end
+    report_times("insert_load searched inserts above 85%", near_times);
+    report_times("insert_load FULL results", full_times);
+    foreach (full_times[idx]) begin
+      check(full_times[idx] < CMD_FIFO * INSERT_INTERVAL, $sformatf(
+            "a FULL result took %0d cycles, longer than %0d inserts' interval", full_times[idx],
+            CMD_FIFO));
+    end
+    two_of_three = 1'b0;
+    sweep_live();
+  endtask
+
   // a row of one half that is not in the list yet
   function automatic int unsigned fresh_row(ref int unsigned taken[$]);
     int unsigned row;
@@ -1231,6 +1396,8 @@ module tb_exact_path
     errors         = 0;
     next_rule      = 0;
     key_load       = 66;
+    two_of_three   = 1'b0;
+    search_starts  = 0;
     fixed_mode     = 1'b0;
     cur_active     = 1'b0;
     watch_on       = 1'b0;
@@ -1281,6 +1448,7 @@ module tb_exact_path
       "relocate_hit":         test_relocate_hit();
       "reset_mid":            test_reset_mid();
       "kick_churn":           test_kick_churn();
+      "insert_load":          test_insert_load();
       default: begin
         $display("unknown test %s", test_name);
         errors++;
