@@ -7,10 +7,11 @@ started, by working concrete cases through it: requests meeting on one
 rule or queue, full queues, errors at the limits, and the cycle budgets.
 Each fault found is listed below with its failing case, its severity, the
 fix now in the design and the test that covers it. DR-1 to DR-10 come from
-the review of the first plan and DR-11 to DR-15 from the review of the
-revised plan. A test is named as ``testbench/test``. Every named test
-passes except the aging checks of ``fce_lookup/reserve_updates`` and
-``fce_nic/stats_under_load``, which the known-issues list carries.
+the review of the first plan, DR-11 to DR-15 from the review of the
+revised plan, and DR-16 to DR-20 from the review of the design changes
+for paced input, overload and counter lane sharing. A test is named as
+``testbench/test``. The known-issues list says which named tests do not
+pass.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -56,16 +57,21 @@ passes except the aging checks of ``fce_lookup/reserve_updates`` and
        STATS_READ waits over 100 cycles.
      - high
      - Counter reads start on even cycles and writes land on odd cycles. A
-       frame update waits at most one cycle, and 0.169 operation per cycle
-       is left per lane at line rate.
-     - ``fce_nic/stats_under_load``
+       frame update waits at most one cycle. After three hits in a row a
+       lane gives its next slot to a waiting host operation or aging
+       visit, so a visit starts within 8 cycles and a pass ends within
+       11 x RULE_IDS cycles at any load.
+     - ``fce_nic/stats_under_load``, ``age/pass_load``,
+       ``stats/side_bound``
    * - DR-5
      - In the lookup variant a lane chosen by cycle parity puts keys on
        every even cycle all in lane 0, at its full capacity, so host reads,
        clears and scans never start.
      - high
-     - The lane toggles on every hit.
-     - ``fce_lookup/lane_toggle``
+     - The lane toggles on every hit and skips a lane whose slot goes to
+       a waiting side operation.
+     - ``fce_lookup/lane_toggle``, ``fce_lookup/accept_rate``,
+       ``stats/side_bound_single``
    * - DR-6
      - A retried insert of an installed key rewrites its action and zeroes
        its live counters before returning EXISTS. An insert that returns
@@ -156,3 +162,50 @@ passes except the aging checks of ``fce_lookup/reserve_updates`` and
        and cannot be cleared by a write. Only error causes are latched and
        cleared by writing one, and a new error in the clearing cycle wins.
      - ``ctrl/irq``
+   * - DR-16
+     - Side operations take only the lane slots that hits leave. In the
+       lookup variant with RESERVE = 0, or a nic port sending a frame
+       operation in every slot, a lane never finishes an aging pass or a
+       STATS_READ.
+     - high
+     - A lane that has issued three hits in a row gives its next slot to a
+       waiting host operation or visit. Hits keep three of every four
+       slots, 0.375 operation per cycle against 0.331 at line rate.
+     - ``age/pass_load``, ``stats/frame_room``,
+       ``fce_lookup/reserve_updates``
+   * - DR-17
+     - A MAC pacing beats at wire speed delivers the second beat up to 3
+       cycles after the first. A frame whose headers end in that beat gets
+       its key 2 cycles past the budget and is dropped as late within line
+       rate.
+     - high
+     - The rx timing rules of the specification bound every beat's
+       arrival. The key budget is 7 cycles and the delay line hands a frame
+       to the editor 2 cycles later, for a constant latency of 43 cycles.
+     - ``ingress/paced``, ``key_arb/paced_mixed_a``, ``edit/paced``,
+       ``fce_nic/line_rate_paced``
+   * - DR-18
+     - Under sustained frame-operation backpressure from the counter unit
+       a late frame's result waits in the result FIFO for room for its
+       discard operation, and the result FIFO overflows.
+     - high
+     - Every result leaves when its frame is due, or at once when its
+       frame has passed. Discard operations owed are counted and sent in
+       free slots, and from 8 owed the port's frames are dropped as late
+       and its keys are shed.
+     - ``edit/fop_overload``, ``fce_nic/overload``
+   * - DR-19
+     - Under input beyond line rate a 4-key queue per port in the key
+       arbiter holds keys past the result deadline, so almost every frame
+       goes late (67 of 35,200 classified).
+     - medium
+     - The arbiter keeps one key per port, which covers two ports within
+       line rate and keeps every issued key inside the budget.
+     - ``fce_nic/overload``, ``key_arb/direct_shed``
+   * - DR-20
+     - A TCAM_WRITE whose retire slot is already invalid would disarm the
+       rule ID that slot last held, which may belong to a live rule.
+     - medium
+     - The write completes OK and drains as before, and only a valid
+       retire slot is disarmed.
+     - ``tcam_path/retire_invalid``

@@ -136,6 +136,30 @@ accepted. On tx, ``tdest`` and ``tuser`` are constant over all beats of a
 frame. ``tdest`` is the output queue and ``tuser`` is {hit, rule ID} of the
 frame's classification, {0, 0} for a miss.
 
+A 100 Gb/s MAC hands a beat over once its bytes have come off the wire, so
+rx beats are paced by the wire time, 0.036 cycles per byte at 450 MHz. The
+input of an rx port is within line rate when every frame meets the two
+rules below. In them ``t_i`` is the cycle in which the first beat of frame
+i is valid and ``L_i`` is its length.
+
+1. Beat k of frame i (k = 0 for the first beat) is valid no later than
+   cycle t_i + ceil((B_k - 64) x 0.036), where B_k = min(64 x (k + 1), L_i)
+   is the number of bytes of the frame up to the end of that beat, or in
+   the cycle after beat k - 1 when that is later. A full beat k thus comes
+   by t_i + ceil(2.304 x k), that is by t_i + 3, 5, 7, 10 and 12 for k = 1
+   to 5, and the one-byte last beat of a 65-byte frame by t_i + 1. Beats
+   may come earlier, back to back included.
+2. For any two frames i < j of the port, t_j - t_i is at least
+   floor(0.036 x S), where S is the sum of L_m + 24 over the frames m = i
+   to j - 1. The 24 bytes are the FCS, the preamble and the inter-frame
+   gap. A generator meets this rule when it keeps a real start time s_i
+   with s_(i+1) >= s_i + (L_i + 24) x 0.036 and places every first beat at
+   floor(s_i).
+
+Consecutive 60-byte frames are thus 3 cycles apart, with a fourth cycle
+about every 42 frames. Input beyond line rate, for example a one-beat frame
+on every cycle, is legal. Section 6 gives its outcome.
+
 3. Key
 ======
 
@@ -327,7 +351,7 @@ least significant bit of command register ACT0.
 ===========  ========  ======================================================
 Field        Bits      Meaning
 ===========  ========  ======================================================
-kind         233:232   0 FORWARD, 1 DROP, 2 TO_HOST, 3 reserved (not used)
+kind         233:232   0 FORWARD, 1 DROP, 2 TO_HOST, 3 reserved
 queue        231:224   output queue (tdest)
 vlan_op      223:222   0 KEEP, 1 SET, 2 PUSH, 3 POP
 vlan_tci     221:206   TCI for SET and PUSH
@@ -347,6 +371,10 @@ set_l4_dst   17        rewrite TCP or UDP destination port
 l4_dst       16:1      new destination port
 dec_ttl      0         decrement the IPv4 TTL
 ===========  ========  ======================================================
+
+Kind 3 is reserved. A command that writes an action of kind 3 (EXACT_INSERT,
+EXACT_MODIFY, TCAM_WRITE and TCAM_MODIFY) completes BAD_ARG and changes
+nothing (section 9.2), so an installed rule never holds it.
 
 5.2 Disposition
 ---------------
@@ -447,25 +475,23 @@ progress. The first frame counted is the one that starts after that beat.
 
 A frame whose fate is known when its first beat is due on tx is cut
 through, and its first beat leaves a fixed time after it came in. This
-time is PASS_LATENCY, at most 48 cycles and constant for a port while its
-sink is ready. PASS_LATENCY is counted from the cycle in which the first
-beat is valid on rx to the cycle in which the same frame's first beat is
-first valid on tx. Its value is measured by the top-level line-rate test.
+time is PASS_LATENCY, counted from the cycle in which the first beat is
+valid on rx to the cycle in which the same frame's first beat is first
+valid on tx. PASS_LATENCY is 43 cycles on both ports, whether the beats of
+the frame come back to back or paced as section 2.3 allows. The
+requirement is at most 48 cycles, constant for a port while its sink is
+ready.
 
 A frame is cut through when its last beat arrives at most W_CT cycles
-after its first beat. W_CT is fixed by the implementation and lies between
-16 cycles and PASS_LATENCY, so every frame whose beats arrive within 16
-cycles is cut through. A longer frame is held in the output FIFO until its
-last beat has arrived (store-and-forward), so a MAC error or oversize drop
-still removes it whole. The constant latency holds for cut-through frames
-that find their port's output FIFO empty.
+after its first beat. W_CT is 29 cycles, so every frame whose beats arrive
+within 16 cycles is cut through, and with input within line rate every
+frame of up to 508 bytes is. A longer frame is held in the output FIFO
+until its last beat has arrived (store-and-forward), so a MAC error or
+oversize drop still removes it whole. The constant latency holds for
+cut-through frames that find their port's output FIFO empty.
 
-Input is within line rate when every frame's first beat comes at least
-(L + 24) x 0.036 cycles after the previous frame's first beat on the same
-port, L being the previous frame's length (its wire time at 100 Gb/s and
-450 MHz, with FCS, preamble and gap). A generator may round these times to
-cycles with a running accumulator. With input within line rate on both
-ports and every sink ready, no frame is dropped as late or output-full.
+With input within line rate (section 2.3) on both ports and every sink
+ready, no frame is dropped as late or output-full.
 
 6.3 Output FIFO
 ---------------
@@ -483,14 +509,47 @@ while the sink is ready.
 ---------------
 
 Each frame's result must be ready when its first beat reaches the end of
-the fixed delay line, and the frame needs room in its port's editor input
-FIFO and in the frame-op FIFO of its statistics lane. If either is missing
-the frame is dropped whole as late and counted in DROP_LATE. A late frame
-is not classified, so it raises no completion, no counter of a rule and no
-exception record. Results and frames are matched by sequence number, so a
-late frame never shifts the results of later frames. Late drops happen only
-with input beyond line rate, for example closely spaced one-beat frames
-whose actions push a tag.
+the fixed delay line. The frame also needs room in its port's editor input
+FIFO and a free slot in its port's frame-op queue toward the statistics
+unit. If one of these is missing the frame is dropped whole as late and
+counted in DROP_LATE. A late frame is not classified, so it raises no
+completion, no counter of a rule and no exception record. Results and
+frames are matched by sequence number, so a late frame never shifts the
+results of later frames. With input within line rate (section 2.3) no
+frame is late.
+
+Input beyond line rate is legal on rx, for example a one-beat frame on
+every cycle of both ports. Under any rx input, and whatever the tx and exc
+sinks and the host do, every frame that passes the ingress checks is
+classified or dropped whole as late, and every classified frame is
+delivered or dropped whole as section 5.2 says. No queue of the packet path
+overflows and no completion is lost, so the identities of section 6.6 hold
+once the input stops and the queues have drained. The table below gives
+where an overload takes effect.
+
+====================  =============================  =========================
+Queue                 Overload                       Outcome
+====================  =============================  =========================
+key queue, 1 key      keys of both ports above one   key discarded, frame late
+per port              per cycle
+result FIFO           none, a result leaves when     none
+                      its frame is due or at once
+                      if its frame has passed
+frame-op queue,       hits faster than the           frame late
+4 ops per port        statistics unit counts them
+editor input FIFO     tag pushes on closely spaced   frame late
+                      frames
+output FIFO           sink slower than the frames    output-full (section 6.3)
+exception record      no token or no room            record refused (section
+                                                     7.2)
+====================  =============================  =========================
+
+A frame that is not classified still retires its lookup through the
+frame-op queue, one discard operation per frame, sent when a slot is free.
+While 8 or more of these wait, the port's later frames are dropped as late
+and their keys are not looked up, so the number waiting stays bounded
+however slowly the statistics unit takes operations. After a long overload
+the first frames can therefore be late for a few cycles more.
 
 6.5 Misses
 ----------
@@ -562,7 +621,8 @@ whole record in its port's record FIFO. Each bucket holds up to
 it holds fewer (register TOKEN_CFGn). A record offered at least
 ``token_period`` cycles after the bucket was emptied finds a token. The
 bucket is full after reset and after every write of its TOKEN_CFGn
-register.
+register, including a write that repeats the value the register holds. A
+write of one port's register leaves the other port's bucket unchanged.
 
 Each port's record FIFO holds 8 whole records, the largest burst, so while
 the exc sink is ready and each port's token_period is at least 6 cycles,
@@ -706,7 +766,8 @@ Bits    Field              Reset   Meaning
 ======  =================  ======  ===========================================
 
 TOKEN_CFG0 and TOKEN_CFG1 set the token bucket of port 0 and port 1
-(section 7.2).
+(section 7.2). Every write fills the bucket of its port, whatever the
+value written.
 
 ======  ============  ======  ===================================================
 Bits    Field         Reset   Meaning
@@ -868,12 +929,14 @@ BUSY       TCAM_WRITE to a valid slot, PROFILE_SET of a bank holding an entry
 BAD_ARG    bank >= NUM_BANKS (exact commands and PROFILE_SET), rule_id >=
            RULE_IDS (EXACT_INSERT, TCAM_WRITE, STATS_READ), slot or
            retire_slot (with retire_en) >= TCAM_ENTRIES, retire_en with
-           retire_slot = slot, a prefix length above 32 (PROFILE_SET), NOP
-           and opcodes 9 to 15
+           retire_slot = slot, a prefix length above 32 (PROFILE_SET), an
+           action of kind 3 (EXACT_INSERT, EXACT_MODIFY, TCAM_WRITE,
+           TCAM_MODIFY), NOP and opcodes 9 to 15
 =========  ===================================================================
 
 Retiring a slot that is already invalid has no effect and does not change
-the status. A completion carries data0 and data1. STATS_READ with status
+the status. Such a TCAM_WRITE still completes only after drain (section
+9.3). A completion carries data0 and data1. STATS_READ with status
 OK returns the packet count in data0 and the byte count in data1. Every
 other completion carries 0 in both.
 
@@ -964,10 +1027,23 @@ the commit point, read by STATS_READ, and cleared by STATS_READ with clear
 is cleared only by the aging scan, EXACT_INSERT and TCAM_WRITE. After reset the counters
 of a rule ID that has not been inserted are not defined.
 
-Each rule's counters are kept in two lanes whose sum is returned. In the
-nic each port counts into its own lane, and in the lookup variant
-successive hits alternate between the lanes. A rule hit in every cycle is
-counted without loss while STATS_READ and aging still progress.
+Each rule's counters are kept in two lanes whose sum is returned. A lane
+starts one operation every other cycle, the two lanes in alternate cycles.
+An operation is a hit, a host operation (the read or clear of a STATS_READ,
+EXACT_INSERT or TCAM_WRITE) or an aging visit, and host operations and
+visits use both lanes. In the nic each port counts into its own lane. In
+the lookup variant successive hits alternate between the lanes. Hits go
+ahead of other operations, but after three hits in a row a lane gives its
+next cycle to a waiting host operation or visit, and in the lookup variant
+the hit waiting for that cycle moves on to the other lane. Hits therefore
+keep at least three of every four operation cycles of a lane, and a host
+operation or visit at the head of a lane's queue starts within eight
+cycles. A rule hit in every cycle is counted without loss while STATS_READ
+and aging still progress.
+
+Under any load on the ports and at any key rate, a STATS_READ posts its
+completion within 96 cycles of the response to its doorbell write when no
+other command is queued or executing.
 
 11.2 Aging
 ----------
@@ -998,13 +1074,25 @@ offered again at the next pass if the rule is still idle.
 
 An idle rule is therefore reported at the T-th consecutive visit that finds
 its hit bit clear, counted from its insert or modify or from the last visit
-that found a hit. A pass takes at least RULE_IDS / 2 cycles, because a visit
-uses both counter lanes, and is expected to take up to about 6 x RULE_IDS
-cycles under full line-rate traffic on both ports (the top-level test
-measures it). AGE_TICK should therefore be at least 8 x RULE_IDS. A
-shorter tick is safe, but ticks are then skipped and idle time is counted
-in passes. The block never deletes an expired rule. The host decides and
-sends the delete.
+that found a hit.
+
+A pass visits at most one rule ID every two cycles, so it takes at least
+2 x RULE_IDS cycles. A pass ends, with the event of its last visit offered
+to the event queue, within P = 11 x RULE_IDS cycles of the tick that
+started it. P holds under full line-rate traffic on both nic ports, at any
+key rate of the lookup variant (RESERVE = 0 included) and with any stream of
+commands, because a visit at the head of a lane's queue starts within
+eight cycles and commands take at most one of every four operations that
+wait.
+
+AGE_TICK must be at least P = 11 x RULE_IDS for every tick to start a pass
+(23,232 at the minimum point, 366,080 at the default point and 1,464,320
+at the maximum point). With such a tick set before the insert, a rule with
+timeout T > 0 that is never hit offers its expiry event between
+(T - 1) x AGE_TICK - P and T x AGE_TICK + P cycles after the completion of
+its EXACT_INSERT or TCAM_WRITE. A shorter tick is safe, but ticks are then
+skipped and idle time is counted in passes. The block never deletes an
+expired rule. The host decides and sends the delete.
 
 12. Interrupts
 ==============
@@ -1063,11 +1151,34 @@ normally.
 
 A key is accepted in a cycle in which ``key_valid_i`` and ``key_ready_o``
 are both high. ``key_ready_o`` does not depend on ``key_valid_i``. It is low
-in reset and during the sweep, and in one cycle of every N, where N is the
-RESERVE register. Those cycles are left free for table updates. With N = 0
-there is no reservation, and commands make progress only in cycles in which
-the user offers no key, so the user must leave idle cycles for updates.
-N = 1 holds ready low in every cycle.
+for the causes below and high otherwise.
+
+===========  ==========================================  ===================================
+Cause        Ready is low                                Bound
+===========  ==========================================  ===================================
+reset        while reset is asserted and until the       2 cycles after ``rst_ni`` rises
+             synchronized reset ends
+sweep        during the initialization sweep             RULE_IDS + 64 cycles after the
+             (section 13.2)                              synchronized reset ends
+reservation  in one cycle of every N, where N is the     exactly 1 cycle in N, every cycle
+             RESERVE register                            for N = 1, never for N = 0
+credit       while 32 accepted keys have not yet been    never for N = 1, 2 or 3, otherwise
+             handed to the rule counters                 at most W / 4 + 40 cycles in any
+                                                         window of W cycles
+===========  ==========================================  ===================================
+
+Reserved cycles are left free for table updates. With N = 0 there is no
+reservation, and commands other than STATS_READ make progress only in
+cycles in which no key is accepted, so the user must leave idle cycles for
+updates. STATS_READ does not use these cycles and keeps its bound of
+section 11.1 at any key rate.
+
+The credit keeps every key's hit from being lost. The rule counters take at
+least three keys in every four cycles (section 11.1), so the credit can
+only bite when keys are accepted faster than that. At the default N = 3,
+with a key offered in every cycle, every key hitting one rule and
+STATS_READ and aging running, the port therefore accepts a key in exactly
+two of every three cycles.
 
 14.2 Results
 ------------

@@ -53,11 +53,21 @@ fce_nic      Both ports end to end against the model: line rate with 60- to
              bursts, jumbo and oversize frames, VLAN push bursts, hitless
              updates, ternary retire, rule ID reuse, statistics under load,
              reset in mid-traffic, one rule hit on every cycle, and a delete
-             with hits in flight.
+             with hits in flight. Paced rx beats within the timing rules of
+             the specification with L4 ports in the second beat (latency
+             exactly 43 cycles), one-beat frames on every cycle of both ports
+             with stalled sinks, STATS_READ and aging, TOKEN_CFG refill on a
+             repeated value, and the aging pass, STATS_READ latency and
+             expiry windows under line rate.
 fce_lookup   The lookup variant: the worked example of the FlowCache thesis
              (section 2.3, Tables 2 and 3), the update reservation, lane
              toggling, table fill to 90% occupancy per bank, random traffic
-             and commands.
+             and commands. Exact rule counters under six key patterns, the
+             reserved action kind, event-queue overflow and the interrupt,
+             two keys in three at RESERVE = 3 with STATS_READ and aging, the
+             statistics credit bound, inserts at 85% fill under keys (mean
+             and worst printed), and the aging pass and STATS_READ latency
+             against their bounds.
 lookup       inv_lookup with both match paths: worked example, tie order,
              modify under hits (old or new rule, never a mix), drain before
              a delete completes, random mixed commands, reset mid-command.
@@ -70,20 +80,24 @@ tcam_path    Ternary unit: random rules and keys, BUSY on a valid slot, a
              retire, tie order, reset.
 stats        Counter lanes: back-to-back hits on one rule, random mixed
              operations, lane toggling, line rate with host reads, carries,
-             reset, and the proof harness's assertions.
+             reset, and the proof harness's assertions. Side-operation bounds
+             under the worst frame load and frame-FIFO room at the highest
+             frame rates.
 age          Aging sweep, expiry, event backpressure, command and scan races,
-             tick skipping, idle saturation, reset.
+             tick skipping, idle saturation, reset, and the pass time with the
+             counter unit under the worst frame load.
 ctrl         Register reset values, staging and doorbell, FIFO full, in-order
              completions, queue heads, interrupt level and the clear race,
              counters, rule-op join, reset mid-operation.
 ingress      Parser and drop rules for every header case, runt and oversize
              limits, MAC errors, not-ready, reset in mid-frame, back-to-back
              frames and random traffic.
-key_arb      Line-rate arbitration with no discarded key, and a cycle-exact
-             model under overload.
+key_arb      Line-rate arbitration with no discarded key, paced beats, key
+             shedding, and a cycle-exact model under overload.
 edit         Delay line, cut-through and store-and-forward, late and stale
              results, output FIFO admission, jumbo frames, miss policy,
-             actions, TTL, checksums and the scapy cases.
+             actions, TTL, checksums, the scapy cases, paced beats, the
+             cut-through window and sustained frame-operation backpressure.
 excp         Token buckets, record FIFO room, both ports in one cycle, bursts,
              refill and reset.
 ram, fifo    RAM and FIFO wrappers: random traffic against a model, full and
@@ -104,11 +118,31 @@ Property                          Proof
 No counter increment is lost      formal/stats, bounded, depth 24
 A ternary update is atomic        formal/tcam, bounded, depth 38 and 36, with
                                   a cover task
+An installed exact key hits       formal/cuckoo, bounded, depth 30 from reset
 ================================  ===========================================
 
-The relocation property (an installed key is never dropped from lookup
-while the cuckoo engine moves it) is checked by concurrent assertions in
-the engine and by the relocate_hit test, not by a proof.
+The exact-key proof runs inv_exact_path with two banks of 16 entries. Keys
+vary in their low 16 bits, the seeds are free. The solver picks one key,
+rule ID and bank and drives keys, commands, slot grants and rule-op
+completions within the port rules. The key counts as installed from the
+cycle after its insert completes OK until a delete or modify of it is
+issued, and every lookup of it in that time must hit with its rule ID
+(dv/tb/exact_path/relocation_check.sv, bound into the exact_path testbench
+as concurrent SVA).
+
+The ``table`` task of the same file starts instead with the engine idle and
+each bank holding any table image it can reach: every valid entry in its own
+bucket or in the stash, no key twice, and the entry count equal to the valid
+entries. It asserts these conditions again whenever the engine is idle. An
+insert into a free way, a delete or a modify finishes its table writes
+within 14 cycles of acceptance with immediate grants, and a wait for a grant
+changes no table state, so a depth of 30 would cover every sequence of such
+commands. The task has not yet completed a run, so it is not in
+formal/tasks.txt. Neither task reaches a kick search: at this size a search
+that fails reads 84 bucket pairs and steps over 256 more, some 500 cycles.
+Kick chains and stash moves are therefore checked only in simulation, by
+the same property bound into the exact_path testbench, the engine's
+assertions and the relocate_hit and kick_churn tests.
 
 5. Mutants
 ==========
@@ -119,17 +153,71 @@ units where an operator of its fixed list applies. A line that names a
 valid, ready, state, count or similar signal counts as control logic, and
 each unit's draw takes half of its rows from such lines. Each fault is
 applied to a copy of the tree and run against the tests named in its row.
-A build error or a wall-clock time-out is not a kill, and a kill counts
-only when the same tests passed on the unchanged tree in the preceding
-``make test``. dv/mutants_waived.txt
+A kill needs a failing check or the cycle watchdog in the test's log. A
+build error, a crash without a failure message or a wall-clock time-out is
+not a kill, and a kill counts only when the same tests passed on the
+unchanged tree in the preceding ``make test``. dv/mutants_waived.txt
 holds the accepted survivors with their reasons.
+
+A survivor can instead be proved equivalent. Its row then names an eqy
+file in place of a test, and ``make mutants`` runs eqy on a copy of the
+tree with the fault against the unchanged tree, so the claim is checked
+again on every run. Only a passing proof clears the row. M06 is cleared this
+way (formal/m06). With two ports the only index that the fault leaves
+unwrapped is 2, visited first when port 1 has priority. Its request bit is
+out of range and its winner value truncates to port 0, the loop's default,
+so the winner never changes.
 
 6. Coverage
 ===========
 
-``make coverage`` builds every testbench with line and branch coverage and
-merges the results. The target is 90% of the RTL's lines and branches, each
-exclusion listed with its reason in dv/coverage_exclusions.txt. The cover
-properties in the RTL (``INV_COVER``) are the test plan's cover points:
-a discarded key and a bypassed key at the key arbiter, a result backlog and
-a stale result discard at the editor.
+``make test`` builds every testbench with Verilator line and cover point
+instrumentation, and each passing test writes a coverage data file.
+``make coverage`` merges the data of the last ``make test`` with
+verilator_coverage and runs the suite first only when that data is missing,
+comes from a subset, or predates a change under rtl/ or dv/. Only points in
+rtl/ are counted. A line counts when a test executes it. A branch is one arm
+of an ``if``, ``else if``, ``else``, ``case`` item or conditional operator.
+Both figures must reach 90%. Generate blocks that no tested point builds
+have no points and are not counted. Note that Verilator 5.052 does not count
+the body of a function called from a continuous assignment, nor a
+``return`` inside an ``if`` of a function, so such lines show as missed even
+when the tests reach them. The report lists every missed line and arm in
+holes.txt next to the merged data.
+
+dv/coverage_exclusions.txt lists the lines left out of both counts, each with
+its reason. Only unreachable code may be excluded, so the check fails when a
+test reaches an excluded line, when an exclusion matches no point, or when a
+reason is missing. A missing data file of a passing test, a data line that
+does not parse, or a missing cover point table is also a failure.
+
+The check also requires every cover point below to be hit at least once.
+The points named in the RTL are ``INV_COVER`` properties of the unit. The
+others are bound into the unit from dv/cover and read its ports only.
+
+=================  =========================  ===================================
+Unit               Cover point                Hit when
+=================  =========================  ===================================
+inv_key_arb        key_discarded              A queued key is discarded (RTL).
+inv_key_arb        key_bypassed               A key is granted past an empty
+                                              queue (RTL).
+inv_key_arb        keys_both_ports            Both ports offer a key in one cycle.
+inv_ingress        l4_ports_in_second_beat    An IPv4 header with options puts
+                                              the TCP or UDP ports past byte 63.
+inv_edit_disp      result_backlog             Four or more results wait for
+                                              their frames (RTL).
+inv_edit_disp      stale_discard              A stale result is discarded (RTL).
+inv_edit_disp      ttl_expired                A frame with TTL 1 and a TTL
+                                              decrement is dropped.
+inv_cuckoo         insert_relocated           An insert completes after moving
+                                              at least one rule.
+inv_cuckoo         insert_full_stash          An insert fails FULL with a full
+                                              stash.
+inv_drain          drain_wait                 A rule change waits for the keys
+                                              in flight.
+inv_stats          hit_back_to_back           One rule is counted on two
+                                              cycles in a row.
+inv_excp           token_refused              A record is refused for lack of
+                                              tokens or room.
+inv_ctrl_seq       cmd_fifo_full              The command FIFO is full.
+=================  =========================  ===================================
