@@ -364,10 +364,10 @@ on high-fanout nets.
      - +351.8
    * - ``inv_cuckoo``
      - default
-     - 82,306
+     - 79,970
      - 4
      - 314.6
-     - -2,012.2
+     - +618.1
    * - ``inv_edit``
      - default
      - 99,992
@@ -376,10 +376,10 @@ on high-fanout nets.
      - +307.7
    * - ``inv_exact``
      - default
-     - 38,662
+     - 37,082
      - 40
      - 111,720.0
-     - -1,513.7
+     - +527.7
    * - ``inv_excp``
      - default
      - 40,408
@@ -412,11 +412,14 @@ on high-fanout nets.
      - +1,103.9
    * - ``inv_stats``
      - default
-     - 21,040
+     - 21,245
      - 136
      - 460,629.0
-     - -1,633.0
+     - -698.0
 
+
+The rows of ``inv_cuckoo``, ``inv_exact`` and ``inv_stats`` were measured
+again, the same way, after the RTL changes of section 5.2.
 
 ``inv_exact_path``, ``inv_tcam_path`` and ``inv_lookup`` (which holds both)
 were not synthesized at the default point. They were queued behind the
@@ -427,7 +430,7 @@ and ``inv_cuckoo``, whose rows are above.
 5.2 Failing paths
 -----------------
 
-Three units miss 450 MHz at synthesis. The 200 worst endpoints of
+Three units missed 450 MHz at their first synthesis. The 200 worst endpoints of
 ``inv_exact`` and ``inv_cuckoo`` all sit behind the CRC-32C of the key, which
 the package function ``crc32c_128`` computes as a loop over the 128 data
 bits. Synthesis keeps that loop as an XOR chain of 50 to 60 cells, and the
@@ -438,8 +441,16 @@ latency. The paths of ``inv_stats`` end on the address, enable and data
 pins of the counter tiles. The address is selected after its register and
 drives 68 macro pins per lane with no buffer, which placement will buffer,
 but the select stays in the path. The fix is to register the selected
-address, enable and data. These units are outside the physical design's
-RTL and the fixes have been passed to their designers.
+address, enable and data. Both changes were made. The CRC is now the
+package function ``crc32c_128_tree``, and the counter RAM's request,
+address, write enable and write data come straight from flops, with the
+read-to-write distance kept odd. After them ``inv_exact`` has +527.7 ps and
+``inv_cuckoo`` +618.1 ps. ``inv_stats`` still shows -698.0 ps, now on one
+path shape only: the write-enable flop of a lane drives 69 macro pins
+through a single inverter (2.2 ns at a 4.8 ns slew), which synthesis does
+not buffer. The buffering done after placement is expected to remove it,
+but no layout of ``inv_stats`` at the default point has shown that yet. The
+table below gives the paths of the first synthesis.
 
 .. list-table:: Failing paths at synthesis
    :header-rows: 1
@@ -679,9 +690,9 @@ The items below are open.
 
    * - Item
      - Reason
-   * - ``inv_exact``, ``inv_cuckoo`` and ``inv_stats`` miss 450 MHz at
-       synthesis by 1.5 to 2.0 ns
-     - the RTL fixes of section 5.2 are not yet made
+   * - ``inv_stats`` misses 450 MHz at synthesis by 698 ps
+     - an unbuffered write-enable net of 69 macro pins per lane, not yet
+       shown met after placement (section 5.2)
    * - Whole ``inv_fce_nic`` and ``inv_fce_lookup`` at the default point
      - the nic run ran out of memory in technology mapping, and the lookup
        run was not started (section 5.3)

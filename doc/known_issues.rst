@@ -9,110 +9,127 @@ reasoning. The block is not ready for release while any line below stands.
 1. Failing tests
 ================
 
-The tests below run in every ``make test`` and are listed in
-dv/known_failures.txt, so they are reported without failing the run.
-
-=================================  ==========================================
-Test                               Reason
-=================================  ==========================================
-fce_lookup/random                  A TCAM_WRITE whose retire slot is invalid
-                                   completes NOT_FOUND and leaves its slot
-                                   unwritten, while the specification
-                                   (section 9.2) says such a retire has no
-                                   effect. The later result and counter
-                                   mismatches of the test all miss a ternary
-                                   rule the model holds and look like
-                                   knock-on effects.
-fce_lookup/reserve_updates         An idle rule with timeout 1 never expires
-                                   while a key is offered every cycle, and
-                                   still not three ticks after the keys
-                                   stop, so aging does not recover after
-                                   load.
-fce_nic/stats_under_load           Idle rules with timeout 1 or 2 are not
-                                   reported during 76,000 cycles of line
-                                   rate on both ports, where about 50,700
-                                   are allowed. The first expiry comes about
-                                   19,800 cycles after traffic stops, so the
-                                   aging scans are starved under load.
-=================================  ==========================================
-
-The two aging failures show at the minimum point. At the default and
-maximum points these tests skip their aging phase (``+aging=0``) to keep
-the run short, so aging under load is not checked there at all.
+No test of ``make test`` is listed as failing. dv/known_failures.txt, which
+would let a listed test fail without failing the run, is empty.
 
 2. Targets not met or not measured
 ==================================
 
-The figures below are the requirements' targets that were not met or not
-measured. Measured figures name the make target that measured them.
+The table below lists the requirements' targets that were not met or not
+fully measured. Measured figures name the make target that measured them.
 
-=========================================  ===================================
-Target                                     State
-=========================================  ===================================
-90% line and branch coverage               ``make coverage`` exists but was
-                                           not run on the whole suite, and it
-                                           is not part of CI yet.
-Unbounded proofs                           The counter forwarding and ternary
-                                           update proofs are bounded (depths in
-                                           their .sby files). The unbounded
-                                           counter proof (task ``prove``) did
-                                           not finish in 3,000 s and is not
-                                           run. The ternary proof runs on a
-                                           reduced build (2 entries, 2-bit
-                                           slices, one tree stage).
-Relocation proof                           Not written. Relocation is checked
-                                           by concurrent assertions in the
-                                           cuckoo engine and by the
-                                           exact_path/relocate_hit test.
-Mutant M06                                 Survives. Believed equivalent, but
-                                           the eqy proof is not done
-                                           (dv/mutants_open.txt).
-``make synth`` at full size                Did not finish. Only units were
-                                           synthesized (doc/implementation.rst).
-``make pnr``                               No layout has reached sign-off.
-                                           inv_ingress reached global routing
-                                           with positive setup and hold slack
-                                           at both corners.
-Gate-level top-level test                  Not run. inv_ingress and inv_stats
-                                           netlists passed unit tests from X.
-=========================================  ===================================
+.. list-table:: Open targets
+   :header-rows: 1
+   :widths: 28 72
 
-3. Weaknesses
+   * - Target
+     - State
+   * - 450 MHz at the slow corner, every unit
+     - ``make synth`` at the default point gives negative setup slack for
+       ``inv_stats`` only (-698 ps). Its path is one counter-RAM
+       write-enable flop driving 69 macro pins through one inverter, which
+       synthesis does not buffer, and it has not yet been shown met after
+       placement. The CRC of ``inv_exact`` and ``inv_cuckoo`` was rewritten
+       as a balanced tree, which took them from -1,514 ps and -2,012 ps to
+       +528 ps and +618 ps. doc/implementation.rst holds the unit table.
+   * - Full-size synthesis (``make synth``)
+     - The whole nic variant at the default point ran out of memory in the
+       technology mapping step after 75 minutes on this machine. Both tops
+       were synthesized at the minimum point (524,881 and 257,361 cells),
+       with about -1.7 ns slack behind the serial CRC, before the CRC was
+       rewritten. ``inv_exact_path``, ``inv_tcam_path`` and ``inv_lookup``
+       were not synthesized at the default point.
+   * - ``make pnr`` sign-off of every unit
+     - Only ``inv_resolve`` is laid out and signed off (every net routed,
+       no DRC violation, +998.6 ps setup and +23.5 ps hold slack at WC,
+       +1,301.0 ps and +27.2 ps at BC). The first layout of ``inv_age``
+       was stopped for lack of memory in detailed routing, and the second
+       had not finished. The other units were not laid out, and units past
+       40,000 cells have no reduced-size split yet.
+   * - Gate-level top-level test
+     - Started from X in Icarus, the synthesized netlists of both tops at
+       the minimum point leave reset with every control output known
+       (``make -C syn gls-top-reset``, 217 checks each). The smoke test on
+       the ``inv_fce_nic`` netlist (``make -C syn gls-top-smoke``) has not
+       completed a run.
+   * - Relocation proof
+     - Bounded, depth 30 from reset, at two banks of 16 entries with keys
+       that differ in their low 16 bits (formal/cuckoo, task ``reset``). No
+       kick search fits in that depth (a failing search takes about 500
+       cycles at this size), so kick chains and stash moves are checked only
+       in simulation, by the same property bound into the exact-path
+       testbench. The task that starts from any reachable table image
+       (``table``) did not decide within 13 minutes and is not in CI.
+   * - Unbounded proofs
+     - The counter forwarding and ternary update proofs are bounded (depths
+       in their .sby files). The unbounded counter proof (task ``prove``)
+       did not finish in 15 minutes and is not run.
+   * - CI run time
+     - The aims are ten minutes for ``make lint elab test`` and half an
+       hour for the whole CI run. The measured figures are in the README.
+       Both are above their aims, mostly from C++ compilation of the
+       testbench builds and the formal proofs.
+
+3. Reduced checks at the maximum point
+======================================
+
+The tests below run at the maximum point with shorter stimulus than at
+the other points, to bound the run time.
+
+- ``fce_lookup/table_fill`` and ``fce_lookup/insert_load`` fill one bank
+  (``+banks=1``), so the 90% occupancy and the insert times at 85% fill are
+  measured on bank 0 only.
+- ``fce_lookup/reserve_updates`` does not time the aging pass
+  (``+passes=0``). It still checks that an idle rule is reported within
+  the window of the specification's tick rule.
+- ``fce_nic/hitless_update`` fills the banks to 20%, so relocation under
+  traffic is exercised only at the smaller points.
+- ``fce_nic/stats_under_load`` runs line rate over the first 120,000
+  cycles of its first pass only.
+- ``fce_lookup/evt_overflow`` takes about 1,000 s at the maximum point,
+  because every pass visits 133,120 rule IDs.
+
+4. Weaknesses
 =============
 
 The points below were found by reasoning or by probes and are not covered
 by a failing test.
 
-- The ternary unit completes a TCAM_WRITE whose retire slot is invalid with
-  NOT_FOUND and changes nothing, where the specification (section 9.2) says
-  the retire has no effect and the write completes OK. The ternary path
-  testbench checks the unit's behaviour, so only fce_lookup/random shows
-  the disagreement. The unit and its testbench are to follow the
-  specification.
-- Idle cycles between a frame's first two beats delay its key when the
-  headers reach into the second beat, so such a frame can be dropped as
-  late even within line rate. Section 6.4 of the specification does not
-  allow for this case.
-- A TOKEN_CFG write that repeats the current value does not refill the
-  bucket, because the configuration reaches the exception unit without a
-  write strobe. The specification says every write refills.
-- The editor's result FIFO can overflow under sustained frame-operation
-  backpressure from the statistics unit beyond line rate. An assertion
-  fires, but no test drives that load.
-- The lookup variant also holds key_ready_o low while 32 frame operations
-  are owed to the statistics unit. The specification names only reset, the
-  sweep and the reservation.
-- Statistics host reads and aging scans wait while a port sends a frame
-  operation on every cycle, which only happens beyond line rate.
-- An action kind of 3 (reserved) is treated as DROP.
-- Event-queue overflow (EVT_DROPS and the overflow error bit) is not
-  driven by any top-level test.
+- A FULL result takes about 1,075 cycles under keys on two cycles of three
+  (1,370 under random keys), so a host that inserts into an already full
+  bank at one insert every 500 cycles builds a growing command backlog.
+- The kick search issues a node read only after the previous grant and its
+  rehash takes one result every two cycles, so it uses at most one of two
+  consecutive free cycles.
+- Discard operations of late frames may reach the statistics unit after
+  later frames' hit and miss operations. Only their count is used.
+- After a long overload the first frames of a port can stay late for a few
+  cycles while owed discard operations drain.
+- The aging pass bound of 11 x RULE_IDS cycles relies on the command
+  sequencer having at most one host operation in flight.
+- Room in the frame-operation FIFOs at the highest frame rates is shown by
+  simulation only. The editor's frame-operation queue has less margin than
+  before (hits keep 0.375 of the lane slots against 0.331 needed at line
+  rate).
+- A record accepted in the same cycle as a TOKEN_CFG refill is not charged
+  a token.
+- The insert-load test checks a backlog of at most 4 outstanding commands,
+  a bound chosen by the testbench and not stated by the specification.
+- The reference model counts a hit whose result came out before a
+  STATS_READ doorbell as counted before that read's commit point. The
+  specification gives no such timing.
 - The ternary update bound of 1,024 cycles was measured for constant and
   random keys only. A key pattern that keeps both halves of a slice busy
   could serialize them on their shared row buffer.
-- At the minimum point the ternary unit uses 64 fakeram7_256x256 macros,
-  each about a quarter used.
-- An exact insert under two-thirds key load took up to 1,248 cycles, and a
-  FULL result up to 1,438 cycles.
-- The exact-path and age testbenches read some internal signals by
+- The exact-path, age and relocation checks read some internal signals by
   hierarchical name, and the lookup-path testbench never exercises FULL.
+- Verilator does not count the body of a function called from a
+  continuous assignment, nor a ``return`` inside an ``if`` of a function,
+  so such reached lines show as missed in coverage. Coverage exclusions are
+  kept by line number and must move with the RTL.
+- The RAM tile testbench does not cover the fakeram7_256x34,
+  fakeram7_64x25 and fakeregfile_32x46 tiles that the tiler can choose.
+- The tiler picks, for each array, the macro of least placed area (outline
+  plus its pin channel and halo), not of least outline area. On outline
+  area alone deep arrays would take hundreds of small macros for about 15%
+  less area.
