@@ -86,8 +86,10 @@ the other points, to bound the run time.
   traffic is exercised only at the smaller points.
 - ``fce_nic/stats_under_load`` runs line rate over the first 120,000
   cycles of its first pass only.
-- ``fce_lookup/evt_overflow`` takes about 1,000 s at the maximum point,
-  because every pass visits 133,120 rule IDs.
+- ``fce_lookup/reserve_updates`` and ``fce_lookup/evt_overflow`` take about
+  1,870 s and 400 s at the maximum point, because every aging pass visits
+  133,120 rule IDs and the tick rule makes the first expiry come about
+  2.9 million cycles after an insert.
 
 4. Weaknesses
 =============
