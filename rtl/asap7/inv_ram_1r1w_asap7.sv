@@ -24,58 +24,16 @@ module inv_ram_1r1w_asap7 #(
   // Costed like the single-port tiles, on the placed footprint of each
   // fakeregfile macro.
   localparam int unsigned CANDIDATES = 3;
-  localparam longint unsigned CHANNEL_NM = 10_000;
-  localparam longint unsigned HALO_NM = 2 * 2_000;
-
-  typedef struct packed {
-    int unsigned depth;
-    int unsigned width;
-    int unsigned x_nm;
-    int unsigned y_nm;
-  } macro_shape_t;
 
   // candidate outlines, in the order of the tile cases below
-  localparam macro_shape_t CANDIDATE[CANDIDATES] = '{
-      '{depth: 128, width: 64, x_nm: 8_360, y_nm: 33_600},
-      '{depth: 64, width: 64, x_nm: 8_360, y_nm: 28_000},
-      '{depth: 32, width: 46, x_nm: 6_080, y_nm: 16_800}
+  localparam inv_asap7_pkg::macro_table_t CANDIDATE = '{
+      0: '{depth: 128, width: 64, x_nm: 8_360, y_nm: 33_600},
+      1: '{depth: 64, width: 64, x_nm: 8_360, y_nm: 28_000},
+      2: '{depth: 32, width: 46, x_nm: 6_080, y_nm: 16_800},
+      default: '0
   };
 
-  function automatic longint unsigned tile_count(int unsigned index);
-    longint unsigned depth;
-    longint unsigned width;
-    depth = 64'(CANDIDATE[index].depth);
-    width = 64'(CANDIDATE[index].width);
-    return ((64'(DEPTH) + depth - 1) / depth) * ((64'(WIDTH) + width - 1) / width);
-  endfunction
-
-  function automatic longint unsigned tiles_area(int unsigned index);
-    longint unsigned x_nm;
-    longint unsigned y_nm;
-    x_nm = 64'(CANDIDATE[index].x_nm) + CHANNEL_NM;
-    y_nm = 64'(CANDIDATE[index].y_nm) + HALO_NM;
-    return tile_count(index) * x_nm * y_nm;
-  endfunction
-
-  function automatic int unsigned cheapest();
-    int unsigned best = 0;
-    for (int unsigned index = 1; index < CANDIDATES; index++) begin
-      longint unsigned area;
-      longint unsigned best_area;
-      logic smaller;
-      logic fewer;
-      area = tiles_area(index);
-      best_area = tiles_area(best);
-      smaller = area < best_area;
-      fewer = (area == best_area) && (tile_count(index) < tile_count(best));
-      if (smaller || fewer) begin
-        best = index;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned MACRO = cheapest();
+  localparam int unsigned MACRO = inv_asap7_pkg::cheapest(CANDIDATE, CANDIDATES, DEPTH, WIDTH);
   localparam int unsigned MACRO_DEPTH = CANDIDATE[MACRO].depth;
   localparam int unsigned MACRO_WIDTH = CANDIDATE[MACRO].width;
   localparam int unsigned MACRO_AW = $clog2(MACRO_DEPTH);

@@ -21,69 +21,25 @@ module inv_ram_sp_asap7 #(
   // Macro choice
   // ---------------------------------------------------------------------------
   // Every fakeram7 macro is costed as the tile array it would need, and the
-  // least area wins (fewer tiles on a tie). A tile's area is its placed
-  // footprint, the macro plus the 10 um pin channel and the 2 um halo that
-  // the macro placement leaves around it. Costed on the bare outline, a deep
-  // array would take hundreds of small macros to save a few percent.
+  // least placed area wins. Costed on the bare outline, a deep array would
+  // take hundreds of small macros to save a few percent.
   localparam int unsigned CANDIDATES = 9;
-  localparam longint unsigned CHANNEL_NM = 10_000;
-  localparam longint unsigned HALO_NM = 2 * 2_000;
-
-  typedef struct packed {
-    int unsigned depth;
-    int unsigned width;
-    int unsigned x_nm;
-    int unsigned y_nm;
-  } macro_shape_t;
 
   // candidate outlines, in the order of the tile cases below
-  localparam macro_shape_t CANDIDATE[CANDIDATES] = '{
-      '{depth: 2048, width: 39, x_nm: 20_330, y_nm: 166_600},
-      '{depth: 256, width: 256, x_nm: 33_250, y_nm: 84_000},
-      '{depth: 256, width: 32, x_nm: 8_360, y_nm: 42_000},
-      '{depth: 256, width: 34, x_nm: 8_930, y_nm: 42_000},
-      '{depth: 128, width: 64, x_nm: 16_720, y_nm: 21_600},
-      '{depth: 64, width: 256, x_nm: 33_250, y_nm: 46_800},
-      '{depth: 64, width: 21, x_nm: 5_510, y_nm: 11_200},
-      '{depth: 64, width: 25, x_nm: 13_110, y_nm: 6_000},
-      '{depth: 64, width: 28, x_nm: 14_630, y_nm: 6_000}
+  localparam inv_asap7_pkg::macro_table_t CANDIDATE = '{
+      0: '{depth: 2048, width: 39, x_nm: 20_330, y_nm: 166_600},
+      1: '{depth: 256, width: 256, x_nm: 33_250, y_nm: 84_000},
+      2: '{depth: 256, width: 32, x_nm: 8_360, y_nm: 42_000},
+      3: '{depth: 256, width: 34, x_nm: 8_930, y_nm: 42_000},
+      4: '{depth: 128, width: 64, x_nm: 16_720, y_nm: 21_600},
+      5: '{depth: 64, width: 256, x_nm: 33_250, y_nm: 46_800},
+      6: '{depth: 64, width: 21, x_nm: 5_510, y_nm: 11_200},
+      7: '{depth: 64, width: 25, x_nm: 13_110, y_nm: 6_000},
+      8: '{depth: 64, width: 28, x_nm: 14_630, y_nm: 6_000},
+      default: '0
   };
 
-  function automatic longint unsigned tile_count(int unsigned index);
-    longint unsigned depth;
-    longint unsigned width;
-    depth = 64'(CANDIDATE[index].depth);
-    width = 64'(CANDIDATE[index].width);
-    return ((64'(DEPTH) + depth - 1) / depth) * ((64'(WIDTH) + width - 1) / width);
-  endfunction
-
-  function automatic longint unsigned tiles_area(int unsigned index);
-    longint unsigned x_nm;
-    longint unsigned y_nm;
-    x_nm = 64'(CANDIDATE[index].x_nm) + CHANNEL_NM;
-    y_nm = 64'(CANDIDATE[index].y_nm) + HALO_NM;
-    return tile_count(index) * x_nm * y_nm;
-  endfunction
-
-  function automatic int unsigned cheapest();
-    int unsigned best = 0;
-    for (int unsigned index = 1; index < CANDIDATES; index++) begin
-      longint unsigned area;
-      longint unsigned best_area;
-      logic smaller;
-      logic fewer;
-      area = tiles_area(index);
-      best_area = tiles_area(best);
-      smaller = area < best_area;
-      fewer = (area == best_area) && (tile_count(index) < tile_count(best));
-      if (smaller || fewer) begin
-        best = index;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned MACRO = cheapest();
+  localparam int unsigned MACRO = inv_asap7_pkg::cheapest(CANDIDATE, CANDIDATES, DEPTH, WIDTH);
   localparam int unsigned MACRO_DEPTH = CANDIDATE[MACRO].depth;
   localparam int unsigned MACRO_WIDTH = CANDIDATE[MACRO].width;
   localparam int unsigned MACRO_AW = $clog2(MACRO_DEPTH);
@@ -116,8 +72,17 @@ module inv_ram_sp_asap7 #(
   // Tiles
   // ---------------------------------------------------------------------------
   for (genvar row = 0; row < ROWS; row++) begin : g_row
-    logic ce;
-    assign ce = req_i && (row_sel == SEL_W'(row));
+    logic                row_hit;
+    logic                ce;
+    logic                we;
+    logic [MACRO_AW-1:0] addr;
+
+    // Each row takes its own write enable and address, so the enable and
+    // address flops drive one gate per row and not the pin of every macro.
+    assign row_hit = row_sel == SEL_W'(row);
+    assign ce = req_i && row_hit;
+    assign we = we_i && row_hit;
+    assign addr = row_hit ? macro_addr : '0;
 
     for (genvar col = 0; col < COLS; col++) begin : g_col
       logic [MACRO_WIDTH-1:0] wd;
@@ -131,8 +96,8 @@ module inv_ram_sp_asap7 #(
           fakeram7_2048x39 u_macro (
               .clk    (clk_i),
               .ce_in  (ce),
-              .we_in  (we_i),
-              .addr_in(macro_addr),
+              .we_in  (we),
+              .addr_in(addr),
               .wd_in  (wd),
               .rd_out (rd)
           );
@@ -141,8 +106,8 @@ module inv_ram_sp_asap7 #(
           fakeram7_256x256 u_macro (
               .clk    (clk_i),
               .ce_in  (ce),
-              .we_in  (we_i),
-              .addr_in(macro_addr),
+              .we_in  (we),
+              .addr_in(addr),
               .wd_in  (wd),
               .rd_out (rd)
           );
@@ -151,8 +116,8 @@ module inv_ram_sp_asap7 #(
           fakeram7_256x32 u_macro (
               .clk    (clk_i),
               .ce_in  (ce),
-              .we_in  (we_i),
-              .addr_in(macro_addr),
+              .we_in  (we),
+              .addr_in(addr),
               .wd_in  (wd),
               .rd_out (rd)
           );
@@ -161,8 +126,8 @@ module inv_ram_sp_asap7 #(
           fakeram7_256x34 u_macro (
               .clk    (clk_i),
               .ce_in  (ce),
-              .we_in  (we_i),
-              .addr_in(macro_addr),
+              .we_in  (we),
+              .addr_in(addr),
               .wd_in  (wd),
               .rd_out (rd)
           );
@@ -171,8 +136,8 @@ module inv_ram_sp_asap7 #(
           fakeram7_128x64 u_macro (
               .clk    (clk_i),
               .ce_in  (ce),
-              .we_in  (we_i),
-              .addr_in(macro_addr),
+              .we_in  (we),
+              .addr_in(addr),
               .wd_in  (wd),
               .rd_out (rd)
           );
@@ -181,8 +146,8 @@ module inv_ram_sp_asap7 #(
           fakeram7_64x256 u_macro (
               .clk    (clk_i),
               .ce_in  (ce),
-              .we_in  (we_i),
-              .addr_in(macro_addr),
+              .we_in  (we),
+              .addr_in(addr),
               .wd_in  (wd),
               .rd_out (rd)
           );
@@ -191,8 +156,8 @@ module inv_ram_sp_asap7 #(
           fakeram7_64x21 u_macro (
               .clk    (clk_i),
               .ce_in  (ce),
-              .we_in  (we_i),
-              .addr_in(macro_addr),
+              .we_in  (we),
+              .addr_in(addr),
               .wd_in  (wd),
               .rd_out (rd)
           );
@@ -201,8 +166,8 @@ module inv_ram_sp_asap7 #(
           fakeram7_64x25 u_macro (
               .clk    (clk_i),
               .ce_in  (ce),
-              .we_in  (we_i),
-              .addr_in(macro_addr),
+              .we_in  (we),
+              .addr_in(addr),
               .wd_in  (wd),
               .rd_out (rd)
           );
@@ -211,8 +176,8 @@ module inv_ram_sp_asap7 #(
           fakeram7_64x28 u_macro (
               .clk    (clk_i),
               .ce_in  (ce),
-              .we_in  (we_i),
-              .addr_in(macro_addr),
+              .we_in  (we),
+              .addr_in(addr),
               .wd_in  (wd),
               .rd_out (rd)
           );

@@ -12,7 +12,9 @@
 //
 // The RAM address, enable and write data come straight from flops, because
 // they fan out to every macro of the lane. The read address is therefore
-// registered for one cycle before the RAM sees it.
+// registered for one cycle before the RAM sees it. The write enable flop
+// feeds the RAM only. Stage 1 takes its forward select from a flop of its
+// own, compared one stage early, to keep the macro load off that path.
 module inv_stats_lane #(
     parameter  int unsigned RULE_IDS = 33280,
     parameter  int unsigned COUNT_W  = 64,
@@ -67,6 +69,7 @@ module inv_stats_lane #(
 
   logic              p1_valid_q;
   lop_t              p1_op_q;
+  logic              p1_fwd_now_q;
 
   logic              p2_valid_q;
   lop_t              p2_op_q;
@@ -123,7 +126,7 @@ module inv_stats_lane #(
   // Stage 1: RAM data, forward from the op writing now
   // ===========================================================================
 
-  assign stage1_fwd_now = p5_valid_q && (p5_rule_q == p1_op_q.rule);
+  assign stage1_fwd_now = p1_fwd_now_q;
   assign stage1_fwd_later = p3_valid_q && (p3_op_q.rule == p1_op_q.rule);
   assign stage1_base = stage1_fwd_now ? p5_row_q : ram_row;
 
@@ -185,6 +188,7 @@ module inv_stats_lane #(
     ram_addr_q        <= p4_valid_q ? p4_rule_q : issue_rule_i;
 
     p1_op_q           <= p0_op_q;
+    p1_fwd_now_q      <= p4_valid_q && (p4_rule_q == p0_op_q.rule);
 
     p2_op_q           <= p1_op_q;
     p2_base_q         <= stage1_base;
@@ -226,6 +230,8 @@ module inv_stats_lane #(
   `INV_ASSERT_INIT(lane_count_even, (COUNT_W % 2 == 0) && (COUNT_W >= 2))
   `INV_ASSERT_NEVER(lane_issue_parity, issue_valid_i && (p0_valid_q || p2_valid_q || p4_valid_q))
   `INV_ASSERT(lane_write_address, p5_valid_q |-> (ram_addr_q == p5_rule_q))
+  `INV_ASSERT(lane_forward_now,
+              p1_valid_q |-> (p1_fwd_now_q == (p5_valid_q && (p5_rule_q == p1_op_q.rule))))
   `INV_ASSERT(lane_rule_in_range, issue_valid_i |-> (32'(issue_rule_i) < RULE_IDS))
 
 endmodule

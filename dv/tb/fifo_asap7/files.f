@@ -1,5 +1,6 @@
 +define+INV_ASAP7
 -F ../../../rtl/common/common.f
+../../../rtl/asap7/inv_asap7_pkg.sv
 ../../../rtl/asap7/inv_ram_sp_asap7.sv
 ../../../rtl/asap7/inv_ram_1r1w_asap7.sv
 ../../../syn/models/fakeram7_256x256.sv
