@@ -623,6 +623,10 @@ it holds fewer (register TOKEN_CFGn). A record offered at least
 bucket is full after reset and after every write of its TOKEN_CFGn
 register, including a write that repeats the value the register holds. A
 write of one port's register leaves the other port's bucket unchanged.
+A write and a record of its port that meet in one cycle are taken write
+first. The record is decided against the refilled bucket and, when
+accepted, takes one of its tokens, so at most token_burst records are
+accepted between a write and the next token gain.
 
 Each port's record FIFO holds 8 whole records, the largest burst, so while
 the exc sink is ready and each port's token_period is at least 6 cycles,

@@ -60,10 +60,13 @@ module inv_excp
     // =========================================================================
     // The period timer runs only while the bucket is below its burst, so a
     // record offered a period after the bucket was emptied finds a token.
+    // A TOKEN_CFG write fills the bucket and clears the timer at the start
+    // of its cycle, so a record in the same cycle is charged to the new bucket.
     logic [       15:0] timer_q;
     logic [TOKEN_W-1:0] tokens_q;
     logic [TOKEN_W-1:0] burst;
     logic [       15:0] period;
+    logic [       15:0] timer;
     logic [TOKEN_W-1:0] tokens;
     logic [TOKEN_W-1:0] after_take;
     logic               gain;
@@ -74,28 +77,26 @@ module inv_excp
     assign burst      = (cfg_i.token_burst[port] > 4'(MAX_BURST)) ? TOKEN_W'(MAX_BURST)
                                                                  : cfg_i.token_burst[port];
     assign period = (cfg_i.token_period[port] == '0) ? 16'd1 : cfg_i.token_period[port];
-    assign tokens = (tokens_q > burst) ? burst : tokens_q;
+    assign timer = cfg_i.token_write[port] ? '0 : timer_q;
+    assign tokens = (cfg_i.token_write[port] || (tokens_q > burst)) ? burst : tokens_q;
     assign accept = hdr_valid_i[port] && (tokens != '0) && (32'(held_q) < RECORDS);
     assign refuse = hdr_valid_i[port] && !accept;
     assign after_take = tokens - TOKEN_W'(accept);
-    assign gain = (after_take < burst) && (32'(timer_q) + 1 >= 32'(period));
+    assign gain = (after_take < burst) && (32'(timer) + 1 >= 32'(period));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         timer_q  <= '0;
         tokens_q <= TOKEN_W'(MAX_BURST);
       end else begin
-        if (cfg_i.token_write[port]) begin
-          timer_q  <= '0;
-          tokens_q <= TOKEN_W'(MAX_BURST);
-        end else if (after_take >= burst) begin
+        if (after_take >= burst) begin
           timer_q  <= '0;
           tokens_q <= after_take;
         end else if (gain) begin
           timer_q  <= '0;
           tokens_q <= after_take + 1'b1;
         end else begin
-          timer_q  <= timer_q + 1'b1;
+          timer_q  <= timer + 1'b1;
           tokens_q <= after_take;
         end
       end

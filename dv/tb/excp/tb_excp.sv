@@ -210,10 +210,16 @@ module tb_excp;
   logic    [BEAT_W-1:0] hold_data;
   int                   last_activity;
 
+  int                   n_met_write   [PORTS];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       check(!exc_valid, "exc valid during reset");
     end else begin
+      for (int port = 0; port < PORTS; port++) begin
+        n_met_write[port] += int'(hdr_valid[port] && cfg.token_write[port]);
+      end
+
       // admission outcome of the previous cycle's header
       for (int port = 0; port < PORTS; port++) begin
         if (offered_q[port]) begin
@@ -293,10 +299,11 @@ module tb_excp;
 
   task automatic clear_counts();
     for (int port = 0; port < PORTS; port++) begin
-      n_sent[port]     = 0;
-      n_refused[port]  = 0;
-      n_offered[port]  = 0;
-      n_received[port] = 0;
+      n_sent[port]      = 0;
+      n_refused[port]   = 0;
+      n_offered[port]   = 0;
+      n_received[port]  = 0;
+      n_met_write[port] = 0;
     end
   endtask
 
@@ -469,8 +476,8 @@ module tb_excp;
         offer(0, cyc + 2 + 3 * index);
       end
       wait_idle(20);
-      check(n_sent[0] == burst, $sformatf("round %0d: %0d sent from a bucket of %0d", round,
-                                          n_sent[0], burst));
+      check(n_sent[0] == burst, $sformatf(
+            "round %0d: %0d sent from a bucket of %0d", round, n_sent[0], burst));
 
       // no write, no refill
       clear_counts();
@@ -501,6 +508,116 @@ module tb_excp;
     end
     wait_idle(20);
     check(n_sent[0] == 0, "port 0 refilled by a port 1 write");
+    check_drained();
+  endtask
+
+  // a TOKEN_CFG write with headers offered in its cycle
+  task automatic write_with_offer(int port, int period, int burst, bit [PORTS-1:0] on_ports);
+    int start;
+    start = cyc + 4;
+    for (int other = 0; other < PORTS; other++) begin
+      if (on_ports[other]) begin
+        offer(other, start, 0, 1);
+      end
+    end
+    while (cyc != start) begin
+      @(negedge clk);
+    end
+    cfg.token_period[port] = 16'(period);
+    cfg.token_burst[port]  = 4'(burst);
+    cfg.token_write[port]  = 1'b1;
+    @(negedge clk);
+    cfg.token_write[port] = 1'b0;
+  endtask
+
+  // records offered three cycles apart, fewer than one period of tokens
+  task automatic count_burst(int port, int records, int want_sent, string what);
+    clear_counts();
+    for (int index = 0; index < records; index++) begin
+      offer(port, cyc + 2 + 3 * index, 0, 1);
+    end
+    wait_idle(20);
+    check(n_sent[port] == want_sent, $sformatf(
+          "port %0d, %s: %0d of %0d records sent after the write, expected %0d",
+          port,
+          what,
+          n_sent[port],
+          records,
+          want_sent
+          ));
+    check(n_refused[port] == records - want_sent, $sformatf(
+          "port %0d, %s: %0d refused", port, what, n_refused[port]));
+  endtask
+
+  // A write and a record that meet in one cycle are taken write first, so the
+  // record is decided against the refilled bucket and takes one of its
+  // tokens. The period is long enough that no token is gained while counting.
+  typedef struct {
+    int    port;
+    int    burst_before;
+    int    take_before;
+    int    burst_after;
+    string what;
+  } refill_case_t;
+
+  task automatic test_refill_cycle();
+    refill_case_t cases[$];
+    cases.push_back('{0, 4, 1, 4, "bucket of 4 holding 3, same value"});
+    cases.push_back('{0, 2, 2, 2, "empty bucket of 2, same value"});
+    cases.push_back('{1, 8, 8, 3, "empty bucket of 8, rewritten to 3"});
+    cases.push_back('{1, 5, 2, 12, "bucket of 5 holding 3, rewritten above 8"});
+    cases.push_back('{0, 6, 0, 1, "full bucket of 6, rewritten to 1"});
+    cases.push_back('{1, 3, 1, 0, "bucket of 3 holding 2, rewritten to 0"});
+
+    foreach (cases[index]) begin
+      int port;
+      int bucket;
+      port   = cases[index].port;
+      bucket = (cases[index].burst_after > 8) ? 8 : cases[index].burst_after;
+
+      // bring the bucket to its starting level
+      set_bucket(port, 5000, cases[index].burst_before);
+      repeat (3) @(posedge clk);
+      clear_counts();
+      for (int take = 0; take < cases[index].take_before; take++) begin
+        offer(port, cyc + 2 + 3 * take, 0, 1);
+      end
+      wait_idle(10);
+      check(n_sent[port] == cases[index].take_before, $sformatf(
+            "%s: setup sent %0d", cases[index].what, n_sent[port]));
+
+      // the record in the write cycle
+      clear_counts();
+      write_with_offer(port, 5000, cases[index].burst_after, PORTS'(1) << port);
+      wait_idle(10);
+      check(n_met_write[port] == 1, $sformatf(
+            "%s: %0d headers met the write", cases[index].what, n_met_write[port]));
+      check(n_sent[port] == ((bucket > 0) ? 1 : 0), $sformatf(
+            "%s: record in the write cycle %s",
+            cases[index].what,
+            (n_sent[port] != 0) ? "sent" : "refused"
+            ));
+      check_drained();
+
+      // what is left in the refilled bucket
+      count_burst(port, 10, (bucket > 0) ? bucket - 1 : 0, cases[index].what);
+    end
+
+    // port 1 offers in the write cycle of port 0 and pays from its own bucket
+    set_bucket(0, 5000, 2);
+    set_bucket(1, 5000, 4);
+    repeat (3) @(posedge clk);
+    clear_counts();
+    write_with_offer(0, 5000, 5, 2'b11);
+    wait_idle(10);
+    check((n_met_write[0] == 1) && (n_sent[0] == 1) && (n_sent[1] == 1), $sformatf(
+          "both ports in the write cycle: %0d met the write, sent %0d and %0d",
+          n_met_write[0],
+          n_sent[0],
+          n_sent[1]
+          ));
+    count_burst(0, 10, 4, "both ports, port 0 refilled to 5");
+    count_burst(1, 10, 3, "both ports, port 1 not refilled");
     check_drained();
   endtask
 
@@ -600,14 +717,15 @@ module tb_excp;
     repeat (5) @(posedge clk);
 
     case (test_name)
-      "tokens":     test_tokens();
-      "room":       test_room();
-      "same_cycle": test_same_cycle();
-      "exc_burst":  test_exc_burst();
-      "refill":     test_refill();
-      "random":     test_random();
-      "reset_mid":  test_reset_mid();
-      default:      $fatal(1, "unknown test %s", test_name);
+      "tokens":       test_tokens();
+      "room":         test_room();
+      "same_cycle":   test_same_cycle();
+      "exc_burst":    test_exc_burst();
+      "refill":       test_refill();
+      "refill_cycle": test_refill_cycle();
+      "random":       test_random();
+      "reset_mid":    test_reset_mid();
+      default:        $fatal(1, "unknown test %s", test_name);
     endcase
 
     if (errors == 0) begin

@@ -23,6 +23,8 @@ package lookup_model_pkg;
     logic [PRIO_W-1:0]    prio;
     inv_action_t          action;
     logic [TIMEOUT_W-1:0] timeout;
+    int unsigned          row_a;
+    int unsigned          row_b;
   } exact_rule_t;
 
   typedef struct {
@@ -43,12 +45,79 @@ package lookup_model_pkg;
   endfunction
 
   // ===========================================================================
+  // Bucket hash
+  // ===========================================================================
+  localparam int unsigned HASH_FREE_LSB = 3;
+  localparam int unsigned BUCKET_WAYS = 4;
+  localparam int unsigned STASH_SIZE = 8;
+  localparam int unsigned PLACES = 2 * BUCKET_WAYS + STASH_SIZE;
+
+  // CRC-32C of a masked key, bit 255 first, as the specification gives it
+  function automatic logic [31:0] key_crc(input logic [31:0] seed, input inv_key_t key);
+    logic [31:0] crc;
+    crc = seed;
+    for (int index = KEY_W - 1; index >= 0; index--) begin
+      crc = (crc[0] ^ key[index]) ? ((crc >> 1) ^ 32'h82F6_3B78) : (crc >> 1);
+    end
+    return crc;
+  endfunction
+
+  // The CRC is affine in the key, so the 32 bits of l4_src and l4_dst can be
+  // solved for any CRC by elimination over GF(2).
+  function automatic inv_key_t key_with_crc(input logic [31:0] seed, input inv_key_t base,
+                                            input logic [31:0] target);
+    inv_key_t        key;
+    logic     [31:0] origin;
+    logic     [31:0] pivot_row [32];
+    logic     [31:0] pivot_pick[32];
+    bit              have      [32];
+    logic     [31:0] row;
+    logic     [31:0] pick;
+    logic     [31:0] free_bits;
+    key                    = base;
+    key[HASH_FREE_LSB+:32] = '0;
+    origin                 = key_crc(seed, key);
+    foreach (have[index]) have[index] = 1'b0;
+    for (int column = 0; column < 32; column++) begin
+      inv_key_t probe;
+      probe                       = key;
+      probe[HASH_FREE_LSB+column] = 1'b1;
+      row                         = key_crc(seed, probe) ^ origin;
+      pick                        = 32'd1 << column;
+      for (int top = 31; top >= 0; top--) begin
+        if (row[top]) begin
+          if (!have[top]) begin
+            pivot_row[top]  = row;
+            pivot_pick[top] = pick;
+            have[top]       = 1'b1;
+            break;
+          end
+          row ^= pivot_row[top];
+          pick ^= pivot_pick[top];
+        end
+      end
+    end
+    row       = target ^ origin;
+    free_bits = '0;
+    for (int top = 31; top >= 0; top--) begin
+      if (row[top]) begin
+        if (!have[top]) $fatal(1, "key_with_crc: l4 bits do not span the CRC");
+        row ^= pivot_row[top];
+        free_bits ^= pivot_pick[top];
+      end
+    end
+    key[HASH_FREE_LSB+:32] = free_bits;
+    return key;
+  endfunction
+
+  // ===========================================================================
   // Committed table state
   // ===========================================================================
   class lookup_model;
     int unsigned num_banks;
     int unsigned tcam_entries;
     int unsigned rule_ids;
+    int unsigned row_bits;
     inv_profile_t profile[MAX_BANKS];
     exact_rule_t exact[$];
     tcam_rule_t tcam[int unsigned];
@@ -58,6 +127,7 @@ package lookup_model_pkg;
       this.num_banks    = num_banks;
       this.tcam_entries = tcam_entries;
       this.rule_ids     = num_banks * bank_entries + tcam_entries;
+      this.row_bits     = (bank_entries >= 16) ? $clog2(bank_entries / 8) : 1;
       foreach (profile[bank]) profile[bank] = '0;
     endfunction
 
@@ -65,6 +135,7 @@ package lookup_model_pkg;
       lookup_model other;
       other          = new(num_banks, 0, tcam_entries);
       other.rule_ids = rule_ids;
+      other.row_bits = row_bits;
       other.profile  = profile;
       other.exact    = exact;
       other.tcam     = tcam;
@@ -92,6 +163,77 @@ package lookup_model_pkg;
         if (exact[idx].bank == bank) count++;
       end
       return count;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Room for an insert
+    // -------------------------------------------------------------------------
+    // Only keys that hash to a bucket can sit in it, and the stash takes any
+    // key, so a count of the bank's keys by bucket tells when an insert must
+    // succeed and when it must find no room. In between either outcome is
+    // allowed.
+    function int unsigned row_a(input int unsigned bank, input inv_key_t masked);
+      return key_crc(profile[bank].seed, masked) & ((32'd1 << row_bits) - 1);
+    endfunction
+
+    function int unsigned row_b(input int unsigned bank, input inv_key_t masked);
+      return (key_crc(profile[bank].seed, masked) >> 16) & ((32'd1 << row_bits) - 1);
+    endfunction
+
+    // places among the two buckets and the stash that may be taken
+    function int unsigned places_taken_bound(input int unsigned bank, input inv_key_t key);
+      inv_key_t    masked;
+      int unsigned bucket_a;
+      int unsigned bucket_b;
+      int unsigned in_a;
+      int unsigned in_b;
+      int unsigned in_bank;
+      int unsigned bound;
+      masked   = bank_key(bank, key);
+      bucket_a = row_a(bank, masked);
+      bucket_b = row_b(bank, masked);
+      in_a     = 0;
+      in_b     = 0;
+      in_bank  = 0;
+      foreach (exact[idx]) begin
+        if (exact[idx].bank == bank) begin
+          in_bank++;
+          if (exact[idx].row_a == bucket_a) in_a++;
+          if (exact[idx].row_b == bucket_b) in_b++;
+        end
+      end
+      bound = ((in_a < BUCKET_WAYS) ? in_a : BUCKET_WAYS)
+            + ((in_b < BUCKET_WAYS) ? in_b : BUCKET_WAYS)
+            + ((in_bank < STASH_SIZE) ? in_bank : STASH_SIZE);
+      return (in_bank < bound) ? in_bank : bound;
+    endfunction
+
+    // PLACES keys that hash to both buckets fill them and the stash, and no
+    // move can free a way for a key of the same two buckets
+    function bit surely_full(input int unsigned bank, input inv_key_t key);
+      inv_key_t    masked;
+      int unsigned bucket_a;
+      int unsigned bucket_b;
+      int unsigned same;
+      masked   = bank_key(bank, key);
+      bucket_a = row_a(bank, masked);
+      bucket_b = row_b(bank, masked);
+      same     = 0;
+      foreach (exact[idx]) begin
+        if (exact[idx].bank == bank && exact[idx].row_a == bucket_a
+            && exact[idx].row_b == bucket_b) begin
+          same++;
+        end
+      end
+      return same >= PLACES;
+    endfunction
+
+    function bit full_allowed(input inv_cmd_t cmd);
+      if (cmd.opcode != CMD_EXACT_INSERT || cmd.bank >= num_banks || cmd.rule_id >= rule_ids) begin
+        return 1'b0;
+      end
+      if (find_exact(cmd.bank, cmd.key) >= 0) return 1'b0;
+      return places_taken_bound(cmd.bank, cmd.key) >= PLACES;
     endfunction
 
     function bit tcam_valid(input int unsigned slot);
@@ -153,9 +295,12 @@ package lookup_model_pkg;
         CMD_EXACT_INSERT: begin
           if (cmd.bank >= num_banks || cmd.rule_id >= rule_ids) return ST_BAD_ARG;
           if (find_exact(cmd.bank, cmd.key) >= 0) return ST_EXISTS;
+          if (surely_full(cmd.bank, cmd.key)) return ST_FULL;
           exact.push_back('{bank: cmd.bank, key: bank_key(cmd.bank, cmd.key),
                           rule_id: cmd.rule_id, prio: cmd.prio, action: cmd.action,
-                          timeout: cmd.timeout});
+                          timeout: cmd.timeout,
+                          row_a: row_a(cmd.bank, bank_key(cmd.bank, cmd.key)),
+                          row_b: row_b(cmd.bank, bank_key(cmd.bank, cmd.key))});
           return ST_OK;
         end
         CMD_EXACT_DELETE: begin

@@ -114,6 +114,7 @@ module tb_lookup #(
     longint      deact_cycle;
     bit          removes;
     int unsigned keys_in_flight;
+    bit          full_allowed;
   } window_t;
 
   window_t      win;
@@ -123,6 +124,7 @@ module tb_lookup #(
   inv_rule_op_t ops_seen        [$];
   bit           window_new_seen [int];
   int unsigned  early_commits;
+  int unsigned  full_count;
   int unsigned  drained_deletes;
   int unsigned  status_count    [int];
   int           window_count;
@@ -309,6 +311,17 @@ module tb_lookup #(
     if (!cmd_active) return;
     check(cpl.tag == win.cmd.tag, "completion tag");
     check(cpl.opcode == win.cmd.opcode, "completion opcode");
+
+    // where the model allows FULL as well, a refused insert leaves the tables
+    if (win.full_allowed && cpl.status == ST_FULL) begin
+      win.status = ST_FULL;
+      next       = state.clone();
+      win_ops.delete();
+    end
+    if (cpl.status == ST_FULL) begin
+      full_count++;
+      check(cpl.data0 == '0 && cpl.data1 == '0, "FULL completion carries no data");
+    end
     check(cpl.status == win.status, $sformatf(
           "command %s tag %0d: status %s, expected %s",
           win.cmd.opcode.name(),
@@ -387,8 +400,9 @@ module tb_lookup #(
     ops_seen.delete();
 
     // rule ops and removals follow from the state before the command
-    next       = state.clone();
-    win.status = next.apply(cmd);
+    next             = state.clone();
+    win.status       = next.apply(cmd);
+    win.full_allowed = (win.status == ST_OK) && state.full_allowed(cmd);
     if (win.status == ST_OK) begin
       case (cmd.opcode)
         CMD_EXACT_INSERT: begin
@@ -1051,6 +1065,167 @@ module tb_lookup #(
   endtask
 
   // ===========================================================================
+  // bank_full: inserts until FULL, then the tables are unchanged and later
+  // commands complete
+  // ===========================================================================
+  task automatic expect_model(input inv_key_t key, input string what);
+    model_result_t value;
+    model_result_t want;
+    want = state.lookup(key);
+    probe(key, value);
+    check(
+        value.hit == want.hit && (!want.hit || (value.rule_id == want.rule_id
+          && value.prio == want.prio && value.action == want.action)),
+        $sformatf(
+        "%s: got %s, model %s",
+        what,
+        fmt_result(
+            value.hit, value.rule_id, value.prio, value.action
+        ),
+        fmt_result(
+            want.hit, want.rule_id, want.prio, want.action
+        )
+        ));
+  endtask
+
+  // every exact and ternary rule still hits as the model says
+  task automatic expect_all_rules(input string what);
+    inv_key_t keys[$];
+    foreach (state.exact[idx]) begin
+      keys.push_back(fill_key(
+                     state.exact[idx].key, profile_mask(state.profile[state.exact[idx].bank])));
+    end
+    foreach (state.tcam[slot])
+      keys.push_back(fill_key(state.tcam[slot].value, state.tcam[slot].mask));
+    foreach (keys[idx]) expect_model(keys[idx], $sformatf("%s, rule key %0d", what, idx));
+  endtask
+
+  task automatic expect_status(input inv_status_e status, input string what);
+    check(last_cpl.status == status, $sformatf(
+          "%s: status %s, expected %s", what, last_cpl.status.name(), status.name()));
+  endtask
+
+  localparam inv_key_t CRC_CHECK_KEY =
+      256'h0001000000000000000000000000080000001400000214000004220026900280;
+
+  task automatic test_bank_full();
+    inv_key_t           crowd       [$];
+    inv_key_t           key;
+    inv_key_t           refused;
+    logic        [31:0] crc;
+    int unsigned        rule_next;
+    int unsigned        fill_bank;
+    int unsigned        fill_on;
+    int unsigned        full_before;
+    int unsigned        tag_full;
+    int unsigned        refused_row;
+
+    check(key_crc(32'h1234_5678, CRC_CHECK_KEY) == 32'h56CF_8293,
+          "model CRC gives the check value of the specification");
+    pool_from_model = 1'b1;
+    keys_on         = 1'b1;
+    rule_next       = 100;
+
+    // bank 0 takes every field, so l4_src and l4_dst can steer its hash
+    set_profile(0, FIELDS_ALL, 32, 32);
+    for (int unsigned bank = 1; bank < NUM_BANKS; bank++) begin
+      set_profile(bank, FIELDS_ALL, 32, 32);
+      exact_insert(bank, random_key(), rule_next, 5, random_action());
+      rule_next++;
+    end
+
+    // one more key than the two buckets and the stash of one bucket pair hold
+    key = state.bank_key(0, random_key());
+    crc = key_crc(state.profile[0].seed, key);
+    for (int unsigned index = 0; index <= PLACES; index++) begin
+      key = key_with_crc(state.profile[0].seed, state.bank_key(0, random_key()), crc);
+      check(key_crc(state.profile[0].seed, key) == crc, "crowd key has the chosen CRC");
+      crowd.push_back(key);
+    end
+    refused = crowd[PLACES];
+    tcam_write(0, refused, field_mask(field_bit(FLD_IP_DST), 0, 24), rule_next, 3, random_action(),
+               1'b0, 0);
+    rule_next++;
+
+    for (int unsigned index = 0; index < PLACES; index++) begin
+      exact_insert(0, crowd[index], rule_next, 10, random_action());
+      rule_next++;
+      expect_status(ST_OK, $sformatf("crowd insert %0d", index));
+    end
+    check(state.surely_full(0, refused), "model: the bucket pair and the stash are full");
+
+    // the insert that finds no room
+    full_before = full_count;
+    tag_full    = tag_next;
+    exact_insert(0, refused, rule_next, 10, random_action());
+    expect_status(ST_FULL, "insert into a full bucket pair");
+    check(last_cpl.tag == TAG_W'(tag_full) && last_cpl.opcode == CMD_EXACT_INSERT,
+          "FULL completion names the refused command");
+    check(full_count == full_before + 1, "one FULL completion");
+
+    // nothing changed, and the refused key finds only the ternary rule
+    expect_model(refused, "refused key");
+    check(!state.lookup(refused).hit || state.lookup(refused).rule_id != RULE_ID_W'(rule_next),
+          "model keeps the refused rule out");
+    expect_all_rules("after FULL");
+
+    // later commands on the same bucket pair and elsewhere
+    exact_insert(0, refused, rule_next, 10, random_action());
+    expect_status(ST_FULL, "repeated insert");
+    exact_insert(0, crowd[3], rule_next, 10, random_action());
+    expect_status(ST_EXISTS, "insert of a stored key");
+    exact_modify(0, crowd[5], 12, random_action());
+    expect_status(ST_OK, "modify in the full bucket pair");
+    exact_delete(0, crowd[7]);
+    expect_status(ST_OK, "delete in the full bucket pair");
+    exact_insert(0, refused, rule_next, 10, random_action());
+    expect_status(ST_OK, "insert after a delete freed a place");
+    rule_next++;
+    expect_model(refused, "refused key, inserted");
+    tcam_delete(0);
+    expect_status(ST_OK, "ternary delete");
+    exact_insert(NUM_BANKS - 1, random_key(), rule_next, 5, random_action());
+    expect_status(ST_OK, "insert into another bank");
+    rule_next++;
+    expect_all_rules("after the later commands");
+
+    // +fill: a bank filled with random keys until its first FULL
+    if (!$value$plusargs("fill=%d", fill_on)) fill_on = 0;
+    if (fill_on != 0) begin
+      fill_bank = NUM_BANKS - 1;
+      do begin
+        key = random_key();
+        exact_insert(fill_bank, key, rule_next, 5, random_action());
+        if (last_cpl.status == ST_OK) rule_next++;
+        check(rule_next < RULE_IDS, "fill ran out of rule IDs");
+      end while (last_cpl.status == ST_OK && rule_next < RULE_IDS);
+      expect_status(ST_FULL, "fill ends with FULL");
+      check(state.bank_count(fill_bank) * 10 >= BANK_ENTRIES * 9, $sformatf(
+            "%0d of %0d entries before the first FULL", state.bank_count(fill_bank), BANK_ENTRIES));
+      $display("bank_full: bank %0d held %0d of %0d entries at its first FULL", fill_bank,
+               state.bank_count(fill_bank), BANK_ENTRIES);
+      refused = key;
+      expect_model(refused, "refused fill key");
+      expect_all_rules("after the fill");
+
+      // removing the keys of one bucket of the refused key makes room
+      refused_row = state.row_a(fill_bank, state.bank_key(fill_bank, refused));
+      for (int idx = state.exact.size() - 1; idx >= 0; idx--) begin
+        if (state.exact[idx].bank == fill_bank && state.exact[idx].row_a == refused_row) begin
+          exact_delete(fill_bank, state.exact[idx].key);
+          expect_status(ST_OK, "delete in the refused key's bucket");
+        end
+      end
+      check(state.places_taken_bound(fill_bank, refused) < PLACES,
+            "model: room for the refused key");
+      exact_insert(fill_bank, refused, rule_next, 5, random_action());
+      expect_status(ST_OK, "refused key after its bucket was emptied");
+      expect_model(refused, "refused fill key, inserted");
+    end
+    check(full_count == full_before + 2 + fill_on, $sformatf("%0d FULL completions", full_count));
+  endtask
+
+  // ===========================================================================
   // random_mixed: random rules and commands against a full key stream
   // ===========================================================================
   int unsigned free_rules[$];
@@ -1387,6 +1562,7 @@ module tb_lookup #(
     cmd_active      = 1'b0;
     op_serving      = 1'b0;
     early_commits   = 0;
+    full_count      = 0;
     drained_deletes = 0;
     window_count    = 0;
     results_seen    = 0;
@@ -1415,6 +1591,7 @@ module tb_lookup #(
       "random_mixed":   test_random_mixed();
       "reset_mid":      test_reset_mid();
       "other_opcode":   test_other_opcode();
+      "bank_full":      test_bank_full();
       default: begin
         $display("TEST FAILED unknown test %s", test);
         $fatal(1);

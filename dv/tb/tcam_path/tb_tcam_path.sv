@@ -122,7 +122,8 @@ module tb_tcam_path
   typedef enum int {
     KEYS_MIXED,
     KEYS_CONSTANT,
-    KEYS_FLOWS
+    KEYS_FLOWS,
+    KEYS_HALVES
   } keys_e;
 
   traffic_e          traffic;
@@ -134,11 +135,26 @@ module tb_tcam_path
   int unsigned       flow_next;
   logic        [1:0] tag_now;
   bit                reset_ending;
+  bit                half_pattern [    $];
+
+  // A halves key sets the low bit of every slice, which picks the half RAM
+  // the slice reads, from the pattern entry of its key cycle.
+  function automatic bits_t halves_key(input longint unsigned cycle);
+    bits_t value;
+    bit    half;
+    half  = half_pattern[((cycle/3)*2+(cycle%3))%half_pattern.size()];
+    value = tcam_random::bits();
+    for (int unsigned slice = 0; slice < KEY_W / TCAM_SLICE_BITS; slice++) begin
+      value[slice*TCAM_SLICE_BITS] = half;
+    end
+    return value;
+  endfunction
 
   // mixed keys mostly hit a valid rule, the rest are random
-  function automatic bits_t next_key(output logic [1:0] tag);
+  function automatic bits_t next_key(input longint unsigned cycle, output logic [1:0] tag);
     tag = '0;
     if (key_source == KEYS_CONSTANT) return constant_key;
+    if (key_source == KEYS_HALVES) return halves_key(cycle);
     if (key_source == KEYS_FLOWS) begin
       int unsigned index;
       index     = flow_next;
@@ -407,7 +423,7 @@ module tb_tcam_path
 
     // next key, also in the first cycle after reset
     if (drive_key && key_in_cycle(cyc + 1)) begin
-      value = next_key(tag);
+      value = next_key(cyc + 1, tag);
       key_valid <= 1'b1;
       key       <= value;
       tag_now = tag;
@@ -845,6 +861,71 @@ module tb_tcam_path
   endtask
 
   // ===========================================================================
+  // update_worst: column rewrites under key patterns aimed at the walkers
+  // ===========================================================================
+  // Each pattern gives the half of every slice for the two keys of each
+  // three-cycle window. A half needs a free cycle to read a row and another
+  // to write it back, and the row buffer shared by the two halves bridges a
+  // busy cycle between them. A half that sees keys in both key cycles keeps
+  // only the idle cycle, so its walker has to use the buffer on every row.
+  // The last pattern is the slowest of up to six windows that selects both
+  // halves equally often.
+  typedef struct {
+    string name;
+    string halves;
+  } half_pattern_t;
+
+  task automatic test_update_worst();
+    half_pattern_t patterns  [$];
+    int unsigned   worst_all;
+    int unsigned   worst;
+    inv_status_e   status;
+    inv_cmd_t      command;
+
+    patterns.push_back('{"half 0 starved", "00"});
+    patterns.push_back('{"half 1 starved", "11"});
+    patterns.push_back('{"halves crossed", "01"});
+    patterns.push_back('{"halves crossed, swapped", "10"});
+    patterns.push_back('{"starved half alternating", "0011"});
+    patterns.push_back('{"both halves, balanced worst", "000001110111"});
+
+    op_delay_max = 24;
+    traffic      = TRAFFIC_TWO_OF_THREE;
+    worst_all    = 0;
+    foreach (patterns[index]) begin
+      half_pattern.delete();
+      for (int position = 0; position < patterns[index].halves.len(); position++) begin
+        half_pattern.push_back(patterns[index].halves.getc(position) == "1");
+      end
+      key_source = KEYS_HALVES;
+      worst      = 0;
+
+      // writes start at varied phases of the pattern
+      for (int round = 0; round < 6; round++) begin
+        wait_cycles(1 + (round * 5) % 13);
+        if (model.valid_list.size() > ENTRIES / 2) begin
+          run_expect(make_cmd(CMD_TCAM_DELETE, model.valid_list[0]), ST_OK);
+        end
+        command = random_write();
+        check(model.expected_status(command) == ST_OK, "update_worst setup");
+        issue(command, status);
+        check(status == ST_OK && req_cycles <= UPDATE_BOUND, $sformatf(
+              "%s: write took %0d cycles, bound %0d", patterns[index].name, req_cycles, UPDATE_BOUND
+              ));
+        if (req_cycles > worst) worst = req_cycles;
+      end
+      if (worst > worst_all) worst_all = worst;
+      $display("update_worst: %s (%s): at most %0d cycles", patterns[index].name,
+               patterns[index].halves, worst);
+    end
+    key_source = KEYS_MIXED;
+    wait_cycles(100);
+    $display(
+        "update_worst: TCAM_WRITE at two keys in three cycles took at most %0d cycles over all patterns, %0d-bit slices (bound %0d, side effects answered within %0d cycles)",
+        worst_all, TCAM_SLICE_BITS, UPDATE_BOUND, op_delay_max);
+  endtask
+
+  // ===========================================================================
   // atomic_update: write with retire, modify and delete under a hitting flow
   // ===========================================================================
   task automatic test_atomic_update();
@@ -1148,6 +1229,7 @@ module tb_tcam_path
       "write_busy":    test_write_busy();
       "errors":        test_errors();
       "update_time":   test_update_time();
+      "update_worst":  test_update_worst();
       "atomic_update": test_atomic_update();
       "tie_order":     test_tie_order();
       "reset_mid":     test_reset_mid();
