@@ -1009,6 +1009,8 @@ Rule ID reuse                          only after the completion of the removing
 Doorbell with the command FIFO full    refused with SLVERR, not queued (section 9)
 Both ports raise records in one cycle  both accepted if each has a token and room, order on
                                        the stream free (section 7.2)
+TOKEN_CFGn write and a record of its   write first: the record is decided against the refilled
+port in one cycle                      bucket and takes one of its tokens (section 7.2)
 Completion between a queue read and    the cpl cause stays asserted while the queue is not
 an interrupt service                   empty and cannot be cleared by a write, so no
                                        completion is missed
