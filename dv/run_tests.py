@@ -252,7 +252,14 @@ def run(tb, name, plusargs, obj, out, seed_base, timeout, coverage):
     for stale in (log, data):
         if stale.exists():
             stale.unlink()
-    cmd = [str(binary), f"+test={name}", f"+verilator+seed+{seed_base}", "+verilator+rand+reset+2"]
+    # A test line may name the test and the seed of the random start state
+    # itself, for a second run of one test under another label.
+    cmd = [str(binary)]
+    if not any(arg.startswith("+test=") for arg in plusargs):
+        cmd.append(f"+test={name}")
+    if not any(arg.startswith("+verilator+seed+") for arg in plusargs):
+        cmd.append(f"+verilator+seed+{seed_base}")
+    cmd.append("+verilator+rand+reset+2")
     if coverage:
         cmd.append(f"+verilator+coverage+file+{data.name}")
     cmd += plusargs

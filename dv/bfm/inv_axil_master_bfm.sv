@@ -57,15 +57,22 @@ module inv_axil_master_bfm #(
 
   // responses that no request asked for; the open flags change by
   // nonblocking assignment, so this check sees the state of the cycle before
+  //
+  // The first edge of the run is not checked. A flop behind a synchronized
+  // reset whose synchronizer starts low sees no falling edge in simulation,
+  // so it keeps its random start value until that edge clears it.
+  bit first_edge = 1'b1;
+
   always @(posedge clk_i) begin
-    if (bvalid_i && !write_open) begin
+    if (bvalid_i && !write_open && !first_edge) begin
       errors++;
       $display("axil: ERROR cycle %0d: write response without a write", cycle_i);
     end
-    if (rvalid_i && !read_open) begin
+    if (rvalid_i && !read_open && !first_edge) begin
       errors++;
       $display("axil: ERROR cycle %0d: read response without a read", cycle_i);
     end
+    first_edge = 1'b0;
   end
 
   // ---------------------------------------------------------------------------

@@ -161,8 +161,13 @@ module inv_key_driver_bfm #(
   // ---------------------------------------------------------------------------
   // Results
   // ---------------------------------------------------------------------------
+  // The first edge of the run is not sampled. A flop behind a synchronized
+  // reset whose synchronizer starts low sees no falling edge in simulation,
+  // so it keeps its random start value until that edge clears it.
+  bit first_edge = 1'b1;
+
   always @(posedge clk_i) begin
-    if (res_valid_i) begin
+    if (res_valid_i && !first_edge) begin
       inv_key_item item;
       item              = new();
       item.result_cycle = cycle_i;
@@ -177,6 +182,7 @@ module inv_key_driver_bfm #(
         $display("keys: ERROR cycle %0d: result in reset", cycle_i);
       end
     end
+    first_edge = 1'b0;
   end
 
 endmodule

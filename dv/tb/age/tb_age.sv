@@ -18,7 +18,7 @@ module tb_age
   localparam int unsigned RULE_IDS = (NUM_BANKS == 0) ? SMALL_RULE_IDS : rule_ids(
       NUM_BANKS, BANK_ENTRIES, TCAM_ENTRIES
   );
-  localparam longint unsigned MAX_CYCLES = 4_000_000;
+  localparam longint unsigned MAX_CYCLES = 4_000_000 + 44 * longint'(RULE_IDS);
   localparam int unsigned IDLE_MAX = 65535;
 
   // ===========================================================================

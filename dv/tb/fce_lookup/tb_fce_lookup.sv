@@ -44,6 +44,13 @@ module tb_fce_lookup #(
 
   always #1 clk = ~clk;
 
+  // Reset falls before the first edge, so that flops behind the asynchronous
+  // reset see a falling edge in simulation and clear at once.
+  initial begin
+    rst_n = 1'b1;
+    #0.5 rst_n = 1'b0;
+  end
+
   always @(posedge clk) cycle <= cycle + 1;
 
   // ===========================================================================
@@ -627,7 +634,6 @@ module tb_fce_lookup #(
   // Main
   // ===========================================================================
   initial begin
-    rst_n = 1'b0;
     checks = 0;
     errors = 0;
     next_meta = 32'h100;

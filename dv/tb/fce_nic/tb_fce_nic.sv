@@ -59,6 +59,13 @@ module tb_fce_nic #(
 
   always #1 clk = ~clk;
 
+  // Reset falls before the first edge, so that flops behind the asynchronous
+  // reset see a falling edge in simulation and clear at once.
+  initial begin
+    rst_n = 1'b1;
+    #0.5 rst_n = 1'b0;
+  end
+
   always @(posedge clk) cycle <= cycle + 1;
 
   // cycle in which reset was last released, numbered as the stream models
@@ -1157,7 +1164,6 @@ module tb_fce_nic #(
   // Main
   // ===========================================================================
   initial begin
-    rst_n = 1'b0;
     checks = 0;
     errors = 0;
     next_frame_id = 1;

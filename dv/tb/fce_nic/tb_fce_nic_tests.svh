@@ -74,9 +74,12 @@ task automatic check_paced();
                  u_rx0.idle_inside, u_rx1.idle_inside, deep_frames[0], deep_frames[1]));
 endtask
 
+// Rule IDs and slots are handed out from the top of their ranges down, so
+// the upper bits of the rule ID and slot are exercised at every point. The
+// fixed IDs and slots of the directed tests stay near the bottom.
 function automatic int unsigned alloc_rule();
   int unsigned rule_id;
-  rule_id = next_rule_id;
+  rule_id = RULE_IDS - next_rule_id;
   next_rule_id++;
   if (next_rule_id >= RULE_IDS) next_rule_id = 1;
   return rule_id;
@@ -84,7 +87,7 @@ endfunction
 
 function automatic int unsigned alloc_slot();
   int unsigned slot;
-  slot = next_slot;
+  slot = TCAM_ENTRIES - 1 - next_slot;
   next_slot = (next_slot + 1) % TCAM_ENTRIES;
   return slot;
 endfunction
