@@ -36,6 +36,15 @@ max        8          16,384        2,048         8
 slice4     4          8,192         512           4
 =========  =========  ============  ============  ===============
 
+Every top-level test of both variants runs at the minimum, default and
+maximum points. The unit tests of bucket and stash crowding, FULL, kick
+paths, table fill, ternary slot ranges and tie order, the initialization
+sweep and the aging pass run at all three as well. The tests that run with
+shorter stimulus or fewer checks at the maximum point are listed in the
+known issues (section 3). The nic tests hand out rule IDs and ternary slots
+from the top of their ranges downward, so the upper bits of both are
+exercised at every point.
+
 3. Testbenches
 ==============
 
@@ -71,13 +80,17 @@ fce_lookup   The lookup variant: the worked example of the FlowCache thesis
 lookup       inv_lookup with both match paths: worked example, tie order,
              modify under hits (old or new rule, never a mix), drain before
              a delete completes, random mixed commands, reset mid-command.
+             FULL from a bucket pair and stash filled with keys of one hash,
+             and from a bank filled with random keys, with every rule still
+             hitting and later commands completing.
 exact_path   Cuckoo banks and engine: random commands under a key every
              cycle, EXISTS and FULL leaving the tables unchanged, a full stash
              with a failing kick chain, table fill, a key hit on every cycle
              while it is relocated, kick churn, reset mid-command.
 tcam_path    Ternary unit: random rules and keys, BUSY on a valid slot, a
-             column update under load within 1,024 cycles, atomic write with
-             retire, tie order, reset.
+             column update under load within 1,024 cycles, also with keys
+             that leave one half of every slice only the idle cycle or keep
+             both halves busy, atomic write with retire, tie order, reset.
 stats        Counter lanes: back-to-back hits on one rule, random mixed
              operations, lane toggling, line rate with host reads, carries,
              reset, and the proof harness's assertions. Side-operation bounds
@@ -99,7 +112,7 @@ edit         Delay line, cut-through and store-and-forward, late and stale
              actions, TTL, checksums, the scapy cases, paced beats, the
              cut-through window and sustained frame-operation backpressure.
 excp         Token buckets, record FIFO room, both ports in one cycle, bursts,
-             refill and reset.
+             refill, a record in the cycle of a TOKEN_CFG write, and reset.
 ram, fifo    RAM and FIFO wrappers: random traffic against a model, full and
              empty, simultaneous read and write, reset mid-operation; the
              ``_asap7`` folders repeat them on the macro tiles.
@@ -121,28 +134,97 @@ A ternary update is atomic        formal/tcam, bounded, depth 38 and 36, with
 An installed exact key hits       formal/cuckoo, bounded, depth 30 from reset
 ================================  ===========================================
 
-The exact-key proof runs inv_exact_path with two banks of 16 entries. Keys
-vary in their low 16 bits, the seeds are free. The solver picks one key,
-rule ID and bank and drives keys, commands, slot grants and rule-op
-completions within the port rules. The key counts as installed from the
-cycle after its insert completes OK until a delete or modify of it is
+The exact-key proof runs inv_exact_path with two banks. The solver picks
+one key, rule ID and bank and drives keys, commands, slot grants and
+rule-op completions within the port rules. The key counts as installed from
+the cycle after its insert completes OK until a delete or modify of it is
 issued, and every lookup of it in that time must hit with its rule ID
 (dv/tb/exact_path/relocation_check.sv, bound into the exact_path testbench
-as concurrent SVA).
+as concurrent SVA). The tasks of formal/cuckoo are listed below. Only
+``reset`` is run by ``make formal``.
 
-The ``table`` task of the same file starts instead with the engine idle and
-each bank holding any table image it can reach: every valid entry in its own
-bucket or in the stash, no key twice, and the entry count equal to the valid
-entries. It asserts these conditions again whenever the engine is idle. An
-insert into a free way, a delete or a modify finishes its table writes
-within 14 cycles of acceptance with immediate grants, and a wait for a grant
-changes no table state, so a depth of 30 would cover every sequence of such
-commands. The task has not yet completed a run, so it is not in
-formal/tasks.txt. Neither task reaches a kick search: at this size a search
-that fails reads 84 bucket pairs and steps over 256 more, some 500 cycles.
-Kick chains and stash moves are therefore checked only in simulation, by
-the same property bound into the exact_path testbench, the engine's
-assertions and the relocate_hit and kick_churn tests.
+===========  ====================================================  =====  ==============================
+Task         Start and size                                        Depth  Result
+===========  ====================================================  =====  ==============================
+reset        reset, 16 entries a bank, keys in the low 16 bits,    30     pass
+             free seeds
+image        any reachable table image with the engine idle, 32    59     no failure in steps 0 to 20,
+             entries a bank, keys in the low 6 bits, zero seeds,          stopped after 34 minutes
+             search cut
+idle         as image, without keys, asserting the image           51     no failure in steps 0 to 2,
+             conditions whenever the engine is idle again                 stopped after 8 minutes
+reach_moves  as image, must reach a four-move insert that moves    50     reached in step 44
+             the tracked key while it is looked up
+reach_stash  as image, must reach a stash insert while the         24     reached in step 15
+             tracked key is installed
+===========  ====================================================  =====  ==============================
+
+The ``reset`` task never reaches a kick search, because at its size a
+failing search reads 84 bucket pairs and steps over 256 more, some 500
+cycles. The ``image`` and ``idle`` tasks are meant as the induction step
+over idle states that covers every command, kick chains and stash inserts
+included, with ``reset`` as the base case. Both start from any image a bank
+can reach: every valid entry in its own bucket or in the stash, no key
+twice, the entry count equal to the valid entries, and the checker's masks
+equal to the profiles'. The tracked key may already be installed. The
+``image`` task checks every lookup of the tracked key, and the ``idle``
+task asserts the image conditions again whenever the engine is idle.
+Lookups change neither the tables nor the engine, and slot grants are free
+in both tasks, so the ``idle`` task leaves keys out. The size of 32 entries
+is the smallest at which a four-move path exists, because its buckets 0, 2
+and 4 lie in one half and must all differ.
+
+Both tasks cut the kick search out. Its outputs are free, it issues no
+reads, and whenever it reports a path the path must be valid against the
+table. A valid path has one to four moves. Node 0 is the probed bucket of
+the path's half, and every other node lies in the other half from the node
+before it. Every node but the last holds a valid entry in the chosen way
+whose key hashes to the next node's bucket, the last node's way is free, and
+no bucket appears twice in one half. A failure may be reported at any time,
+so an insert can reach the stash or FULL from any full pair of buckets.
+That the real search reports only valid paths, with no read pending or in
+the slot pipeline, is checked in simulation only, by
+dv/tb/exact_path/search_path_check.sv, which every exact_path test binds and
+which prints the number of paths it checked by length. A bounded proof of it
+does not fit, because a four-move path is found only after at least 84 pair
+reads.
+
+Two reductions keep these tasks small. The engine's write-data register has
+its key bits above bit 5, rule ID bits 17 to 4 and its priority tied to
+zero. The engine loads that register before every table or stash write from
+rows it has read, the probed key and the command, so these bits are zero,
+or for the priority never compared, in every reachable state, and Yosys
+then removes the same bits from the tables, stash, captures and key
+pipeline. The seeds are zero. Because the CRC is linear, a seed only adds a
+constant to every bucket index of a half, which renames its rows, and with
+6 key bits every pair of buckets is still the home of exactly 4 keys.
+
+The depth of 59 covers the longest command, an insert with four moves, with
+every grant and completion immediate, and the ``reach_moves`` trace follows
+the cycle count below exactly. The held command reaches the engine
+in cycle 1. The probe returns in cycle 8 and the search hands over in cycle
+10. Each move takes 7 cycles (read grant, capture 5 cycles later, write
+grant), so the last move is granted in cycle 38. The commit is granted in
+cycle 42 and written in cycle 45, and the engine is idle again in cycle 49,
+when its slot pipeline is empty. A lookup issued up to cycle 48 has its
+result compared 9 cycles later, by cycle 57, and a clocked assertion
+reports in the step after the cycle it samples, so the last check falls in
+step 58. Later lookups belong to the next induction step. A stash insert, a
+delete and a modify end sooner, and the ``idle`` task needs the steps up to
+50. A wait for a grant, a
+rule op or the search stretches the run without a table write of its own,
+and each table image of the run lasts at least 4 cycles, so runs with waits
+show lookups the same sequence of images. This last step is argued, not
+proved.
+
+The ``image`` and ``idle`` tasks did not finish within the time of a CI
+task on this machine, so they are not in formal/tasks.txt. Each step that
+can see a lookup result or an idle engine took the solver one to several
+minutes. Steps 0 to 20 of ``image`` check only lookups issued up to cycle
+10, before the first table write of any command. Kick chains and stash
+moves are therefore still checked only in simulation, by the same property
+bound into the exact_path testbench, by search_path_check, by the engine's
+assertions and by the relocate_hit and kick_churn tests.
 
 5. Mutants
 ==========

@@ -11,7 +11,7 @@
 // Keys carry KEY_BITS free low bits and zeros above, in lookups, in
 // commands and in the starting table images. This keeps the hash logic
 // small. The bucket choice still ranges over every pattern, because the
-// seed is free as well.
+// seed is free, or with FIXED_SEED zero, which only renames the rows.
 //
 // With FREE_START clear the run starts from reset with empty tables. With
 // FREE_START set there is no reset. The run starts with the engine idle and
@@ -21,12 +21,28 @@
 // already be installed in it. The same image conditions are asserted
 // whenever the engine is idle again, so every command is covered from every
 // reachable idle state if the depth exceeds the longest command.
+//
+// With CUT_SEARCH set the kick search is cut out of the design by the .sby
+// script and its outputs are free. The search issues no reads, and it hands
+// over at any time either a failure or a path that is valid against the
+// table: every source entry valid and hashing to the next bucket in the
+// other half, a free last way, no bucket twice in one half, one to four
+// moves. The path search itself is checked by search_path_check.
+//
+// IDLE_CHECK clear drops the idle assertions, NO_KEYS drops the lookups, and
+// a nonzero REACH replaces the properties by one reach assertion that is
+// expected to fail.
 module cuckoo_formal_top
   import inv_pkg::*;
 #(
     parameter  int unsigned NUM_BANKS    = 2,
     parameter  int unsigned BANK_ENTRIES = 16,
     parameter  bit          FREE_START   = 1'b0,
+    parameter  bit          CUT_SEARCH   = 1'b0,
+    parameter  int unsigned REACH        = 0,
+    parameter  bit          FIXED_SEED   = 1'b0,
+    parameter  bit          IDLE_CHECK   = 1'b1,
+    parameter  bit          NO_KEYS      = 1'b0,
     parameter  int unsigned KEY_BITS     = 16,
     localparam int unsigned RULE_IDS     = 16,
     localparam int unsigned ROWS         = bank_rows(BANK_ENTRIES),
@@ -94,10 +110,24 @@ module cuckoo_formal_top
 
   assign lookup_key = inv_key_t'(key_i);
 
+  // only the low key bits are held, so the bits above are zero by structure
+  inv_cmd_t                cmd_held_q;
+  logic     [KEY_BITS-1:0] cmd_key_q;
+
   always @(posedge clk_i) begin
     if (!cmd_valid_q) begin
-      cmd_q     <= cmd_i;
-      cmd_q.key <= inv_key_t'(cmd_key_i);
+      cmd_held_q <= cmd_i;
+      cmd_key_q  <= cmd_key_i;
+    end
+  end
+
+  // The CRC is linear, so a seed only adds a constant to each bucket index
+  // and renames the rows of a half. FIXED_SEED sets every seed to zero.
+  always @(*) begin
+    cmd_q     = cmd_held_q;
+    cmd_q.key = inv_key_t'(cmd_key_q);
+    if (FIXED_SEED) begin
+      cmd_q.profile.seed = '0;
     end
   end
 
@@ -106,6 +136,7 @@ module cuckoo_formal_top
   // ===========================================================================
   always @(*) begin
     assume (!key_valid_i || ready);
+    assume (!(NO_KEYS && key_valid_i));
     assume (!slot_gnt_i || (slot_req && !key_valid_i));
     assume (!rule_op_done_i || rule_op_valid);
   end
@@ -159,10 +190,31 @@ module cuckoo_formal_top
   // ===========================================================================
   // Slots 0 to 4*ROWS-1 are half A, then half B, then the stash. Hashes and
   // key compares use the low KEY_BITS only, as the bits above must be zero.
+  // The zero bits only advance the seed, so each bank's seed is carried over
+  // them once (lead) and every key hash starts from there.
+  function automatic logic [31:0] zero_lead(input logic [31:0] seed);
+    logic [31:0] crc;
+    crc = seed;
+    for (int index = KEY_W - 1; index >= int'(KEY_BITS); index--) begin
+      crc = crc32c_step(crc, 1'b0);
+    end
+    return crc;
+  endfunction
+
+  function automatic logic [31:0] key_hash(input logic [31:0] start, input logic [KEY_BITS-1:0] key);
+    logic [31:0] crc;
+    crc = start;
+    for (int index = KEY_BITS - 1; index >= 0; index--) begin
+      crc = crc32c_step(crc, key[index]);
+    end
+    return crc;
+  endfunction
   inv_exact_entry_t [NUM_BANKS-1:0][SLOTS-1:0] entry;
+  logic             [NUM_BANKS-1:0][     31:0] lead;
   logic             [NUM_BANKS-1:0]            image_ok;
   logic             [NUM_BANKS-1:0]            count_ok;
   logic                                        tracked_ok;
+  logic                                        mask_ok;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_image
     inv_bucket_t [ROWS-1:0] half_a;
@@ -185,6 +237,7 @@ module cuckoo_formal_top
     logic [COUNT_W-1:0] valid_count;
 
     assign seed = u_dut.u_profile.seed_q[bank];
+    assign lead[bank] = zero_lead(seed);
 
     always @(*) begin
       image_ok[bank] = 1'b1;
@@ -195,7 +248,7 @@ module cuckoo_formal_top
       for (int unsigned slot = 0; slot < 2 * ROWS * WAYS; slot++) begin
         logic [31:0] hash;
         logic [ROW_BITS-1:0] home;
-        hash = crc32c_key(seed, inv_key_t'(entry[bank][slot].key[KEY_BITS-1:0]));
+        hash = key_hash(lead[bank], entry[bank][slot].key[KEY_BITS-1:0]);
         if (slot < ROWS * WAYS) begin
           home = ROW_BITS'(bucket_a(hash, ROW_BITS));
         end else begin
@@ -222,6 +275,16 @@ module cuckoo_formal_top
     end
   end
 
+  // the checker follows the profile masks in the bits that keys use
+  always @(*) begin
+    mask_ok = 1'b1;
+    for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+      if (u_check.mask_q[bank][KEY_BITS-1:0] != u_dut.u_profile.mask_q[bank][KEY_BITS-1:0]) begin
+        mask_ok = 1'b0;
+      end
+    end
+  end
+
   // an installed tracked key sits in its bank with its rule
   always @(*) begin
     tracked_ok = 1'b0;
@@ -244,9 +307,17 @@ module cuckoo_formal_top
   // ===========================================================================
   logic engine_idle;
 
+  logic search_active;
+
+  if (CUT_SEARCH) begin : g_cut_idle
+    assign search_active = 1'b0;
+  end else begin : g_search_idle
+    assign search_active = u_dut.u_cuckoo.u_search.active_q;
+  end
+
   assign engine_idle = (u_dut.u_cuckoo.state_q == 4'd0) && !u_dut.u_cuckoo.req_q
                     && !u_dut.u_cuckoo.rule_valid_q && !u_dut.u_cuckoo.slots_busy
-                    && !u_dut.u_cuckoo.u_search.active_q && !cmd_valid_q;
+                    && !search_active && !cmd_valid_q;
 
   // ===========================================================================
   // Free start
@@ -255,12 +326,8 @@ module cuckoo_formal_top
     if (FREE_START && first_q) begin
       assume (engine_idle);
       assume (ready);
-      assume (!u_dut.u_cuckoo.u_search.done_q);
-      assume (!u_dut.u_cuckoo.u_search.proc1_q);
-      assume (!u_dut.u_cuckoo.u_search.hash1_valid_q);
-      assume (!u_dut.u_cuckoo.u_search.hash2_valid_q);
       assume (!u_dut.u_cuckoo.u_slots.cap_valid_q);
-      assume (u_check.mask_q == u_dut.u_profile.mask_q);
+      assume (mask_ok);
       assume (u_check.expect_q == '0);
       assume (&image_ok);
       assume (&count_ok);
@@ -268,11 +335,135 @@ module cuckoo_formal_top
     end
   end
 
+  if (!CUT_SEARCH) begin : g_search_start
+    always @(*) begin
+      if (FREE_START && first_q) begin
+        assume (!u_dut.u_cuckoo.u_search.done_q);
+        assume (!u_dut.u_cuckoo.u_search.proc1_q);
+        assume (!u_dut.u_cuckoo.u_search.hash1_valid_q);
+        assume (!u_dut.u_cuckoo.u_search.hash2_valid_q);
+      end
+    end
+  end
+
   always @(posedge clk_i) begin
-    if (FREE_START && !first_q && engine_idle) begin
+    if (FREE_START && IDLE_CHECK && (REACH == 0) && !first_q && engine_idle) begin
       assert (&image_ok);
       assert (&count_ok);
       assert (tracked_ok);
+      assert (mask_ok);
+    end
+  end
+
+  // ===========================================================================
+  // Kick search abstraction
+  // ===========================================================================
+  localparam int unsigned MAX_MOVES = 4;
+  localparam int unsigned WAY_W     = $clog2(WAYS);
+
+  if (CUT_SEARCH) begin : g_cut
+    logic                                        handover;
+    logic                                        path_ok;
+    logic             [BANK_SEL_W-1:0]               bank;
+    logic             [           2:0]               length;
+    logic             [ MAX_MOVES:0][ROW_BITS-1:0] node_bucket;
+    logic             [ MAX_MOVES:0]               node_half;
+    logic             [ MAX_MOVES:0][   WAY_W-1:0] node_way;
+    inv_exact_entry_t [ MAX_MOVES:0]               node_entry;
+
+    assign handover = (u_dut.u_cuckoo.state_q == 4'd5) && u_dut.u_cuckoo.search_done
+                   && u_dut.u_cuckoo.search_found;
+    assign bank     = u_dut.u_cuckoo.bank_q;
+    assign length   = u_dut.u_cuckoo.search_len;
+
+    always @(*) begin
+      node_bucket[0] = u_dut.u_cuckoo.search_half ? u_dut.u_cuckoo.root_bucket_b
+                                                  : u_dut.u_cuckoo.root_bucket_a;
+      for (int unsigned move = 1; move <= MAX_MOVES; move++) begin
+        node_bucket[move] = u_dut.u_cuckoo.search_bucket[move];
+      end
+      for (int unsigned move = 0; move <= MAX_MOVES; move++) begin
+        node_half[move]  = u_dut.u_cuckoo.search_half ^ move[0];
+        node_way[move]   = u_dut.u_cuckoo.search_way[move];
+        node_entry[move] = entry[bank][(32'(node_half[move]) * ROWS + 32'(node_bucket[move])) * WAYS
+                                       + 32'(node_way[move])];
+      end
+    end
+
+    always @(*) begin
+      path_ok = (length >= 3'd1) && (length <= 3'(MAX_MOVES));
+      for (int unsigned move = 0; move < MAX_MOVES; move++) begin
+        logic [31:0] hash;
+        logic [ROW_BITS-1:0] other;
+        hash = key_hash(lead[bank], node_entry[move].key[KEY_BITS-1:0]);
+        if (node_half[move+1]) begin
+          other = ROW_BITS'(bucket_b(hash, ROW_BITS));
+        end else begin
+          other = ROW_BITS'(bucket_a(hash, ROW_BITS));
+        end
+        if ((move < 32'(length)) && (!node_entry[move].valid || (other != node_bucket[move+1]))) begin
+          path_ok = 1'b0;
+        end
+      end
+      for (int unsigned move = 0; move <= MAX_MOVES; move++) begin
+        if ((move == 32'(length)) && node_entry[move].valid) begin
+          path_ok = 1'b0;
+        end
+      end
+      for (int unsigned left = 0; left <= MAX_MOVES; left++) begin
+        for (int unsigned right = left + 2; right <= MAX_MOVES; right += 2) begin
+          if ((right <= 32'(length)) && (node_bucket[left] == node_bucket[right])) begin
+            path_ok = 1'b0;
+          end
+        end
+      end
+    end
+
+    always @(*) begin
+      assume (!u_dut.u_cuckoo.search_read_want);
+      if (handover) begin
+        assume (path_ok);
+      end
+    end
+
+    // Reach checks, proved reachable by tasks that expect these assertions
+    // to fail: the tracked key is moved along a four-move path and looked up
+    // while it is relocated, or an insert goes to the stash while the
+    // tracked key is installed.
+    logic             move_build;
+    inv_exact_entry_t moved_entry;
+    logic             insert_done;
+    logic             tracked_moved_q = 1'b0;
+    logic             moved_lookup_q = 1'b0;
+
+    assign move_build  = (u_dut.u_cuckoo.state_q == 4'd7) && u_dut.u_cuckoo.cap_valid;
+    assign moved_entry = u_dut.u_cuckoo.cap_row[!u_dut.u_cuckoo.move_half]
+                             [u_dut.u_cuckoo.path_way_q[u_dut.u_cuckoo.step_q-1'b1]];
+    assign insert_done = cmd_done && (cmd_status == ST_OK) && (cmd_q.opcode == CMD_EXACT_INSERT);
+
+    always @(posedge clk_i) begin
+      if (engine_idle) begin
+        tracked_moved_q <= 1'b0;
+        moved_lookup_q  <= 1'b0;
+      end else begin
+        if (move_build && u_check.installed_q[0] && (bank == u_check.free_bank)
+            && (moved_entry.key == u_check.free_key)) begin
+          tracked_moved_q <= 1'b1;
+        end
+        if (tracked_moved_q && u_check.lookup[0]) begin
+          moved_lookup_q <= 1'b1;
+        end
+      end
+    end
+
+    always @(posedge clk_i) begin
+      if (!first_q && (REACH == 1)) begin
+        assert (!(insert_done && (u_dut.u_cuckoo.path_len_q == 3'd4) && moved_lookup_q));
+      end
+      if (!first_q && (REACH == 2)) begin
+        assert (!(insert_done && u_dut.u_cuckoo.to_stash_q && u_check.installed_q[0]
+                  && (bank == u_check.free_bank)));
+      end
     end
   end
 
