@@ -99,6 +99,27 @@ density is 0.60. Macros are placed by ``syn/macro_place.tcl`` in rows from
 the lower left corner of the core, with a halo of 2 um and a 10 um routing
 channel at the pin edge of each macro.
 
+A unit made up mostly of macros does not fit its rows into a core at 40%,
+because the channels take about as much width as the macros. Before the
+floorplan is made, ``syn/floorplan_size.tcl`` lays out the same rows on
+paper and lowers the utilization until every macro fits with 2 um to
+spare. ``inv_age`` at the minimum point is placed at 37.6% this way. The
+same script widens the die of a unit whose ports need more edge than the
+utilization gives, at about one pin per 0.1 um of perimeter with 10% to
+spare (``inv_tcam_upd``, with 1,643 pins, gets a core at 23.9%).
+
+2.5 Hold repair
+---------------
+
+Every input of a RAM macro has a hold time of 50 ps, and most of them are
+driven from a flop through one gate, so at the fast corner each such pin
+needs a chain of hold buffers. Hold is repaired after clock tree synthesis
+and again after global routing, on estimated wires, with a margin of 10 ps
+so that the routed result stays non-negative. ``syn/repair_limits.tcl``
+raises the resizer's cap on inserted buffers from 20% to 60% of the
+instances, because a unit with several hundred macro pins reaches the
+default cap before its hold is met.
+
 3. RAM macros
 =============
 
@@ -308,21 +329,100 @@ Both variants are well past 40,000 cells at the default point, and the
 ternary path alone (``inv_tcam_path``) has 66,373 cells at the minimum
 point, so layout is done unit by unit. Each unit is laid out from its
 variant's file list with the same configuration and constraint file as
-the full-size synthesis. A unit whose size follows the parameters is laid
-out at the minimum point, and the other units at the default point. Units
-are taken smallest first, one at a time.
+the full-size synthesis. A unit whose size follows the parameters
+(``inv_age``, ``inv_stats`` and ``inv_exact``) is laid out at the minimum
+point, and the other units at the default point. Runs are taken smallest
+first.
+
+A unit past 40,000 cells at its point is laid out in parts, each part being
+one of its submodules laid out alone at the default point. A part that is
+itself past 40,000 cells there is laid out at the minimum point. The parts
+are listed below with their size at synthesis (section 5.1).
+
+.. list-table:: Units laid out in parts
+   :header-rows: 1
+
+   * - Unit
+     - Part
+     - Point
+     - Cells at synthesis
+   * - ``inv_tcam_path``
+     - ``inv_tcam_slice`` (one of 32 identical slices)
+     - default
+     - 9,567
+   * -
+     - ``inv_tcam_prio``
+     - min
+     - 7,790 (61,313 at the default point)
+   * -
+     - ``inv_tcam_upd``
+     - default
+     - 2,526
+   * - ``inv_cuckoo``
+     - ``inv_cuckoo_search``
+     - default
+     - 28,041
+   * -
+     - ``inv_cuckoo_slots``
+     - default
+     - 18,364
+   * - ``inv_edit``
+     - ``inv_edit_disp``
+     - default
+     - 6,427
+   * -
+     - ``inv_edit_line``
+     - default
+     - 9,578
+   * -
+     - ``inv_edit_ofifo``
+     - default
+     - 9,695
+   * -
+     - ``inv_edit_rewrite``
+     - default
+     - 18,251
+   * -
+     - ``inv_edit_shift``
+     - default
+     - 39,154
+   * -
+     - ``inv_edit_excq``
+     - default
+     - 17,369
+
+The parts leave some logic of their unit untested in layout. In
+``inv_tcam`` and ``inv_tcam_path`` these are the AND of the 32 slice
+vectors and the request and result registers around them. The parts come
+to about 370,000 of the 499,052 cells of ``inv_tcam_path`` at the default
+point, counting the slice 32 times and the priority tree at its default
+size (section 5.1). In
+``inv_cuckoo`` it is the command sequencer of the unit itself, about
+34,000 of its 79,970 cells, which has no submodule boundary to cut at.
+``inv_edit`` holds only the connections of its parts. ``inv_exact_path``
+is covered by ``inv_profile``, ``inv_exact`` and the parts of
+``inv_cuckoo``, and ``inv_lookup`` by those, the ternary parts and
+``inv_resolve``, except for its action RAM and its request delay line.
+
+The slice, the priority tree and the updater name their size ``ENTRIES``
+and ``SLICE_BITS`` rather than ``TCAM_ENTRIES`` and ``TCAM_SLICE_BITS``, so
+``syn/config.mk`` passes the point's ternary size under both pairs of names
+in ``VERILOG_TOP_PARAMS``. No other module declares those two names.
 
 A run is named ``design:file_list:point`` in ``PNR_RUNS``, and ``make pnr``
 takes the runs one after the other, for example
 
 .. code-block:: text
 
-   make -C syn pnr PNR_RUNS="inv_resolve:inv_fce_nic.f:default inv_age:inv_fce_nic.f:default"
+   make -C syn pnr PNR_RUNS="inv_tcam_upd:inv_fce_nic.f:default inv_age:inv_fce_nic.f:min"
 
-The default list in ``syn/Makefile`` holds the units of section 5.4 in
-this order. ``syn/report_table.py final`` turns the run summaries into the
-rows of the layout table, and ``syn/report_table.py synth`` those of
-section 5.1.
+The default list in ``syn/Makefile`` holds every run of section 5.4, whole
+units and parts, at the point given here and smallest first. ``make pnr``
+also runs the gate-level check of section 6 on every run, and fails where
+a unit has no gate-level testbench. ``syn/report_table.py final`` turns the
+run summaries into the rows of the layout table, ``syn/report_table.py grt``
+gives the interim rows of a run still in detailed routing, and
+``syn/report_table.py synth`` gives those of section 5.1.
 
 5. Results
 ==========
@@ -412,27 +512,155 @@ on high-fanout nets.
      - +1,103.9
    * - ``inv_stats``
      - default
-     - 21,245
+     - 22,180
      - 136
      - 460,629.0
-     - -698.0
+     - +701.4
+   * - ``inv_exact_path``
+     - default
+     - 233,989
+     - 164
+     - 447,194.6
+     - +817.0
+   * - ``inv_lookup``
+     - default
+     - 808,813
+     - 813
+     - 995,909.5
+     - +697.8
+   * - ``inv_tcam_path``
+     - default
+     - 499,052
+     - 512
+     - 184,909.8
+     - +1,194.4
 
 
 The rows of ``inv_cuckoo``, ``inv_exact`` and ``inv_stats`` were measured
 again, the same way, after the RTL changes of section 5.2.
 
-``inv_exact_path``, ``inv_tcam_path`` and ``inv_lookup`` (which holds both)
-were not synthesized at the default point. They were queued behind the
-whole-design runs of section 5.3 and had not started when this table was
-written. ``inv_exact_path`` is built from ``inv_profile``, ``inv_exact``
-and ``inv_cuckoo``, whose rows are above.
+``inv_exact_path`` and ``inv_tcam_path`` were synthesized one at a time,
+with two cores, while layouts and other jobs shared the machine. Yosys took
+19 minutes and less than 1 GB for ``inv_exact_path``, and 20 minutes and
+1.8 GB for ``inv_tcam_path``. The ``inv_exact_path`` netlist was made before the
+RAM wrapper change of section 5.2, which does not change its tiles.
+``inv_lookup``, which holds both paths, the resolver, the action RAM and
+the request delay line, took 38 minutes and 3.0 GB on the current RTL.
+All three meet 450 MHz at synthesis, so none of them has a failing path to
+list in section 5.2.
+
+The runs that ``make pnr`` lays out (section 4) were synthesized the same
+way, at the point of their layout, and are given below. The
+``inv_tcam_prio`` row at the default point is why that part is laid out at
+the minimum point, and the ``inv_cuckoo`` row at the minimum point is why
+the cuckoo engine is laid out in parts at every point.
+
+.. list-table:: Synthesis of the layout runs, slow corner
+   :header-rows: 1
+
+   * - Run
+     - Point
+     - Cells
+     - Macros
+     - Macro area (um2)
+     - Worst setup slack (ps)
+   * - ``inv_cuckoo``
+     - min
+     - 83,799
+     - 0
+     - 0.0
+     - +661.6
+   * - ``inv_cuckoo_search``
+     - default
+     - 28,041
+     - 4
+     - 314.6
+     - +804.8
+   * - ``inv_cuckoo_slots``
+     - default
+     - 18,364
+     - 0
+     - 0.0
+     - +596.5
+   * - ``inv_edit_disp``
+     - default
+     - 6,427
+     - 12
+     - 1,225.7
+     - +451.8
+   * - ``inv_edit_excq``
+     - default
+     - 17,369
+     - 0
+     - 0.0
+     - +1,102.9
+   * - ``inv_edit_line``
+     - default
+     - 9,578
+     - 12
+     - 1,225.7
+     - +628.5
+   * - ``inv_edit_ofifo``
+     - default
+     - 9,695
+     - 36
+     - 10,112.3
+     - +516.2
+   * - ``inv_edit_rewrite``
+     - default
+     - 18,251
+     - 0
+     - 0.0
+     - +300.8
+   * - ``inv_edit_shift``
+     - default
+     - 39,154
+     - 0
+     - 0.0
+     - +1,170.0
+   * - ``inv_exact``
+     - min
+     - 19,455
+     - 38
+     - 13,723.8
+     - +440.6
+   * - ``inv_tcam_prio``
+     - default
+     - 61,313
+     - 0
+     - 0.0
+     - +674.1
+   * - ``inv_tcam_prio``
+     - min
+     - 7,790
+     - 0
+     - 0.0
+     - +690.9
+   * - ``inv_tcam_slice``
+     - default
+     - 9,567
+     - 16
+     - 5,778.4
+     - +691.7
+   * - ``inv_tcam_upd``
+     - default
+     - 2,526
+     - 0
+     - 0.0
+     - +781.8
+
+The runs with RAM tiles among these, ``inv_exact``, ``inv_tcam_slice``,
+``inv_cuckoo_search`` and the first three parts of ``inv_edit``, were
+synthesized before the RAM wrapper change of section 5.2, which adds one
+gate per tile row but keeps the tiles. Their layouts synthesize them again
+on the current RTL, and section 5.4 gives the cell counts of the layouts.
 
 5.2 Failing paths
 -----------------
 
-Three units missed 450 MHz at their first synthesis. The 200 worst endpoints of
-``inv_exact`` and ``inv_cuckoo`` all sit behind the CRC-32C of the key, which
-the package function ``crc32c_128`` computes as a loop over the 128 data
+Three units missed 450 MHz at their first synthesis, and all three now
+meet it. The 200 worst endpoints of ``inv_exact`` and ``inv_cuckoo`` all
+sit behind the CRC-32C of the key, which the package function ``crc32c_128`` computes as a loop over the 128 data
 bits. Synthesis keeps that loop as an XOR chain of 50 to 60 cells, and the
 mapper does not rebalance it. The fix is to compute each CRC bit as the
 reduce-XOR of the input bits selected by a constant mask (the CRC is linear
@@ -445,12 +673,14 @@ address, enable and data. Both changes were made. The CRC is now the
 package function ``crc32c_128_tree``, and the counter RAM's request,
 address, write enable and write data come straight from flops, with the
 read-to-write distance kept odd. After them ``inv_exact`` has +527.7 ps and
-``inv_cuckoo`` +618.1 ps. ``inv_stats`` still shows -698.0 ps, now on one
-path shape only: the write-enable flop of a lane drives 69 macro pins
+``inv_cuckoo`` +618.1 ps. ``inv_stats`` still showed -698.0 ps, then on one
+path shape only: the write-enable flop of a lane drove 69 macro pins
 through a single inverter (2.2 ns at a 4.8 ns slew), which synthesis does
-not buffer. The buffering done after placement is expected to remove it,
-but no layout of ``inv_stats`` at the default point has shown that yet. The
-table below gives the paths of the first synthesis.
+not buffer. The single-port RAM wrapper now gives each tile row its own
+write enable and address, gated by the row select, so a flop drives one
+gate per row and not every macro pin, and the lane takes its forward
+select from its own flop. ``inv_stats`` then has +701.4 ps (section 5.1).
+The table below gives the paths of the first synthesis.
 
 .. list-table:: Failing paths at synthesis
    :header-rows: 1
@@ -484,11 +714,11 @@ failing endpoint in ``synth_failing_paths.txt``.
 
 Both variants were synthesized whole at the minimum point by
 ``make -C syn synth SYNTH_RUNS="inv_fce_nic:inv_fce_nic.f:min
-inv_fce_lookup:inv_fce_lookup.f:min"``, side by side with the unit runs and
-with other jobs on a shared 8-core machine (load average about 33). The
-results are given below. The 200 worst endpoints of both runs, which is
-as many as the report lists, are all registers behind ``crc32c_128``
-(section 5.2).
+inv_fce_lookup:inv_fce_lookup.f:min"`` with two cores each, side by side
+and with layouts sharing the machine. The results are given below. Both
+meet 450 MHz. The first synthesis of the tops, before the CRC was
+rewritten (section 5.2), gave -1,723.9 ps and -1,643.0 ps, with the 200
+worst endpoints of both behind ``crc32c_128``.
 
 .. list-table:: Synthesis of the tops at the minimum point, slow corner
    :header-rows: 1
@@ -501,41 +731,46 @@ as many as the report lists, are all registers behind ``crc32c_128``
      - Worst setup slack (ps)
    * - ``inv_fce_lookup``
      - min
-     - 257,361
+     - 251,856
      - 252
      - 108,325.3
-     - -1,643.0
+     - +519.9
    * - ``inv_fce_nic``
      - min
-     - 524,881
+     - 511,518
      - 402
      - 136,258.0
-     - -1,723.9
+     - +516.2
 
-Yosys took 1 h 38 min for ``inv_fce_nic`` and 59 min for
-``inv_fce_lookup``, most of it in technology mapping. Synthesis keeps 402
+Yosys took 35 minutes and 2.3 GB for ``inv_fce_nic`` and 16 minutes for
+``inv_fce_lookup``, most of it in technology mapping. These netlists were
+made before the RAM wrapper change of section 5.2 and the token charge
+change of ``inv_excp``. Synthesis keeps 402
 and 252 macros of the 403 and 257 that the tilers place (section 3),
 because it removes tiles whose outputs are never read (part of the lookup
 request delay line).
 
 The whole ``inv_fce_nic`` at the default point (``make -C syn synth
-SYNTH_RUNS=inv_fce_nic:inv_fce_nic.f:default``) did not finish. It was
-started at 17:20 and reached technology mapping (the ABC pass, after
+SYNTH_RUNS=inv_fce_nic:inv_fce_nic.f:default``) did not finish. It
+reached technology mapping (the ABC pass, after
 elaboration, flattening and the generic optimizations) after 75 minutes,
 when the kernel stopped it for lack of memory at 3.7 GB, with the 23 GB of
-the machine shared by other jobs. Its cell count, macro count and slack
-were therefore not measured. The macro count from elaboration is 1,132
-(section 3). ``inv_fce_lookup`` at the default point was not run.
+the machine shared by other jobs. This was its second attempt, and it was
+not run again. Its cell count, macro count and slack were therefore not
+measured, but its lookup half is covered by ``inv_lookup`` (section 5.1).
+The macro count from elaboration is 1,132 (section 3). ``inv_fce_lookup`` at the default point was not run.
 
 5.4 Layout
 ----------
 
-Each run below was taken by ``make -C syn pnr PNR_RUNS=unit:inv_fce_nic.f:point``
-with ``NUM_CORES=4``, on a copy of the RTL, and its row was read from
-``final_summary.txt`` by ``syn/report_table.py final``. Slack is measured
-on the routed design with propagated clocks and parasitics extracted from
-the routing, at both corners. Unrouted nets are counted in the database,
-and DRC is the number of violations in the router's final report.
+Each run below was taken by ``make -C syn pnr PNR_RUNS=run`` with
+``NUM_CORES=4``, on a copy of the RTL, with two runs at a time sharing the
+8-core machine with other jobs. Its row was read from ``final_summary.txt``
+by ``syn/report_table.py final --minutes``. Slack is measured on the routed
+design with propagated clocks and parasitics extracted from the routing, at
+both corners. Unrouted nets are counted in the database, and DRC is the
+number of violations in the router's final report. The run time is the sum
+of the step times in the run's logs, from synthesis to the final report.
 
 .. list-table:: Layout results at 450 MHz
    :header-rows: 1
@@ -550,6 +785,7 @@ and DRC is the number of violations in the router's final report.
      - BC hold (ps)
      - Unrouted nets
      - DRC
+     - Run time (min)
    * - ``inv_resolve``
      - default
      - 1,323
@@ -560,11 +796,92 @@ and DRC is the number of violations in the router's final report.
      - +27.2
      - 0
      - 0
+     - 21
+   * - ``inv_age``
+     - min
+     - 2,884
+     - 9
+     - +851.0
+     - +45.4
+     - +1,256.8
+     - -0.4
+     - 0
+     - 0
+     - 64
+   * - ``inv_key_arb``
+     - default
+     - 5,936
+     - 0
+     - +751.1
+     - +17.5
+     - +1,153.8
+     - +51.7
+     - 0
+     - 0
+     - 37
+   * - ``inv_profile``
+     - default
+     - 6,088
+     - 0
+     - +1,137.4
+     - +15.9
+     - +1,361.2
+     - +41.6
+     - 0
+     - 0
+     - 57
+   * - ``inv_tcam_prio``
+     - min
+     - 8,700
+     - 0
+     - +596.1
+     - +33.8
+     - +1,128.7
+     - +30.6
+     - 0
+     - 0
+     - 38
 
-The ``inv_resolve`` run took 21 minutes from synthesis to the final
-report. The state of the other units is given below. Two runs were stopped
-by the kernel for lack of memory, with the 23 GB of the machine shared by
-other jobs, which is a fault of the run and not of the design.
+``inv_age`` at the minimum point misses hold at the fast corner by 0.4 ps
+on one path, from the row register ``p3_row_q[19]`` through one AND gate
+to the write data of a RAM tile. Its hold was repaired with no margin, as
+was that of ``inv_resolve``, ``inv_profile`` and ``inv_key_arb``. The runs
+started after it use the margin and the buffer cap of section 2.5.
+
+The runs below were still in progress when this section was written. Their
+figures were read after global routing by ``make -C syn report STAGE=grt``
+and ``syn/report_table.py grt``, on wires estimated from placement, so they
+are interim and are not a sign-off.
+
+.. list-table:: Interim figures of layouts in progress
+   :header-rows: 1
+
+   * - Unit
+     - Point
+     - Cells
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - Stage reached
+   * - ``inv_ingress``
+     - default
+     - 12,436
+     - +1,056.2
+     - +10.1
+     - +1,317.9
+     - +28.2
+     - detailed routing
+   * - ``inv_tcam_upd``
+     - default
+     - 4,108
+     - +718.0
+     - +10.0
+     - +809.5
+     - +38.0
+     - detailed routing
+
+The other runs of the layout plan have not finished, for the reasons below.
 
 .. list-table:: Layout runs not finished
    :header-rows: 1
@@ -573,35 +890,103 @@ other jobs, which is a fault of the run and not of the design.
      - Point
      - Stage reached
      - Reason
-   * - ``inv_age``
-     - default
-     - detailed routing, still running (10% after 10 minutes)
-     - the first attempt was stopped by the kernel for lack of memory in
-       detailed routing, and the second resumed from global routing. The
-       17 tall macros set a core of 144,809 um2 around 410 um2 of cells,
-       and the router takes 7.6 GB over it
-   * - ``inv_profile``
-     - default
-     - synthesis
-     - stopped to let ``inv_age`` finish first
    * - ``inv_ingress``
      - default
-     - global routing, in an earlier run on older RTL (setup slack
-       +1,119.1 ps and +1,364.1 ps, hold slack +37.1 ps and +40.3 ps at WC
-       and BC, by ``make report STAGE=grt``)
-     - not run again
-   * - ``inv_key_arb``, ``inv_stats`` (min), ``inv_excp``, ``inv_ctrl``
-     - default, min
-     - not started
+     - detailed routing, 2,694 violations after the first pass
+     - still running (interim figures above)
+   * - ``inv_tcam_upd``
+     - default
+     - detailed routing, 691 violations after the first pass
+     - still running (interim figures above)
+   * - ``inv_edit_disp``
+     - default
+     - queued for its second attempt
+     - its first attempt stopped in clock tree synthesis (see below)
+   * - ``inv_excp``
+     - default
+     - not started, queued behind ``inv_ingress``
      - time
-   * - ``inv_exact``, ``inv_cuckoo``
+   * - ``inv_tcam_slice``, ``inv_edit_line``, ``inv_edit_ofifo``,
+       ``inv_stats``, ``inv_edit_excq``, ``inv_edit_rewrite``,
+       ``inv_cuckoo_slots``, ``inv_exact``, ``inv_cuckoo_search``,
+       ``inv_ctrl``, ``inv_edit_shift``
+     - default, min for ``inv_stats`` and ``inv_exact``
+     - not started, queued in this order
+     - time
+
+A unit is taken at a point at most twice, and a unit that has missed twice
+is listed with its best figure. A run stopped by the kernel for lack of
+memory or by a fault of the flow scripts counts as an attempt. The attempts
+so far are listed below.
+
+.. list-table:: Layout attempts
+   :header-rows: 1
+
+   * - Unit
+     - Point
+     - Attempt
+     - Result
+   * - ``inv_age``
      - default
-     - not started
-     - they miss 450 MHz at synthesis (section 5.2)
-   * - ``inv_edit``, ``inv_tcam_path``, ``inv_exact_path``, ``inv_lookup``
+     - 1
+     - stopped by the kernel for lack of memory in detailed routing. The
+       17 tall macros set a core of 144,809 um2 around 410 um2 of cells,
+       and the router took 7.6 GB over it
+   * - ``inv_age``
      - default
-     - not started
-     - past 40,000 cells, to be laid out in parts
+     - 2
+     - resumed from global routing and stopped at 40% of detailed routing
+       with 708 violations, so the unit is laid out at the minimum point
+   * - ``inv_age``
+     - min
+     - 1
+     - stopped at macro placement, because the 9 tiles did not fit the
+       core at 40%, which led to ``syn/floorplan_size.tcl``
+   * - ``inv_age``
+     - min
+     - 2
+     - finished, BC hold -0.4 ps (table above), which is its best figure
+   * - ``inv_stats``
+     - min
+     - 1
+     - stopped at macro placement, for the same reason as ``inv_age``
+   * - ``inv_stats``
+     - min
+     - 2
+     - queued on the current RTL
+   * - ``inv_ingress``
+     - default
+     - 1
+     - an earlier run on older RTL, stopped after global routing (setup
+       slack +1,119.1 ps and +1,364.1 ps, hold slack +37.1 ps and +40.3 ps
+       at WC and BC, by ``make report STAGE=grt``)
+   * - ``inv_ingress``
+     - default
+     - 2
+     - detailed routing, still running
+   * - ``inv_tcam_upd``
+     - default
+     - 1
+     - stopped at pin placement, because its 1,643 pins did not fit on the
+       edge of a die at 40%, which led to the pin rule of section 2.4
+   * - ``inv_tcam_upd``
+     - default
+     - 2
+     - detailed routing, still running
+   * - ``inv_edit_disp``
+     - default
+     - 1
+     - stopped in clock tree synthesis, when hold repair reached the
+       resizer's default cap after 2,059 buffers in front of its 12
+       register-file tiles, which led to section 2.5
+   * - ``inv_edit_disp``
+     - default
+     - 2
+     - queued
+   * - ``inv_resolve``, ``inv_profile``, ``inv_key_arb``, ``inv_tcam_prio``
+     - default, min for ``inv_tcam_prio``
+     - 1
+     - finished (table above)
 
 6. Gate-level simulation
 ========================
@@ -670,15 +1055,25 @@ which synthesizes them and then runs two targets:
      - passed, 217 checks
    * - ``inv_fce_nic`` synthesized, flattened
      - top-level ``smoke`` test (Verilator)
-     - not finished
+     - passed, 1,513 checks
 
-The two reset runs were made by ``make -C syn gls-top-reset`` on the
-netlists of section 5.3. The first attempt on ``inv_fce_nic`` was stopped
-by the kernel for lack of memory while Icarus compiled the netlist (5.8 GB),
-and the second passed. The smoke run (``make -C syn gls-top-smoke``) was
-stopped in its first step, the flattening of the 524,881-cell netlist,
-after 15 minutes, to leave memory for the reset run, and has not been run
-since. The top-level test on a netlist is therefore not yet passed.
+The three runs were made by ``make -C syn gls-top-reset`` and ``make -C syn
+gls-top-smoke`` on the netlists of section 5.3. The reset runs took 5 min
+17 s for ``inv_fce_nic`` and 2 min 10 s for ``inv_fce_lookup``. The smoke
+run took 27 minutes: 6 minutes to flatten the netlist (6.4 GB), 9 minutes
+for Verilator to convert it (5.9 GB), 9 minutes to compile the C++ at -O0
+and 40 s to simulate 6,521 cycles. Its frame counts, cycle stamps and
+checks are those of the same test on the RTL. The RTL assertions are not
+part of a netlist, so only the testbench's own checks apply. The reset
+check was shown to fail on a copy of the lookup netlist whose ``irq_o``
+flop had lost its reset and held its own output (213 errors). It cannot
+catch a control flop without reset whose input is known one cycle after
+reset starts.
+
+``gls-top-reset`` and ``gls-top-smoke`` run one after the other, because
+each takes about 6 GB on the nic netlist. Verilator runs without
+``--build`` and has exited before the C++ compile starts
+(``GLS_SMOKE_JOBS`` and ``GLS_SMOKE_OPT`` in ``syn/Makefile``).
 
 7. Known issues
 ===============
@@ -690,26 +1085,25 @@ The items below are open.
 
    * - Item
      - Reason
-   * - ``inv_stats`` misses 450 MHz at synthesis by 698 ps
-     - an unbuffered write-enable net of 69 macro pins per lane, not yet
-       shown met after placement (section 5.2)
    * - Whole ``inv_fce_nic`` and ``inv_fce_lookup`` at the default point
-     - the nic run ran out of memory in technology mapping, and the lookup
-       run was not started (section 5.3)
-   * - Unit synthesis of ``inv_exact_path``, ``inv_tcam_path`` and
-       ``inv_lookup`` at the default point
-     - not run (section 5.1)
-   * - Top-level ``smoke`` test on the ``inv_fce_nic`` netlist
-     - not finished (section 6)
-   * - Layout of every unit but ``inv_resolve``
-     - not finished or not started (section 5.4)
-   * - Layout of ``inv_edit`` (99,992 cells at its only size) and of
-       ``inv_tcam_path``
-     - past 40,000 cells, so they must be laid out in parts (the edit
-       sub-blocks, the ternary slices and the priority tree), which has not
-       been set up
-   * - RAM tests on every macro shape
-     - the ``ram_asap7`` test covers ``fakeram7_128x64``,
-       ``fakeram7_2048x39``, ``fakeram7_64x28`` and the two larger
-       fakeregfile macros, but not ``fakeram7_256x34``,
-       ``fakeram7_64x25`` or ``fakeregfile_32x46``, which the design uses
+     - the nic run ran out of memory in technology mapping at its second
+       attempt, and the lookup run was not finished (section 5.3)
+   * - Gate-level runs of the tops on the current RTL
+     - the netlists of sections 5.3 and 6 predate the RAM wrapper change
+       of section 5.2 and the token charge change of ``inv_excp``
+   * - Layout of every run of the plan
+     - signed off for ``inv_resolve``, ``inv_profile``, ``inv_key_arb``
+       and ``inv_tcam_prio`` (minimum point) only. ``inv_age`` misses hold
+       by 0.4 ps at the fast corner, and the other runs are not finished
+       (section 5.4)
+   * - Logic outside the layout parts
+     - the command sequencer of ``inv_cuckoo``, the AND of the slice vectors
+       and the registers of ``inv_tcam`` and ``inv_tcam_path``, and the
+       action RAM and request delay line of ``inv_lookup`` are in no layout
+       run (section 4)
+   * - ``inv_tcam_prio`` at the default point
+     - 61,313 cells, so it is laid out at the minimum point only
+   * - Gate-level check of ``make pnr``
+     - only ``inv_ingress`` and ``inv_stats`` have a unit testbench in
+       ``syn/gls/``, so ``make pnr`` fails its gate-level step on every
+       other run

@@ -18,15 +18,30 @@ ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 # -----------------------------------------------------------------------------
 # A run is design:file_list:point. Synthesis takes both variants at full
 # size, side by side. Layout takes the units below, one after the other,
-# each from its variant's file list.
+# each from its variant's file list. The ternary unit, the cuckoo engine and
+# the editor are past 40,000 cells, so their submodules are laid out alone.
 SYNTH_RUNS ?= inv_fce_nic:inv_fce_nic.f:default \
               inv_fce_lookup:inv_fce_lookup.f:default
 PNR_RUNS   ?= inv_resolve:inv_fce_nic.f:default \
-              inv_age:inv_fce_nic.f:default \
+              inv_age:inv_fce_nic.f:min \
+              inv_tcam_upd:inv_fce_nic.f:default \
               inv_profile:inv_fce_nic.f:default \
+              inv_edit_disp:inv_fce_nic.f:default \
+              inv_tcam_prio:inv_fce_nic.f:min \
+              inv_tcam_slice:inv_fce_nic.f:default \
+              inv_edit_line:inv_fce_nic.f:default \
+              inv_edit_ofifo:inv_fce_nic.f:default \
               inv_ingress:inv_fce_nic.f:default \
               inv_key_arb:inv_fce_nic.f:default \
-              inv_stats:inv_fce_nic.f:min
+              inv_stats:inv_fce_nic.f:min \
+              inv_edit_excq:inv_fce_nic.f:default \
+              inv_edit_rewrite:inv_fce_nic.f:default \
+              inv_cuckoo_slots:inv_fce_nic.f:default \
+              inv_exact:inv_fce_nic.f:min \
+              inv_cuckoo_search:inv_fce_nic.f:default \
+              inv_ctrl:inv_fce_nic.f:default \
+              inv_edit_shift:inv_fce_nic.f:default \
+              inv_excp:inv_fce_nic.f:default
 
 # Every unit of the nic variant at the default point, synthesized side by
 # side by make synth-units.
@@ -151,15 +166,24 @@ gls-one:
 # Both variants are synthesized at the minimum point. Each netlist leaves
 # reset from unknown state in Icarus, and the nic netlist, flattened to its
 # cell functions, runs the top-level smoke test in Verilator under the
-# testbench's own file list with the RTL swapped out.
+# testbench's own file list with the RTL swapped out. The two run one after
+# the other, because each takes about 6 GB on the nic netlist.
 GLS_TOP_RUNS ?= inv_fce_nic:inv_fce_nic.f:min inv_fce_lookup:inv_fce_lookup.f:min
 GLS_TOP_DIR   = $(BUILD_DIR)/gls_top
 MIN_PARAMS    = -GNUM_BANKS=2 -GBANK_ENTRIES=1024 -GTCAM_ENTRIES=64 -GTCAM_SLICE_BITS=8
 
+# Verilator holds about 6 GB while it converts the nic netlist, so it runs
+# without --build and has exited before the C++ compile starts. Without -j
+# it leaves its 200 or so output files unmerged, and they compile side by
+# side at -O0, about three times faster than at -O1.
+GLS_SMOKE_JOBS ?= 2
+GLS_SMOKE_OPT  ?= -O0
+
 .PHONY: gls-top gls-top-reset gls-top-smoke
 gls-top:
 	$(MAKE) --no-print-directory synth SYNTH_RUNS="$(GLS_TOP_RUNS)"
-	$(MAKE) --no-print-directory -j 2 gls-top-reset gls-top-smoke
+	$(MAKE) --no-print-directory gls-top-reset
+	$(MAKE) --no-print-directory gls-top-smoke
 
 gls-top-reset:
 	@mkdir -p $(GLS_TOP_DIR); status=0; \
@@ -168,10 +192,12 @@ gls-top-reset:
 	  netlist=$(BUILD_DIR)/results/asap7/$$design/$$point/1_2_yosys.v; \
 	  out=$(GLS_TOP_DIR)/$$design; mkdir -p $$out; \
 	  test -f $$netlist || { echo "gls-top $$design reset: no netlist"; status=1; continue; }; \
+	  rm -f $$out/reset.vvp $$out/reset.log; \
 	  iverilog -g2012 -o $$out/reset.vvp -s tb_gls_$${design#inv_} \
 	    $(CELL_MODELS) $(wildcard $(CURDIR)/models/*.sv) \
 	    $(REPO_DIR)/rtl/pkg/inv_pkg.sv $(REPO_DIR)/rtl/pkg/inv_reg_pkg.sv \
-	    $$netlist gls/tb_gls_$${design#inv_}.sv > $$out/reset.build.log 2>&1 || status=1; \
+	    $$netlist gls/inv_gls_reset_check.sv gls/tb_gls_$${design#inv_}.sv \
+	    > $$out/reset.build.log 2>&1 || status=1; \
 	  vvp -n $$out/reset.vvp > $$out/reset.log 2>&1; \
 	  result=$$(grep -E "TEST (PASSED|FAILED)" $$out/reset.log | tail -n 1); \
 	  echo "gls-top $$design $$point reset from X (Icarus): $${result:-no result}"; \
@@ -180,18 +206,23 @@ gls-top-reset:
 
 gls-top-smoke:
 	@netlist=$(BUILD_DIR)/results/asap7/inv_fce_nic/min/1_2_yosys.v; out=$(GLS_TOP_DIR)/inv_fce_nic; \
-	mkdir -p $$out; status=0; \
+	mkdir -p $$out; rm -rf $$out/inv_fce_nic_gate.v $$out/obj $$out/smoke.log; \
 	test -f $$netlist || { echo "gls-top inv_fce_nic min smoke: no netlist"; exit 1; }; \
 	yosys -q -l $$out/flatten.log -c gls/gate_sim.tcl -- $$netlist inv_fce_nic $$out/inv_fce_nic_gate.v \
-	  || status=1; \
-	verilator --binary --timing --assert -j $(NUM_CORES) -O2 --x-assign unique --x-initial unique \
+	  || { echo "gls-top inv_fce_nic min smoke: flattening failed"; exit 1; }; \
+	verilator --cc --exe --main --timing --assert -O2 --x-assign unique --x-initial unique \
 	  --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT \
 	  --top-module tb_fce_nic -Mdir $$out/obj -o tb_fce_nic $(MIN_PARAMS) \
-	  -F gls/fce_nic_gate.f $$out/inv_fce_nic_gate.v > $$out/smoke.build.log 2>&1 || status=1; \
+	  -F gls/fce_nic_gate.f $$out/inv_fce_nic_gate.v > $$out/smoke.build.log 2>&1 \
+	  && $(MAKE) --no-print-directory -C $$out/obj -f Vtb_fce_nic.mk -j $(GLS_SMOKE_JOBS) \
+	       OPT_FAST=$(GLS_SMOKE_OPT) OPT_SLOW=$(GLS_SMOKE_OPT) OPT_GLOBAL=$(GLS_SMOKE_OPT) \
+	       >> $$out/smoke.build.log 2>&1 \
+	  || { echo "gls-top inv_fce_nic min smoke (Verilator): build failed"; exit 1; }; \
 	(cd $$out && ./obj/tb_fce_nic +test=smoke +verilator+seed+1 +verilator+rand+reset+2) \
-	  > $$out/smoke.log 2>&1; \
+	  > $$out/smoke.log 2>&1; code=$$?; \
 	result=$$(grep -E "TEST (PASSED|FAILED)" $$out/smoke.log | tail -n 1); \
-	if grep -qiE "%Error|%Fatal|assertion .*failed" $$out/smoke.log; then result="TEST FAILED (errors in log)"; fi; \
+	if [ $$code -ne 0 ] || grep -qiE "%Error|%Fatal|assertion .*failed" $$out/smoke.log; then \
+	  result="TEST FAILED (exit $$code, $${result:-no result})"; \
+	fi; \
 	echo "gls-top inv_fce_nic min smoke (Verilator): $${result:-no result}"; \
-	case "$$result" in "TEST PASSED"*) ;; *) status=1 ;; esac; \
-	exit $$status
+	case "$$result" in "TEST PASSED"*) ;; *) exit 1 ;; esac

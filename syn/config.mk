@@ -33,9 +33,12 @@ TCAM_SLICE_BITS := $(word 4,$(POINT_VALUES))
 RULE_IDS        := $(shell echo $$(( $(NUM_BANKS) * $(BANK_ENTRIES) + $(TCAM_ENTRIES) )))
 
 # A unit top takes the subset of these it declares, the rest are ignored.
+# The ternary slice, priority tree and updater name their size ENTRIES and
+# SLICE_BITS, so a split layout of the ternary unit gets the point that way.
 export VERILOG_TOP_PARAMS = NUM_BANKS $(NUM_BANKS) BANK_ENTRIES $(BANK_ENTRIES) \
                             TCAM_ENTRIES $(TCAM_ENTRIES) \
-                            TCAM_SLICE_BITS $(TCAM_SLICE_BITS) RULE_IDS $(RULE_IDS)
+                            TCAM_SLICE_BITS $(TCAM_SLICE_BITS) RULE_IDS $(RULE_IDS) \
+                            ENTRIES $(TCAM_ENTRIES) SLICE_BITS $(TCAM_SLICE_BITS)
 
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 export FLOW_VARIANT    = $(INV_POINT)
@@ -96,8 +99,16 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
 
+# Hold is repaired on estimated wires before detailed routing, and the
+# routed wires can take a few picoseconds off. Repair aims 10 ps high to
+# leave the routed hold slack non-negative at the fast corner.
+export HOLD_SLACK_MARGIN   = 10
+export PRE_CTS_TCL          = $(SYN_DIR)/repair_limits.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/repair_limits.tcl
+
 # Recovery and removal checks are off until the reset tree is buffered.
-export PRE_FLOORPLAN_TCL            = $(SYN_DIR)/reset_untimed.tcl
+# The floorplan hook also enlarges the core of a unit that is mostly RAM.
+export PRE_FLOORPLAN_TCL            = $(SYN_DIR)/floorplan_size.tcl
 export PRE_MACRO_PLACE_TCL          = $(SYN_DIR)/reset_untimed.tcl
 export PRE_IO_PLACEMENT_TCL         = $(SYN_DIR)/reset_untimed.tcl
 export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(SYN_DIR)/reset_untimed.tcl

@@ -4,9 +4,10 @@
 # =============================================================================
 """Reads the <stage>_summary.txt lines that timing_report.tcl writes under
 <build>/reports/asap7/<design>/<point>/ and prints one list-table row per
-run. A summary with a missing field fails the script.
+run, with the summed step times of its logs last if --minutes is given. A
+summary with a missing field fails the script.
 
-usage: report_table.py [--build build/syn] synth|grt|final
+usage: report_table.py [--build build/syn] [--minutes] synth|grt|final
 """
 
 import argparse
@@ -20,6 +21,9 @@ COLUMNS = {
     "final": ["cells", "macros", "WC_setup_wns_ps", "WC_hold_wns_ps", "BC_setup_wns_ps",
               "BC_hold_wns_ps", "unrouted_nets", "drc"],
 }
+
+# Logs whose steps count toward the run time of each stage
+STEP_LOGS = {"synth": "1_*.log", "grt": "[1-5]_*.log", "final": "[1-6]_*.log"}
 
 
 def fields(line):
@@ -37,10 +41,23 @@ def number(column, text):
     return f"{value:,.1f}" if "." in text else f"{int(value):,}"
 
 
+def minutes(log_dir, stage):
+    """Sum of the step times that the flow writes at the end of each log."""
+    total = 0.0
+    for log in log_dir.glob(STEP_LOGS[stage]):
+        if log.name.endswith(".tmp.log"):
+            continue
+        for match in re.finditer(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)", log.read_text(errors="replace")):
+            hours, mins, secs = match.groups()
+            total += int(hours or 0) * 60 + int(mins) + float(secs) / 60
+    return total
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("stage", choices=sorted(COLUMNS))
     parser.add_argument("--build", default=str(pathlib.Path(__file__).resolve().parent.parent / "build" / "syn"))
+    parser.add_argument("--minutes", action="store_true")
     args = parser.parse_args()
 
     summaries = sorted(pathlib.Path(args.build).glob(f"reports/asap7/*/*/{args.stage}_summary.txt"))
@@ -58,6 +75,9 @@ def main():
                 row.append("missing")
                 continue
             row.append(values[column] if column == "drc" else number(column, values[column]))
+        if args.minutes:
+            log_dir = pathlib.Path(args.build) / "logs" / "asap7" / values["design"] / values["point"]
+            row.append(f"{minutes(log_dir, args.stage):,.0f}")
         print(f"   * - {row[0]}")
         for cell in row[1:]:
             print(f"     - {cell}")

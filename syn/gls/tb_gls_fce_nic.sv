@@ -8,19 +8,8 @@ module tb_gls_fce_nic;
   import inv_pkg::*;
   import inv_reg_pkg::*;
 
-  localparam int PERIOD = 10;
-  localparam int RESET_CYCLES = 4;
-  localparam int IDLE_CYCLES = 200;
-  localparam int WATCHDOG = 100;
-
   logic               clk;
   logic               rst_n;
-
-  logic [        1:0] rx_tvalid;
-  logic [ BEAT_W-1:0] rx_tdata;
-  logic [ KEEP_W-1:0] rx_tkeep;
-  logic               rx_tlast;
-  logic               rx_tuser;
 
   logic               tx0_tvalid;
   logic [ BEAT_W-1:0] tx0_tdata;
@@ -39,9 +28,7 @@ module tb_gls_fce_nic;
   logic [ KEEP_W-1:0] exc_tkeep;
   logic               exc_tlast;
 
-  logic               awvalid;
   logic               awready;
-  logic               wvalid;
   logic               wready;
   logic               bvalid;
   logic [        1:0] bresp;
@@ -56,16 +43,16 @@ module tb_gls_fce_nic;
   inv_fce_nic u_dut (
       .clk_i              (clk),
       .rst_ni             (rst_n),
-      .s_axis_rx0_tvalid_i(rx_tvalid[0]),
-      .s_axis_rx0_tdata_i (rx_tdata),
-      .s_axis_rx0_tkeep_i (rx_tkeep),
-      .s_axis_rx0_tlast_i (rx_tlast),
-      .s_axis_rx0_tuser_i (rx_tuser),
-      .s_axis_rx1_tvalid_i(rx_tvalid[1]),
-      .s_axis_rx1_tdata_i (rx_tdata),
-      .s_axis_rx1_tkeep_i (rx_tkeep),
-      .s_axis_rx1_tlast_i (rx_tlast),
-      .s_axis_rx1_tuser_i (rx_tuser),
+      .s_axis_rx0_tvalid_i(1'b0),
+      .s_axis_rx0_tdata_i ('0),
+      .s_axis_rx0_tkeep_i ('0),
+      .s_axis_rx0_tlast_i (1'b0),
+      .s_axis_rx0_tuser_i (1'b0),
+      .s_axis_rx1_tvalid_i(1'b0),
+      .s_axis_rx1_tdata_i ('0),
+      .s_axis_rx1_tkeep_i ('0),
+      .s_axis_rx1_tlast_i (1'b0),
+      .s_axis_rx1_tuser_i (1'b0),
       .m_axis_tx0_tvalid_o(tx0_tvalid),
       .m_axis_tx0_tdata_o (tx0_tdata),
       .m_axis_tx0_tkeep_o (tx0_tkeep),
@@ -85,11 +72,11 @@ module tb_gls_fce_nic;
       .m_axis_exc_tkeep_o (exc_tkeep),
       .m_axis_exc_tlast_o (exc_tlast),
       .m_axis_exc_tready_i(1'b1),
-      .s_axil_awvalid_i   (awvalid),
+      .s_axil_awvalid_i   (1'b0),
       .s_axil_awready_o   (awready),
       .s_axil_awaddr_i    ('0),
       .s_axil_awprot_i    ('0),
-      .s_axil_wvalid_i    (wvalid),
+      .s_axil_wvalid_i    (1'b0),
       .s_axil_wready_o    (wready),
       .s_axil_wdata_i     ('0),
       .s_axil_wstrb_i     ('0),
@@ -107,100 +94,23 @@ module tb_gls_fce_nic;
       .irq_o              (irq)
   );
 
-  initial clk = 1'b0;
-  always #(PERIOD / 2) clk = ~clk;
-
-  // ---------------------------------------------------------------------------
-  // Checks
-  // ---------------------------------------------------------------------------
-  int checks = 0;
-  int errors = 0;
-
-  task automatic check(input bit ok, input string what);
-    checks++;
-    if (!ok) begin
-      errors++;
-      $display("ERROR %0t: %s", $time, what);
-    end
-  endtask
-
   // control outputs, in port order
   wire [8:0] controls = {
     tx0_tvalid, tx1_tvalid, exc_tvalid, awready, wready, bvalid, arready, rvalid, irq
   };
 
-  task automatic check_controls();
-    check(^controls !== 1'bx, $sformatf("control outputs unknown: %b", controls));
-  endtask
-
-  // ---------------------------------------------------------------------------
-  // Sequence
-  // ---------------------------------------------------------------------------
-  initial begin
-    int cycles;
-
-    rst_n = 1'b0;
-    rx_tvalid = '0;
-    rx_tdata = '0;
-    rx_tkeep = '0;
-    rx_tlast = 1'b0;
-    rx_tuser = 1'b0;
-    awvalid = 1'b0;
-    wvalid = 1'b0;
-    arvalid = 1'b0;
-    araddr = '0;
-
-    // reset from unknown state
-    repeat (RESET_CYCLES) begin
-      @(negedge clk);
-      check_controls();
-    end
-    rst_n = 1'b1;
-
-    // idle after reset
-    repeat (IDLE_CYCLES) begin
-      @(negedge clk);
-      check_controls();
-    end
-
-    // identification register, inputs driven at the falling edge and
-    // sampled 1 ns later
-    @(negedge clk);
-    arvalid = 1'b1;
-    araddr  = REG_ID;
-    #1;
-    cycles = 0;
-    while (arready !== 1'b1 && cycles < WATCHDOG) begin
-      @(negedge clk);
-      #1;
-      cycles++;
-    end
-    check(arready === 1'b1, "read address not accepted");
-    @(negedge clk);
-    arvalid = 1'b0;
-    #1;
-    cycles = 0;
-    while (rvalid !== 1'b1 && cycles < WATCHDOG) begin
-      check_controls();
-      @(negedge clk);
-      #1;
-      cycles++;
-    end
-    check(rvalid === 1'b1, "no read response");
-    check(rdata === ID_VALUE, $sformatf("ID read %h, expected %h", rdata, ID_VALUE));
-    check(rresp === 2'b00, $sformatf("ID read response %b", rresp));
-
-    repeat (8) begin
-      @(negedge clk);
-      check_controls();
-    end
-
-    if (errors == 0) begin
-      $display("TEST PASSED checks=%0d", checks);
-    end else begin
-      $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
-    end
-    $finish;
-  end
+  inv_gls_reset_check #(
+      .CONTROLS(9)
+  ) u_check (
+      .clk_o     (clk),
+      .rst_no    (rst_n),
+      .controls_i(controls),
+      .arvalid_o (arvalid),
+      .arready_i (arready),
+      .araddr_o  (araddr),
+      .rvalid_i  (rvalid),
+      .rdata_i   (rdata),
+      .rresp_i   (rresp)
+  );
 
 endmodule

@@ -1,0 +1,78 @@
+# =============================================================================
+# floorplan_size.tcl : core large enough for its macros and pins
+# =============================================================================
+
+source [file join [file dirname [info script]] reset_untimed.tcl]
+
+# The shelves of macro_place.tcl leave a pin channel beside every macro, so
+# a unit that is mostly RAM does not fit a core sized for 40% utilization,
+# and a unit with wide ports may not fit its pins on the die edge. The
+# utilization is lowered here until both fit, with two microns spare for
+# the snapping of the core to the placement grid.
+lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
+set channel 10.0
+set spare 2.0
+
+# Dead logic goes first, as the floorplan would size the core without it.
+eliminate_dead_logic
+
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+
+# -----------------------------------------------------------------------------
+# Design area and macros
+# -----------------------------------------------------------------------------
+set design_area 0.0
+set macros {}
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set width [expr {double([$master getWidth]) / $dbu}]
+  set height [expr {double([$master getHeight]) / $dbu}]
+  set design_area [expr {$design_area + $width * $height}]
+  if {[$master isBlock]} {
+    lappend macros [list [$inst getName] $width $height]
+  }
+}
+set macros [lsort -dictionary -index 0 $macros]
+
+# Same shelf order and spacing as macro_place.tcl
+proc shelves_fit {macros side channel halo_x halo_y} {
+  set x $channel
+  set y $halo_y
+  set row_height 0.0
+  foreach entry $macros {
+    lassign $entry name width height
+    if {$x + $width + $halo_x > $side} {
+      set x $channel
+      set y [expr {$y + $row_height + 2 * $halo_y}]
+      set row_height 0.0
+    }
+    if {$y + $height + $halo_y > $side} {
+      return 0
+    }
+    set x [expr {$x + $width + $channel}]
+    set row_height [expr {max($row_height, $height)}]
+  }
+  return 1
+}
+
+# -----------------------------------------------------------------------------
+# Core side
+# -----------------------------------------------------------------------------
+# A pin takes two 48 nm tracks on the die edge and the corners take none, so
+# about one pin fits in every 0.1 um of perimeter. A unit with wide ports
+# gets a die with 10% more edge than its pins need.
+set pins [llength [$block getBTerms]]
+set pin_side [expr {1.1 * $pins * 0.1 / 4.0 - 2.0 * $::env(CORE_MARGIN)}]
+
+set utilization $::env(CORE_UTILIZATION)
+set side [expr {max(sqrt($design_area * 100.0 / $utilization), $pin_side)}]
+while {![shelves_fit $macros [expr {$side - $spare}] $channel $halo_x $halo_y]} {
+  set side [expr {$side + 1.0}]
+}
+
+set fitted [expr {floor(1000.0 * $design_area / ($side * $side)) / 10.0}]
+if {$fitted < $utilization} {
+  puts "floorplan_size.tcl: $pins pins, [llength $macros] macros, utilization lowered from $utilization% to $fitted%"
+  set ::env(CORE_UTILIZATION) $fitted
+}
