@@ -25,41 +25,63 @@ fully measured. Measured figures name the make target that measured them.
    * - Target
      - State
    * - 450 MHz at the slow corner, every unit
-     - ``make synth`` at the default point gives negative setup slack for
-       ``inv_stats`` only (-698 ps). Its path is one counter-RAM
-       write-enable flop driving 69 macro pins through one inverter, which
-       synthesis does not buffer, and it has not yet been shown met after
-       placement. The CRC of ``inv_exact`` and ``inv_cuckoo`` was rewritten
-       as a balanced tree, which took them from -1,514 ps and -2,012 ps to
-       +528 ps and +618 ps. doc/implementation.rst holds the unit table.
+     - ``make synth`` gives positive setup slack for every unit synthesized
+       at the default point, ``inv_exact_path`` (+817.0 ps),
+       ``inv_tcam_path`` (+1,194.4 ps) and ``inv_lookup`` (+697.8 ps)
+       included, and for both tops at the minimum point (+516.2 ps and
+       +519.9 ps). ``inv_stats`` went from -698.0 ps to +701.4 ps once each
+       counter-RAM tile row got its own write enable and address. Slack
+       after layout is known only for the runs in the next rows.
+       doc/implementation.rst holds the tables.
    * - Full-size synthesis (``make synth``)
-     - The whole nic variant at the default point ran out of memory in the
-       technology mapping step after 75 minutes on this machine. Both tops
-       were synthesized at the minimum point (524,881 and 257,361 cells),
-       with about -1.7 ns slack behind the serial CRC, before the CRC was
-       rewritten. ``inv_exact_path``, ``inv_tcam_path`` and ``inv_lookup``
-       were not synthesized at the default point.
-   * - ``make pnr`` sign-off of every unit
-     - Only ``inv_resolve`` is laid out and signed off (every net routed,
-       no DRC violation, +998.6 ps setup and +23.5 ps hold slack at WC,
-       +1,301.0 ps and +27.2 ps at BC). The first layout of ``inv_age``
-       was stopped for lack of memory in detailed routing, and the second
-       had not finished. The other units were not laid out, and units past
-       40,000 cells have no reduced-size split yet.
+     - The whole nic variant at the default point ran out of memory in
+       technology mapping at both attempts, so its cell count, macro count
+       and slack were not measured. Its lookup half, ``inv_lookup`` at the
+       default point (808,813 cells, 813 macros), meets 450 MHz. The whole
+       lookup variant at the default point was not finished.
+   * - ``make pnr`` sign-off of every run
+     - Signed off (every net routed, no DRC violation, no negative slack at
+       WC or BC): ``inv_resolve``, ``inv_profile``, ``inv_key_arb`` and
+       ``inv_tcam_prio`` (minimum point). ``inv_age`` at the minimum point
+       misses hold at BC by 0.4 ps, its best figure after two attempts (one
+       stopped at macro placement). ``inv_age`` at the default point was
+       stopped twice in detailed routing (memory, then time) and is laid
+       out at the minimum point instead. ``inv_ingress`` and
+       ``inv_tcam_upd`` were still in detailed routing when this list was
+       written. ``inv_excp``, ``inv_ctrl``, ``inv_stats`` and ``inv_exact``
+       (minimum point), ``inv_tcam_slice`` and the parts of ``inv_cuckoo``
+       and ``inv_edit`` have not been laid out. ``make pnr`` also fails its
+       gate-level step on every run but ``inv_ingress`` and ``inv_stats``,
+       which alone have a unit testbench in syn/gls.
+   * - Logic outside the layout parts
+     - The command sequencer of ``inv_cuckoo``, the AND of the slice
+       vectors and the registers of ``inv_tcam`` and ``inv_tcam_path``, and
+       the action RAM and request delay line of ``inv_lookup`` are in no
+       layout run. ``inv_tcam_prio`` has 61,313 cells at the default point,
+       so it is laid out at the minimum point only.
    * - Gate-level top-level test
-     - Started from X in Icarus, the synthesized netlists of both tops at
-       the minimum point leave reset with every control output known
-       (``make -C syn gls-top-reset``, 217 checks each). The smoke test on
-       the ``inv_fce_nic`` netlist (``make -C syn gls-top-smoke``) has not
-       completed a run.
+     - Met at the minimum point on netlists that predate the RAM wrapper
+       change of ``inv_stats`` and the token charge change of ``inv_excp``:
+       both tops leave reset from X with every control output known
+       (``make -C syn gls-top-reset``, 217 checks each), and the flattened
+       ``inv_fce_nic`` netlist passes the top-level smoke test
+       (``make -C syn gls-top-smoke``, 1,513 checks).
    * - Relocation proof
      - Bounded, depth 30 from reset, at two banks of 16 entries with keys
-       that differ in their low 16 bits (formal/cuckoo, task ``reset``). No
-       kick search fits in that depth (a failing search takes about 500
-       cycles at this size), so kick chains and stash moves are checked only
-       in simulation, by the same property bound into the exact-path
-       testbench. The task that starts from any reachable table image
-       (``table``) did not decide within 13 minutes and is not in CI.
+       in their low 16 bits (formal/cuckoo, task ``reset``, in CI). The
+       induction step from any reachable table image at 32 entries a bank,
+       with the kick search replaced by any valid path (tasks ``image``,
+       depth 59, and ``idle``, depth 51), did not finish at either of the
+       two attempts: ``image`` showed no failure in steps 0 to 20 after 34
+       minutes, steps that reach no table write, and ``idle`` in steps 0 to
+       2. Neither is in CI. The tasks ``reach_moves`` and ``reach_stash``
+       show that a four-move chain moving the tracked key and a stash
+       insert are reachable in that harness. Kick chains and stash moves
+       are therefore checked only in simulation, and that the search hands
+       over only valid paths is checked only in simulation
+       (search_path_check in every exact_path test). The treatment of grant
+       waits in the depth argument and the tie of unused write-data bits
+       are argued, not proved.
    * - Unbounded proofs
      - The counter forwarding and ternary update proofs are bounded (depths
        in their .sby files). The unbounded counter proof (task ``prove``)
@@ -113,24 +135,37 @@ by a failing test.
   simulation only. The editor's frame-operation queue has less margin than
   before (hits keep 0.375 of the lane slots against 0.331 needed at line
   rate).
-- A record accepted in the same cycle as a TOKEN_CFG refill is not charged
-  a token.
 - The insert-load test checks a backlog of at most 4 outstanding commands,
   a bound chosen by the testbench and not stated by the specification.
 - The reference model counts a hit whose result came out before a
   STATS_READ doorbell as counted before that read's commit point. The
   specification gives no such timing.
-- The ternary update bound of 1,024 cycles was measured for constant and
-  random keys only. A key pattern that keeps both halves of a slice busy
-  could serialize them on their shared row buffer.
+- The ternary update bound was measured under constant, random and
+  starving key patterns (786 cycles worst against 1,024). The argument that
+  no key pattern at two keys in three cycles does worse was checked by an
+  exhaustive search over the slice's walker states at up to 32 rows, not at
+  the 128 rows of a half.
 - The exact-path, age and relocation checks read some internal signals by
-  hierarchical name, and the lookup-path testbench never exercises FULL.
+  hierarchical name.
 - Verilator does not count the body of a function called from a
   continuous assignment, nor a ``return`` inside an ``if`` of a function,
   so such reached lines show as missed in coverage. Coverage exclusions are
   kept by line number and must move with the RTL.
-- The RAM tile testbench does not cover the fakeram7_256x34,
-  fakeram7_64x25 and fakeregfile_32x46 tiles that the tiler can choose.
+- The bus models of the top-level testbenches do not check the first clock
+  edge of a run. A flop behind a synchronized reset whose synchronizer
+  starts low sees no falling reset edge in simulation and keeps its random
+  start value until that edge, although in silicon the asynchronous clear
+  acts on the level. From the second edge on every check applies.
+- Every completion except STATS_READ carries zero data, and the
+  testbenches check that only on FULL completions.
+- At the maximum point the write-data flop of each counter lane drives 65
+  macro pins and the forward select of stage 3. Its register path keeps
+  +779 ps at synthesis.
+- The aging pass of the age unit under its worst load takes 10.0 x
+  RULE_IDS cycles at the maximum point, 91% of the bound
+  (age/pass_load).
+- The gate-level reset check cannot catch a control flop without reset
+  whose input is known one cycle after reset starts.
 - The tiler picks, for each array, the macro of least placed area (outline
   plus its pin channel and halo), not of least outline area. On outline
   area alone deep arrays would take hundreds of small macros for about 15%

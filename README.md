@@ -90,14 +90,16 @@ Each figure below names the make target that measured it.
 | quantity | requirement | measured | target (test) |
 |---|---|---|---|
 | first rx beat to first tx beat, sink ready | constant, at most 48 cycles | 43 cycles on both ports, constant over 3,000 frames per port, with beats back to back and paced at wire speed | `make test` (fce_nic/line_rate, fce_nic/line_rate_paced) |
-| ternary update under keys on two cycles of three | within 1,024 cycles | 791 cycles worst with 8-bit slices, 70 with 4-bit slices | `make test` (tcam_path/update_time) |
+| ternary update under keys on two cycles of three | within 1,024 cycles | 786 cycles worst with 8-bit slices when the keys leave one half of every slice only the idle cycle, 403 to 405 when they keep both halves busy; 66 and 45 with 4-bit slices | `make test` (tcam_path/update_worst, tcam_path/update_time) |
 | exact bank occupancy at the first FULL | at least 90% | 97.4% to 99.3% in the unit, 97.7% to 98.3% at the top (default point) | `make test` (exact_path/table_fill, fce_lookup/table_fill) |
 | exact insert at 85% fill, keys on two cycles of three, one insert every 500 cycles | no refused doorbell, bounded backlog | mean 67 and worst 123 cycles from doorbell to completion read at the default point, mean 64 and worst 105 at the maximum point (bank 0); no doorbell refused and no command left waiting | `make test` (fce_lookup/insert_load) |
 | aging pass under full load | 11 x RULE_IDS cycles (specification, section 11.2) | nic at line rate on both ports: 10,720 cycles at the minimum point and 187,700 at the default point (5.1 and 5.6 x RULE_IDS); lookup under keys: 12,661 and 199,757 cycles (6.0 x RULE_IDS) | `make test` (fce_nic/stats_under_load, fce_lookup/reserve_updates) |
 | STATS_READ, doorbell response to completion | 96 cycles | 35 cycles worst under load | `make test` (fce_nic/stats_under_load, fce_lookup/accept_rate) |
 | lookup keys accepted at RESERVE = 3, one hot rule, STATS_READ and aging running | two in every three cycles | exactly two in three | `make test` (fce_lookup/accept_rate) |
 | line and branch coverage of rtl/ | 90% | 99.4% of 2,774 lines and 98.6% of 1,079 branches, every cover point of the test plan hit | `make coverage` |
-| unit synthesis at the slow corner | 2,222 ps period | positive setup slack for every unit synthesized but inv_stats (-698 ps); whole variants at the default point not finished | `make synth SYNTH_RUNS=...` (doc/implementation.rst) |
+| synthesis at the slow corner | 2,222 ps period | positive setup slack for every unit at the default point (inv_lookup, 808,813 cells: +697.8 ps) and for both tops at the minimum point (+516.2 and +519.9 ps); whole variants at the default point not finished | `make synth SYNTH_RUNS=...` (doc/implementation.rst) |
+| layout at 450 MHz, WC and BC | every net routed, no DRC, no negative slack | signed off: inv_resolve, inv_profile, inv_key_arb, inv_tcam_prio (minimum point); inv_age (minimum point) misses BC hold by 0.4 ps; other runs not finished | `make pnr PNR_RUNS=...` (doc/implementation.rst) |
+| gate-level tops, minimum point | reset from X with known control outputs; one top-level test | both tops leave reset known (217 checks each); the nic netlist passes the smoke test (1,513 checks) | `make -C syn gls-top` |
 | CI run time on this machine (8 cores) | about 10 minutes for `make lint elab test`, half an hour in all | 2,461 s for `make lint elab test`, then about 270 s for `make mutants` and 8 s for `make coverage`, with `make formal` (492 s) beside the tests, about 46 minutes in all; the maximum-point aging test of the lookup variant alone took 1,866 s, and a layout job shared the machine | `.ci/run` on a clean clone |
 
 The targets not yet met and the known weaknesses are listed in
