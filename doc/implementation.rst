@@ -841,6 +841,17 @@ of the step times in the run's logs, from synthesis to the final report.
      - 0
      - 0
      - 38
+   * - ``inv_tcam_upd``
+     - default
+     - 4,108
+     - 0
+     - +716.0
+     - +20.2
+     - +810.9
+     - +36.4
+     - 0
+     - 0
+     - 22
 
 ``inv_age`` at the minimum point misses hold at the fast corner by 0.4 ps
 on one path, from the row register ``p3_row_q[19]`` through one AND gate
@@ -848,7 +859,7 @@ to the write data of a RAM tile. Its hold was repaired with no margin, as
 was that of ``inv_resolve``, ``inv_profile`` and ``inv_key_arb``. The runs
 started after it use the margin and the buffer cap of section 2.5.
 
-The runs below were still in progress when this section was written. Their
+The run below was still in progress when this section was written. Its
 figures were read after global routing by ``make -C syn report STAGE=grt``
 and ``syn/report_table.py grt``, on wires estimated from placement, so they
 are interim and are not a sign-off.
@@ -872,14 +883,6 @@ are interim and are not a sign-off.
      - +1,317.9
      - +28.2
      - detailed routing
-   * - ``inv_tcam_upd``
-     - default
-     - 4,108
-     - +718.0
-     - +10.0
-     - +809.5
-     - +38.0
-     - detailed routing
 
 The other runs of the layout plan have not finished, for the reasons below.
 
@@ -894,24 +897,16 @@ The other runs of the layout plan have not finished, for the reasons below.
      - default
      - detailed routing, 2,694 violations after the first pass
      - still running (interim figures above)
-   * - ``inv_tcam_upd``
-     - default
-     - detailed routing, 691 violations after the first pass
-     - still running (interim figures above)
    * - ``inv_edit_disp``
      - default
-     - queued for its second attempt
-     - its first attempt stopped in clock tree synthesis (see below)
-   * - ``inv_excp``
-     - default
-     - not started, queued behind ``inv_ingress``
-     - time
-   * - ``inv_tcam_slice``, ``inv_edit_line``, ``inv_edit_ofifo``,
-       ``inv_stats``, ``inv_edit_excq``, ``inv_edit_rewrite``,
-       ``inv_cuckoo_slots``, ``inv_exact``, ``inv_cuckoo_search``,
-       ``inv_ctrl``, ``inv_edit_shift``
+     - not started again after its first attempt
+     - time (its first attempt stopped in clock tree synthesis, see below)
+   * - ``inv_excp``, ``inv_tcam_slice``, ``inv_edit_line``,
+       ``inv_edit_ofifo``, ``inv_stats``, ``inv_edit_excq``,
+       ``inv_edit_rewrite``, ``inv_cuckoo_slots``, ``inv_exact``,
+       ``inv_cuckoo_search``, ``inv_ctrl``, ``inv_edit_shift``
      - default, min for ``inv_stats`` and ``inv_exact``
-     - not started, queued in this order
+     - not started
      - time
 
 A unit is taken at a point at most twice, and a unit that has missed twice
@@ -950,10 +945,6 @@ so far are listed below.
      - min
      - 1
      - stopped at macro placement, for the same reason as ``inv_age``
-   * - ``inv_stats``
-     - min
-     - 2
-     - queued on the current RTL
    * - ``inv_ingress``
      - default
      - 1
@@ -972,17 +963,13 @@ so far are listed below.
    * - ``inv_tcam_upd``
      - default
      - 2
-     - detailed routing, still running
+     - finished and signed off (table above)
    * - ``inv_edit_disp``
      - default
      - 1
      - stopped in clock tree synthesis, when hold repair reached the
        resizer's default cap after 2,059 buffers in front of its 12
        register-file tiles, which led to section 2.5
-   * - ``inv_edit_disp``
-     - default
-     - 2
-     - queued
    * - ``inv_resolve``, ``inv_profile``, ``inv_key_arb``, ``inv_tcam_prio``
      - default, min for ``inv_tcam_prio``
      - 1
@@ -1092,8 +1079,8 @@ The items below are open.
      - the netlists of sections 5.3 and 6 predate the RAM wrapper change
        of section 5.2 and the token charge change of ``inv_excp``
    * - Layout of every run of the plan
-     - signed off for ``inv_resolve``, ``inv_profile``, ``inv_key_arb``
-       and ``inv_tcam_prio`` (minimum point) only. ``inv_age`` misses hold
+     - signed off for ``inv_resolve``, ``inv_profile``, ``inv_key_arb``,
+       ``inv_tcam_upd`` and ``inv_tcam_prio`` (minimum point) only. ``inv_age`` misses hold
        by 0.4 ps at the fast corner, and the other runs are not finished
        (section 5.4)
    * - Logic outside the layout parts

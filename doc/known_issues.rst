@@ -41,13 +41,13 @@ fully measured. Measured figures name the make target that measured them.
        lookup variant at the default point was not finished.
    * - ``make pnr`` sign-off of every run
      - Signed off (every net routed, no DRC violation, no negative slack at
-       WC or BC): ``inv_resolve``, ``inv_profile``, ``inv_key_arb`` and
-       ``inv_tcam_prio`` (minimum point). ``inv_age`` at the minimum point
-       misses hold at BC by 0.4 ps, its best figure after two attempts (one
-       stopped at macro placement). ``inv_age`` at the default point was
-       stopped twice in detailed routing (memory, then time) and is laid
-       out at the minimum point instead. ``inv_ingress`` and
-       ``inv_tcam_upd`` were still in detailed routing when this list was
+       WC or BC): ``inv_resolve``, ``inv_profile``, ``inv_key_arb``,
+       ``inv_tcam_upd`` and ``inv_tcam_prio`` (minimum point). ``inv_age``
+       at the minimum point misses hold at BC by 0.4 ps, its best figure
+       after two attempts (one stopped at macro placement). ``inv_age`` at
+       the default point was stopped twice in detailed routing (memory,
+       then time) and is laid out at the minimum point instead.
+       ``inv_ingress`` was still in detailed routing when this list was
        written. ``inv_excp``, ``inv_ctrl``, ``inv_stats`` and ``inv_exact``
        (minimum point), ``inv_tcam_slice`` and the parts of ``inv_cuckoo``
        and ``inv_edit`` have not been laid out. ``make pnr`` also fails its
