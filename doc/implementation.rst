@@ -731,21 +731,21 @@ worst endpoints of both behind ``crc32c_128``.
      - Worst setup slack (ps)
    * - ``inv_fce_lookup``
      - min
-     - 251,856
+     - 251,957
      - 252
      - 108,325.3
-     - +519.9
+     - +731.8
    * - ``inv_fce_nic``
      - min
-     - 511,518
+     - 511,495
      - 402
      - 136,258.0
-     - +516.2
+     - +504.1
 
-Yosys took 35 minutes and 2.3 GB for ``inv_fce_nic`` and 16 minutes for
-``inv_fce_lookup``, most of it in technology mapping. These netlists were
-made before the RAM wrapper change of section 5.2 and the token charge
-change of ``inv_excp``. Synthesis keeps 402
+The rows were measured by ``make -C syn gls-top``, which synthesizes both
+tops in this way before its gate-level runs (section 6). Yosys took 26
+minutes and 2.3 GB for ``inv_fce_nic`` and 14 minutes and 1.0 GB for
+``inv_fce_lookup``, most of it in technology mapping. Synthesis keeps 402
 and 252 macros of the 403 and 257 that the tilers place (section 3),
 because it removes tiles whose outputs are never read (part of the lookup
 request delay line).
@@ -808,6 +808,17 @@ of the step times in the run's logs, from synthesis to the final report.
      - 0
      - 0
      - 64
+   * - ``inv_ingress``
+     - default
+     - 12,436
+     - 0
+     - +1,020.9
+     - +31.8
+     - +1,337.0
+     - +39.5
+     - 0
+     - 0
+     - 71
    * - ``inv_key_arb``
      - default
      - 5,936
@@ -859,31 +870,6 @@ to the write data of a RAM tile. Its hold was repaired with no margin, as
 was that of ``inv_resolve``, ``inv_profile`` and ``inv_key_arb``. The runs
 started after it use the margin and the buffer cap of section 2.5.
 
-The run below was still in progress when this section was written. Its
-figures were read after global routing by ``make -C syn report STAGE=grt``
-and ``syn/report_table.py grt``, on wires estimated from placement, so they
-are interim and are not a sign-off.
-
-.. list-table:: Interim figures of layouts in progress
-   :header-rows: 1
-
-   * - Unit
-     - Point
-     - Cells
-     - WC setup (ps)
-     - WC hold (ps)
-     - BC setup (ps)
-     - BC hold (ps)
-     - Stage reached
-   * - ``inv_ingress``
-     - default
-     - 12,436
-     - +1,056.2
-     - +10.1
-     - +1,317.9
-     - +28.2
-     - detailed routing
-
 The other runs of the layout plan have not finished, for the reasons below.
 
 .. list-table:: Layout runs not finished
@@ -893,10 +879,6 @@ The other runs of the layout plan have not finished, for the reasons below.
      - Point
      - Stage reached
      - Reason
-   * - ``inv_ingress``
-     - default
-     - detailed routing, 2,694 violations after the first pass
-     - still running (interim figures above)
    * - ``inv_edit_disp``
      - default
      - not started again after its first attempt
@@ -954,7 +936,7 @@ so far are listed below.
    * - ``inv_ingress``
      - default
      - 2
-     - detailed routing, still running
+     - finished and signed off (table above)
    * - ``inv_tcam_upd``
      - default
      - 1
@@ -1044,12 +1026,13 @@ which synthesizes them and then runs two targets:
      - top-level ``smoke`` test (Verilator)
      - passed, 1,513 checks
 
-The three runs were made by ``make -C syn gls-top-reset`` and ``make -C syn
-gls-top-smoke`` on the netlists of section 5.3. The reset runs took 5 min
-17 s for ``inv_fce_nic`` and 2 min 10 s for ``inv_fce_lookup``. The smoke
-run took 27 minutes: 6 minutes to flatten the netlist (6.4 GB), 9 minutes
-for Verilator to convert it (5.9 GB), 9 minutes to compile the C++ at -O0
-and 40 s to simulate 6,521 cycles. Its frame counts, cycle stamps and
+The three runs were made by ``make -C syn gls-top`` on the netlists of
+section 5.3, which took 58 minutes in all with both syntheses. In an
+earlier run of the same steps the reset runs took 5 min 17 s for
+``inv_fce_nic`` and 2 min 10 s for ``inv_fce_lookup``, and the smoke run 27
+minutes: 6 minutes to flatten the netlist (6.4 GB), 9 minutes for
+Verilator to convert it (5.9 GB), 9 minutes to compile the C++ at -O0 and
+40 s to simulate 6,521 cycles. Its frame counts, cycle stamps and
 checks are those of the same test on the RTL. The RTL assertions are not
 part of a netlist, so only the testbench's own checks apply. The reset
 check was shown to fail on a copy of the lookup netlist whose ``irq_o``
@@ -1075,12 +1058,10 @@ The items below are open.
    * - Whole ``inv_fce_nic`` and ``inv_fce_lookup`` at the default point
      - the nic run ran out of memory in technology mapping at its second
        attempt, and the lookup run was not finished (section 5.3)
-   * - Gate-level runs of the tops on the current RTL
-     - the netlists of sections 5.3 and 6 predate the RAM wrapper change
-       of section 5.2 and the token charge change of ``inv_excp``
    * - Layout of every run of the plan
-     - signed off for ``inv_resolve``, ``inv_profile``, ``inv_key_arb``,
-       ``inv_tcam_upd`` and ``inv_tcam_prio`` (minimum point) only. ``inv_age`` misses hold
+     - signed off for ``inv_resolve``, ``inv_profile``, ``inv_ingress``,
+       ``inv_key_arb``, ``inv_tcam_upd`` and ``inv_tcam_prio`` (minimum
+       point) only. ``inv_age`` misses hold
        by 0.4 ps at the fast corner, and the other runs are not finished
        (section 5.4)
    * - Logic outside the layout parts

@@ -28,8 +28,8 @@ fully measured. Measured figures name the make target that measured them.
      - ``make synth`` gives positive setup slack for every unit synthesized
        at the default point, ``inv_exact_path`` (+817.0 ps),
        ``inv_tcam_path`` (+1,194.4 ps) and ``inv_lookup`` (+697.8 ps)
-       included, and for both tops at the minimum point (+516.2 ps and
-       +519.9 ps). ``inv_stats`` went from -698.0 ps to +701.4 ps once each
+       included, and for both tops at the minimum point (+504.1 ps and
+       +731.8 ps). ``inv_stats`` went from -698.0 ps to +701.4 ps once each
        counter-RAM tile row got its own write enable and address. Slack
        after layout is known only for the runs in the next rows.
        doc/implementation.rst holds the tables.
@@ -41,14 +41,14 @@ fully measured. Measured figures name the make target that measured them.
        lookup variant at the default point was not finished.
    * - ``make pnr`` sign-off of every run
      - Signed off (every net routed, no DRC violation, no negative slack at
-       WC or BC): ``inv_resolve``, ``inv_profile``, ``inv_key_arb``,
-       ``inv_tcam_upd`` and ``inv_tcam_prio`` (minimum point). ``inv_age``
+       WC or BC): ``inv_resolve``, ``inv_profile``, ``inv_ingress``,
+       ``inv_key_arb``, ``inv_tcam_upd`` and ``inv_tcam_prio`` (minimum
+       point). ``inv_age``
        at the minimum point misses hold at BC by 0.4 ps, its best figure
        after two attempts (one stopped at macro placement). ``inv_age`` at
        the default point was stopped twice in detailed routing (memory,
        then time) and is laid out at the minimum point instead.
-       ``inv_ingress`` was still in detailed routing when this list was
-       written. ``inv_excp``, ``inv_ctrl``, ``inv_stats`` and ``inv_exact``
+       ``inv_excp``, ``inv_ctrl``, ``inv_stats`` and ``inv_exact``
        (minimum point), ``inv_tcam_slice`` and the parts of ``inv_cuckoo``
        and ``inv_edit`` have not been laid out. ``make pnr`` also fails its
        gate-level step on every run but ``inv_ingress`` and ``inv_stats``,
@@ -59,13 +59,6 @@ fully measured. Measured figures name the make target that measured them.
        the action RAM and request delay line of ``inv_lookup`` are in no
        layout run. ``inv_tcam_prio`` has 61,313 cells at the default point,
        so it is laid out at the minimum point only.
-   * - Gate-level top-level test
-     - Met at the minimum point on netlists that predate the RAM wrapper
-       change of ``inv_stats`` and the token charge change of ``inv_excp``:
-       both tops leave reset from X with every control output known
-       (``make -C syn gls-top-reset``, 217 checks each), and the flattened
-       ``inv_fce_nic`` netlist passes the top-level smoke test
-       (``make -C syn gls-top-smoke``, 1,513 checks).
    * - Relocation proof
      - Bounded, depth 30 from reset, at two banks of 16 entries with keys
        in their low 16 bits (formal/cuckoo, task ``reset``, in CI). The
