@@ -159,6 +159,10 @@ by a failing test.
   (age/pass_load).
 - The gate-level reset check cannot catch a control flop without reset
   whose input is known one cycle after reset starts.
+- The default arm of the cuckoo engine's state machine counts as covered
+  only because ``fce_nic/smoke_seed2`` evaluates an unnamed random start
+  state of its register before reset reaches it, at time zero. No test
+  reaches it after reset.
 - The tiler picks, for each array, the macro of least placed area (outline
   plus its pin channel and halo), not of least outline area. On outline
   area alone deep arrays would take hundreds of small macros for about 15%
