@@ -758,7 +758,31 @@ when the kernel stopped it for lack of memory at 3.7 GB, with the 23 GB of
 the machine shared by other jobs. This was its second attempt, and it was
 not run again. Its cell count, macro count and slack were therefore not
 measured, but its lookup half is covered by ``inv_lookup`` (section 5.1).
-The macro count from elaboration is 1,132 (section 3). ``inv_fce_lookup`` at the default point was not run.
+The macro count from elaboration is 1,132 (section 3).
+
+The whole ``inv_fce_lookup`` at the default point was synthesized by
+``make -C syn synth SYNTH_RUNS=inv_fce_lookup:inv_fce_lookup.f:default``
+with two cores, beside layouts and test runs. Yosys took 42 minutes and
+3.2 GB, and the run 46 minutes. The result is given below.
+
+.. list-table:: Synthesis of the lookup variant at the default point, slow corner
+   :header-rows: 1
+
+   * - Design
+     - Point
+     - Cells
+     - Macros
+     - Macro area (um2)
+     - Worst setup slack (ps)
+   * - ``inv_fce_lookup``
+     - default
+     - 863,072
+     - 981
+     - 1,515,649.3
+     - +709.5
+
+Synthesis keeps 981 of the 986 macros that the tilers place (section 3),
+for the reason given above.
 
 5.4 Layout
 ----------
@@ -1055,9 +1079,9 @@ The items below are open.
 
    * - Item
      - Reason
-   * - Whole ``inv_fce_nic`` and ``inv_fce_lookup`` at the default point
-     - the nic run ran out of memory in technology mapping at its second
-       attempt, and the lookup run was not finished (section 5.3)
+   * - Whole ``inv_fce_nic`` at the default point
+     - the run ran out of memory in technology mapping at its second
+       attempt (section 5.3)
    * - Layout of every run of the plan
      - signed off for ``inv_resolve``, ``inv_profile``, ``inv_ingress``,
        ``inv_key_arb``, ``inv_tcam_upd`` and ``inv_tcam_prio`` (minimum

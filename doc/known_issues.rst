@@ -37,8 +37,9 @@ fully measured. Measured figures name the make target that measured them.
      - The whole nic variant at the default point ran out of memory in
        technology mapping at both attempts, so its cell count, macro count
        and slack were not measured. Its lookup half, ``inv_lookup`` at the
-       default point (808,813 cells, 813 macros), meets 450 MHz. The whole
-       lookup variant at the default point was not finished.
+       default point (808,813 cells, 813 macros), meets 450 MHz, and so does
+       the whole lookup variant at the default point (863,072 cells, 981
+       macros, +709.5 ps).
    * - ``make pnr`` sign-off of every run
      - Signed off (every net routed, no DRC violation, no negative slack at
        WC or BC): ``inv_resolve``, ``inv_profile``, ``inv_ingress``,
