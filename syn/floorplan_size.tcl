@@ -3,6 +3,7 @@
 # =============================================================================
 
 source [file join [file dirname [info script]] reset_untimed.tcl]
+source [file join [file dirname [info script]] macro_shelves.tcl]
 
 # The shelves of macro_place.tcl leave a pin channel beside every macro, so
 # a unit that is mostly RAM does not fit a core sized for 40% utilization,
@@ -35,27 +36,6 @@ foreach inst [$block getInsts] {
 }
 set macros [lsort -dictionary -index 0 $macros]
 
-# Same shelf order and spacing as macro_place.tcl
-proc shelves_fit {macros side channel halo_x halo_y} {
-  set x $channel
-  set y $halo_y
-  set row_height 0.0
-  foreach entry $macros {
-    lassign $entry name width height
-    if {$x + $width + $halo_x > $side} {
-      set x $channel
-      set y [expr {$y + $row_height + 2 * $halo_y}]
-      set row_height 0.0
-    }
-    if {$y + $height + $halo_y > $side} {
-      return 0
-    }
-    set x [expr {$x + $width + $channel}]
-    set row_height [expr {max($row_height, $height)}]
-  }
-  return 1
-}
-
 # -----------------------------------------------------------------------------
 # Core side
 # -----------------------------------------------------------------------------
@@ -67,7 +47,9 @@ set pin_side [expr {1.1 * $pins * 0.1 / 4.0 - 2.0 * $::env(CORE_MARGIN)}]
 
 set utilization $::env(CORE_UTILIZATION)
 set side [expr {max(sqrt($design_area * 100.0 / $utilization), $pin_side)}]
-while {![shelves_fit $macros [expr {$side - $spare}] $channel $halo_x $halo_y]} {
+# same shelves as macro_place.tcl
+while {[catch {macro_shelves $macros 0.0 0.0 [expr {$side - $spare}] [expr {$side - $spare}] \
+                 $channel $halo_x $halo_y}]} {
   set side [expr {$side + 1.0}]
 }
 
