@@ -176,51 +176,9 @@ package exact_path_model_pkg;
     // ===========================================================================
     // The CRC is affine in the key, so the 32 key bits of l4_src and l4_dst can
     // be solved for any target hash. The profile must enable both fields.
-    function bit [31:0] solve_gf2(bit [31:0] columns[32], bit [31:0] target);
-      bit [31:0] basis  [32];
-      bit [31:0] combo  [32];
-      bit        have   [32];
-      bit [31:0] vector;
-      bit [31:0] choice;
-      bit [31:0] result;
-      for (int bit_idx = 0; bit_idx < 32; bit_idx++) begin
-        have[bit_idx] = 1'b0;
-      end
-      for (int col = 0; col < 32; col++) begin
-        vector = columns[col];
-        choice = 32'd1 << col;
-        for (int bit_idx = 31; bit_idx >= 0; bit_idx--) begin
-          if (vector[bit_idx]) begin
-            if (have[bit_idx]) begin
-              vector ^= basis[bit_idx];
-              choice ^= combo[bit_idx];
-            end else begin
-              basis[bit_idx] = vector;
-              combo[bit_idx] = choice;
-              have[bit_idx]  = 1'b1;
-              break;
-            end
-          end
-        end
-      end
-      result = '0;
-      vector = target;
-      for (int bit_idx = 31; bit_idx >= 0; bit_idx--) begin
-        if (vector[bit_idx]) begin
-          if (!have[bit_idx]) begin
-            $fatal(1, "solve_gf2: singular system");
-          end
-          vector ^= basis[bit_idx];
-          result ^= combo[bit_idx];
-        end
-      end
-      return result;
-    endfunction
-
-    // masked key of the bank, like base, that hashes to target
     function inv_key_t key_with_hash(int bank, inv_key_t base, bit [31:0] target);
       inv_key_t key;
-      bit [31:0] columns[32];
+      logic [31:0] columns[32];
       bit [31:0] origin;
       key               = masked(bank, base);
       key[FREE_LSB+:32] = '0;
@@ -231,7 +189,7 @@ package exact_path_model_pkg;
         probe[FREE_LSB+col] = 1'b1;
         columns[col]        = crc32c_key(profile[bank].seed, probe) ^ origin;
       end
-      key[FREE_LSB+:32] = solve_gf2(columns, target ^ origin);
+      key[FREE_LSB+:32] = inv_gf2_pkg::solve_gf2(columns, target ^ origin);
       return key;
     endfunction
   endclass

@@ -1,4 +1,5 @@
 -F ../../../rtl/common/common.f
+../../model/inv_gf2_pkg.sv
 -F ../../../rtl/lookup/exact.f
 exact_path_model_pkg.sv
 relocation_check.sv

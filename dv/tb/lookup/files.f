@@ -1,4 +1,5 @@
 -F ../../../rtl/common/common.f
+../../model/inv_gf2_pkg.sv
 -F ../../../rtl/lookup/exact.f
 -F ../../../rtl/lookup/tcam.f
 -F ../../../rtl/lookup/lookup.f

@@ -68,45 +68,17 @@ package lookup_model_pkg;
                                             input logic [31:0] target);
     inv_key_t        key;
     logic     [31:0] origin;
-    logic     [31:0] pivot_row [32];
-    logic     [31:0] pivot_pick[32];
-    bit              have      [32];
-    logic     [31:0] row;
-    logic     [31:0] pick;
-    logic     [31:0] free_bits;
+    logic     [31:0] columns[32];
     key                    = base;
     key[HASH_FREE_LSB+:32] = '0;
     origin                 = key_crc(seed, key);
-    foreach (have[index]) have[index] = 1'b0;
     for (int column = 0; column < 32; column++) begin
       inv_key_t probe;
       probe                       = key;
       probe[HASH_FREE_LSB+column] = 1'b1;
-      row                         = key_crc(seed, probe) ^ origin;
-      pick                        = 32'd1 << column;
-      for (int top = 31; top >= 0; top--) begin
-        if (row[top]) begin
-          if (!have[top]) begin
-            pivot_row[top]  = row;
-            pivot_pick[top] = pick;
-            have[top]       = 1'b1;
-            break;
-          end
-          row ^= pivot_row[top];
-          pick ^= pivot_pick[top];
-        end
-      end
+      columns[column]             = key_crc(seed, probe) ^ origin;
     end
-    row       = target ^ origin;
-    free_bits = '0;
-    for (int top = 31; top >= 0; top--) begin
-      if (row[top]) begin
-        if (!have[top]) $fatal(1, "key_with_crc: l4 bits do not span the CRC");
-        row ^= pivot_row[top];
-        free_bits ^= pivot_pick[top];
-      end
-    end
-    key[HASH_FREE_LSB+:32] = free_bits;
+    key[HASH_FREE_LSB+:32] = inv_gf2_pkg::solve_gf2(columns, target ^ origin);
     return key;
   endfunction
 
