@@ -18,9 +18,9 @@ general: abc bmc3
 cover: smtbmc yices
 
 [script]
-writes: read_slang -D FORMAL -D SYNTHESIS -G ENTRIES=2 -G SLICE_BITS=2 -G KEY_BITS=4 -G RULE_IDS=4 -G WRITES_ONLY=1 --top tcam_formal_top inv_pkg.sv inv_ram_sp.sv inv_tcam_prio_stage.sv inv_tcam_prio.sv inv_tcam_slice.sv inv_tcam.sv inv_tcam_upd.sv tcam_atomic_check.sv tcam_formal_top.sv
-general: read_slang -D FORMAL -D SYNTHESIS -G ENTRIES=2 -G SLICE_BITS=2 -G KEY_BITS=4 -G RULE_IDS=4 --top tcam_formal_top inv_pkg.sv inv_ram_sp.sv inv_tcam_prio_stage.sv inv_tcam_prio.sv inv_tcam_slice.sv inv_tcam.sv inv_tcam_upd.sv tcam_atomic_check.sv tcam_formal_top.sv
-cover: read_slang -D FORMAL -D SYNTHESIS -G ENTRIES=2 -G SLICE_BITS=2 -G KEY_BITS=4 -G RULE_IDS=4 --top tcam_formal_top inv_pkg.sv inv_ram_sp.sv inv_tcam_prio_stage.sv inv_tcam_prio.sv inv_tcam_slice.sv inv_tcam.sv inv_tcam_upd.sv tcam_atomic_check.sv tcam_formal_top.sv
+writes: read_slang -D FORMAL -D SYNTHESIS -G ENTRIES=2 -G SLICE_BITS=2 -G KEY_BITS=4 -G RULE_IDS=4 -G WRITES_ONLY=1 --top tcam_formal_top inv_pkg.sv inv_ram_sp.sv inv_tcam_prio_stage.sv inv_tcam_prio.sv inv_tcam_slice.sv inv_tcam_match.sv inv_tcam.sv inv_tcam_upd.sv tcam_atomic_check.sv tcam_formal_top.sv
+general: read_slang -D FORMAL -D SYNTHESIS -G ENTRIES=2 -G SLICE_BITS=2 -G KEY_BITS=4 -G RULE_IDS=4 --top tcam_formal_top inv_pkg.sv inv_ram_sp.sv inv_tcam_prio_stage.sv inv_tcam_prio.sv inv_tcam_slice.sv inv_tcam_match.sv inv_tcam.sv inv_tcam_upd.sv tcam_atomic_check.sv tcam_formal_top.sv
+cover: read_slang -D FORMAL -D SYNTHESIS -G ENTRIES=2 -G SLICE_BITS=2 -G KEY_BITS=4 -G RULE_IDS=4 --top tcam_formal_top inv_pkg.sv inv_ram_sp.sv inv_tcam_prio_stage.sv inv_tcam_prio.sv inv_tcam_slice.sv inv_tcam_match.sv inv_tcam.sv inv_tcam_upd.sv tcam_atomic_check.sv tcam_formal_top.sv
 prep -top tcam_formal_top
 memory_map
 opt -fast
@@ -32,6 +32,7 @@ opt -fast
 ../../rtl/lookup/inv_tcam_prio_stage.sv
 ../../rtl/lookup/inv_tcam_prio.sv
 ../../rtl/lookup/inv_tcam_slice.sv
+../../rtl/lookup/inv_tcam_match.sv
 ../../rtl/lookup/inv_tcam.sv
 ../../rtl/lookup/inv_tcam_upd.sv
 tcam_atomic_check.sv

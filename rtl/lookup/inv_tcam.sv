@@ -4,10 +4,6 @@
 
 `include "inv_assert.svh"
 
-// Update slots travel down the stage markers in place of a key. The valid
-// bits and priorities are read by keys, and written by slots, only in the
-// first tree stage, and the rule IDs only behind the tree. A narrow key and
-// a short tree are for the formal build, every full-key build has TCAM_LAT.
 module inv_tcam
   import inv_pkg::*;
 #(
@@ -17,8 +13,9 @@ module inv_tcam
     parameter  int unsigned TREE_STAGES = 6,
     localparam int unsigned IDX_W       = clog2_min1(ENTRIES)
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic ready_o,
 
     // search
     input  logic                         key_valid_i,
@@ -48,110 +45,71 @@ module inv_tcam
     output logic                walk_busy_o
 );
 
-  // ===========================================================================
-  // Stage plan, in cycles after key_i
-  // ===========================================================================
   localparam int unsigned SLICES = KEY_BITS / SLICE_BITS;
-  localparam int unsigned GROUP = 8;
-  localparam int unsigned GROUPS = (SLICES + GROUP - 1) / GROUP;
-  localparam int unsigned VALID_STAGE = LOOKUP_STAGE + 2;
-  localparam int unsigned RULE_STAGE = VALID_STAGE + TREE_STAGES;
 
   // ===========================================================================
-  // Key pipeline
+  // Key stages, slot state and slice AND
   // ===========================================================================
-  logic [ VALID_STAGE:1]               key_valid_q;
-  logic [LOOKUP_STAGE:1][KEY_BITS-1:0] key_q;
+  logic                             search_valid;
+  logic [KEY_BITS-1:0]              search_key;
+  logic                             next_valid;
+  logic [  SLICES-1:0]              next_half;
+  logic [ ENTRIES-1:0]              column;
+  logic [  SLICES-1:0][ENTRIES-1:0] slice_match;
+  logic [  SLICES-1:0]              slice_busy;
+  logic                             tree_valid;
+  logic [ ENTRIES-1:0]              tree_found;
+  logic [ ENTRIES-1:0][ PRIO_W-1:0] tree_prio;
+  logic                             root_valid;
+  logic                             root_found;
+  logic [  PRIO_W-1:0]              root_prio;
+  logic [   IDX_W-1:0]              root_slot;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      key_valid_q <= '0;
-    end else begin
-      key_valid_q <= {key_valid_q[VALID_STAGE-1:1], key_valid_i};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    key_q[1] <= key_i;
-    for (int unsigned stage = 2; stage <= LOOKUP_STAGE; stage++) begin
-      key_q[stage] <= key_q[stage-1];
-    end
-  end
-
-  // ===========================================================================
-  // Slot markers
-  // ===========================================================================
-  logic [RULE_STAGE:1] mark_q;
-  logic                mark_write;
-  logic                mark_modify;
-  logic                mark_delete;
-  logic                mark_rule;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mark_q <= '0;
-    end else begin
-      mark_q <= {mark_q[RULE_STAGE-1:1], op_valid_i};
-    end
-  end
-
-  // the engine holds op_code_i until op_busy_o falls
-  assign mark_write  = mark_q[VALID_STAGE] && (op_code_i == CMD_TCAM_WRITE);
-  assign mark_modify = mark_q[VALID_STAGE] && (op_code_i == CMD_TCAM_MODIFY);
-  assign mark_delete = mark_q[VALID_STAGE] && (op_code_i == CMD_TCAM_DELETE);
-  assign mark_rule   = mark_q[RULE_STAGE] && (op_code_i == CMD_TCAM_WRITE);
-  assign op_busy_o   = |mark_q;
-
-  // ===========================================================================
-  // Slot state
-  // ===========================================================================
-  logic [ENTRIES-1:0]                valid_q;
-  logic [ENTRIES-1:0][   PRIO_W-1:0] prio_q;
-  logic [ENTRIES-1:0][RULE_ID_W-1:0] rule_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-    end else begin
-      if (mark_write && op_retire_en_i) begin
-        valid_q[op_retire_slot_i] <= 1'b0;
-      end
-      if (mark_delete) begin
-        valid_q[op_slot_i] <= 1'b0;
-      end
-      if (mark_write) begin
-        valid_q[op_slot_i] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (mark_write || mark_modify) begin
-      prio_q[op_slot_i] <= op_prio_i;
-    end
-    if (mark_rule) begin
-      rule_q[op_slot_i] <= op_rule_i;
-    end
-  end
-
-  assign slot_valid_o   = valid_q[op_slot_i];
-  assign slot_rule_o    = rule_q[op_slot_i];
-  assign retire_valid_o = valid_q[op_retire_slot_i];
-  assign retire_rule_o  = rule_q[op_retire_slot_i];
+  inv_tcam_match #(
+      .ENTRIES    (ENTRIES),
+      .SLICE_BITS (SLICE_BITS),
+      .KEY_BITS   (KEY_BITS),
+      .TREE_STAGES(TREE_STAGES)
+  ) u_match (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .ready_o         (ready_o),
+      .key_valid_i     (key_valid_i),
+      .key_i           (key_i),
+      .hit_o           (hit_o),
+      .op_valid_i      (op_valid_i),
+      .op_code_i       (op_code_i),
+      .op_slot_i       (op_slot_i),
+      .op_retire_en_i  (op_retire_en_i),
+      .op_retire_slot_i(op_retire_slot_i),
+      .op_prio_i       (op_prio_i),
+      .op_rule_i       (op_rule_i),
+      .op_busy_o       (op_busy_o),
+      .slot_valid_o    (slot_valid_o),
+      .slot_rule_o     (slot_rule_o),
+      .retire_valid_o  (retire_valid_o),
+      .retire_rule_o   (retire_rule_o),
+      .search_valid_o  (search_valid),
+      .search_key_o    (search_key),
+      .next_valid_o    (next_valid),
+      .next_half_o     (next_half),
+      .walk_start_i    (walk_start_i),
+      .walk_column_o   (column),
+      .walk_busy_i     (slice_busy),
+      .walk_busy_o     (walk_busy_o),
+      .slice_match_i   (slice_match),
+      .tree_valid_o    (tree_valid),
+      .tree_found_o    (tree_found),
+      .tree_prio_o     (tree_prio),
+      .root_valid_i    (root_valid),
+      .root_found_i    (root_found),
+      .root_prio_i     (root_prio),
+      .root_slot_i     (root_slot)
+  );
 
   // ===========================================================================
   // Slices
   // ===========================================================================
-  logic [ENTRIES-1:0]              column_q;
-  logic [ SLICES-1:0][ENTRIES-1:0] slice_match;
-  logic [ SLICES-1:0]              slice_busy;
-
-  always_ff @(posedge clk_i) begin
-    if (walk_start_i) begin
-      column_q <= ENTRIES'(1'b1) << op_slot_i;
-    end
-  end
-
   for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
     localparam int unsigned LSB = slice * SLICE_BITS;
 
@@ -161,103 +119,35 @@ module inv_tcam
     ) u_slice (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
-        .search_valid_i(key_valid_q[LOOKUP_STAGE]),
-        .search_value_i(key_q[LOOKUP_STAGE][LSB+:SLICE_BITS]),
-        .next_valid_i  (key_valid_q[LOOKUP_STAGE-1]),
-        .next_half_i   (key_q[LOOKUP_STAGE-1][LSB]),
+        .search_valid_i(search_valid),
+        .search_value_i(search_key[LSB+:SLICE_BITS]),
+        .next_valid_i  (next_valid),
+        .next_half_i   (next_half[slice]),
         .match_o       (slice_match[slice]),
         .walk_start_i  (walk_start_i),
         .walk_value_i  (walk_value_i[LSB+:SLICE_BITS]),
         .walk_mask_i   (walk_mask_i[LSB+:SLICE_BITS]),
-        .walk_column_i (column_q),
+        .walk_column_i (column),
         .walk_busy_o   (slice_busy[slice])
     );
-  end
-
-  assign walk_busy_o = |slice_busy;
-
-  // ===========================================================================
-  // Slice AND
-  // ===========================================================================
-  logic [ GROUPS-1:0][ENTRIES-1:0] group_and;
-  logic [ GROUPS-1:0][ENTRIES-1:0] group_q;
-  logic [ENTRIES-1:0]              match;
-
-  always_comb begin
-    for (int unsigned group = 0; group < GROUPS; group++) begin
-      group_and[group] = '1;
-      for (int unsigned member = 0; member < GROUP; member++) begin
-        if (group * GROUP + member < SLICES) begin
-          group_and[group] &= slice_match[group*GROUP+member];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    group_q <= group_and;
-  end
-
-  always_comb begin
-    match = valid_q;
-    for (int unsigned group = 0; group < GROUPS; group++) begin
-      match &= group_q[group];
-    end
   end
 
   // ===========================================================================
   // Priority tree
   // ===========================================================================
-  logic               root_valid;
-  logic               root_found;
-  logic [ PRIO_W-1:0] root_prio;
-  logic [  IDX_W-1:0] root_slot;
-  logic [TSLOT_W-1:0] root_slot_wide;
-
   inv_tcam_prio #(
       .ENTRIES(ENTRIES),
       .STAGES (TREE_STAGES)
   ) u_prio (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(key_valid_q[VALID_STAGE]),
-      .found_i(match),
-      .prio_i (prio_q),
+      .valid_i(tree_valid),
+      .found_i(tree_found),
+      .prio_i (tree_prio),
       .valid_o(root_valid),
       .found_o(root_found),
       .prio_o (root_prio),
       .slot_o (root_slot)
   );
-
-  // ===========================================================================
-  // Rule ID and hit
-  // ===========================================================================
-  always_comb begin
-    root_slot_wide            = '0;
-    root_slot_wide[IDX_W-1:0] = root_slot;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hit_o <= '0;
-    end else if (root_valid && root_found) begin
-      hit_o.hit     <= 1'b1;
-      hit_o.slot    <= root_slot_wide;
-      hit_o.rule_id <= rule_q[root_slot];
-      hit_o.prio    <= root_prio;
-    end else begin
-      hit_o <= '0;
-    end
-  end
-
-  // ===========================================================================
-  // Checks
-  // ===========================================================================
-  `INV_ASSERT_INIT(tcam_key_slices, (SLICES * SLICE_BITS == KEY_BITS) && (SLICES >= 1))
-  `INV_ASSERT_INIT(tcam_latency, (KEY_BITS != KEY_W) || (RULE_STAGE + 1 == TCAM_LAT))
-  `INV_ASSERT_NEVER(tcam_slot_with_key, op_valid_i && key_valid_i)
-  `INV_ASSERT_NEVER(tcam_overlapping_slots, op_valid_i && op_busy_o)
-  `INV_ASSERT_KNOWN(tcam_key_valid_known, key_valid_i)
-  `INV_ASSERT_KNOWN(tcam_op_valid_known, op_valid_i)
 
 endmodule

@@ -42,22 +42,6 @@ module inv_tcam_path
 );
 
   // ---------------------------------------------------------------------------
-  // Ready
-  // ---------------------------------------------------------------------------
-  // Every slot is invalid after reset, so the slice RAMs need no sweep.
-  logic ready_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_q <= 1'b0;
-    end else begin
-      ready_q <= 1'b1;
-    end
-  end
-
-  assign ready_o = ready_q;
-
-  // ---------------------------------------------------------------------------
   // Engine to search
   // ---------------------------------------------------------------------------
   logic                        op_valid;
@@ -86,6 +70,7 @@ module inv_tcam_path
   ) u_tcam (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .ready_o         (ready_o),
       .key_valid_i     (key_valid_i),
       .key_i           (key_i),
       .hit_o           (hit_o),
