@@ -53,11 +53,11 @@ reach_stash: expect fail
 abc bmc3
 
 [script]
-reset: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=16 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
-image: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=6 -G IDLE_CHECK=0 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
-idle: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=6 -G NO_KEYS=1 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
-reach_moves: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=6 -G REACH=1 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
-reach_stash: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=6 -G REACH=2 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
+reset: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=16 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo.sv inv_exact_issue.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
+image: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=6 -G IDLE_CHECK=0 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo.sv inv_exact_issue.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
+idle: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=6 -G NO_KEYS=1 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo.sv inv_exact_issue.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
+reach_moves: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=6 -G REACH=1 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo.sv inv_exact_issue.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
+reach_stash: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=6 -G REACH=2 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo.sv inv_exact_issue.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
 cut: cutpoint w:u_dut.u_cuckoo.search_read_want w:u_dut.u_cuckoo.search_row_a w:u_dut.u_cuckoo.search_row_b w:u_dut.u_cuckoo.search_level w:u_dut.u_cuckoo.search_pair w:u_dut.u_cuckoo.search_node_valid w:u_dut.u_cuckoo.search_done w:u_dut.u_cuckoo.search_found w:u_dut.u_cuckoo.search_len w:u_dut.u_cuckoo.search_half w:u_dut.u_cuckoo.search_bucket w:u_dut.u_cuckoo.search_way
 prep -top cuckoo_formal_top
 memory_map
@@ -107,6 +107,7 @@ reach: chformal -assert -remove a:src=*relocation_check*
 ../../rtl/lookup/inv_cuckoo_search.sv
 ../../rtl/lookup/inv_cuckoo_slots.sv
 ../../rtl/lookup/inv_cuckoo.sv
+../../rtl/lookup/inv_exact_issue.sv
 ../../rtl/lookup/inv_exact_path.sv
 ../../dv/tb/exact_path/relocation_check.sv
 cuckoo_formal_top.sv

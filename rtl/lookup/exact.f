@@ -3,4 +3,5 @@ inv_exact.sv
 inv_cuckoo_search.sv
 inv_cuckoo_slots.sv
 inv_cuckoo.sv
+inv_exact_issue.sv
 inv_exact_path.sv

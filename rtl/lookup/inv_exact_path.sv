@@ -40,17 +40,28 @@ module inv_exact_path
   // ===========================================================================
   // Profiles and masked keys, stage 1
   // ===========================================================================
-  // A granted slot has no key, so the engine's probe key takes the key input
-  // in that cycle.
   inv_key_t                           profile_key;
   logic                               prof_set;
   logic         [   BANK_W-1:0]       prof_bank;
   inv_profile_t                       prof;
   inv_key_t     [NUM_BANKS-1:0]       masked_key;
   logic         [NUM_BANKS-1:0][31:0] seed;
-  logic                               lookup_s1_q;
+  logic                               lookup_s1;
+  logic         [NUM_BANKS-1:0]       bank_ready;
 
-  assign profile_key = key_valid_i ? key_i : cmd_i.key;
+  inv_exact_issue #(
+      .NUM_BANKS(NUM_BANKS)
+  ) u_issue (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .key_valid_i  (key_valid_i),
+      .key_i        (key_i),
+      .cmd_key_i    (cmd_i.key),
+      .bank_ready_i (bank_ready),
+      .profile_key_o(profile_key),
+      .lookup_o     (lookup_s1),
+      .ready_o      (ready_o)
+  );
 
   inv_profile #(
       .NUM_BANKS(NUM_BANKS)
@@ -65,18 +76,9 @@ module inv_exact_path
       .seed_o       (seed)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lookup_s1_q <= 1'b0;
-    end else begin
-      lookup_s1_q <= key_valid_i;
-    end
-  end
-
   // ===========================================================================
   // Banks
   // ===========================================================================
-  logic             [NUM_BANKS-1:0]                    bank_ready;
   logic             [NUM_BANKS-1:0]                    probe;
   logic             [NUM_BANKS-1:0]                    acc_read;
   logic             [NUM_BANKS-1:0]                    acc_write_a;
@@ -103,7 +105,7 @@ module inv_exact_path
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
         .ready_o         (bank_ready[bank]),
-        .lookup_i        (lookup_s1_q),
+        .lookup_i        (lookup_s1),
         .probe_i         (probe[bank]),
         .masked_key_i    (masked_key[bank]),
         .seed_i          (seed[bank]),
@@ -127,8 +129,6 @@ module inv_exact_path
         .hit_o           (hit_o[bank])
     );
   end
-
-  assign ready_o = &bank_ready;
 
   // ===========================================================================
   // Engine
