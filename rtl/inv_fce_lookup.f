@@ -3,4 +3,5 @@
 -F lookup/tcam.f
 -F lookup/lookup.f
 -F ctrl/ctrl.f
+top/inv_pipe_port.sv
 top/inv_fce_lookup.sv

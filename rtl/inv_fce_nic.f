@@ -5,4 +5,5 @@
 -F ctrl/ctrl.f
 -F packet/ingress.f
 -F packet/egress.f
+top/inv_nic_route.sv
 top/inv_fce_nic.sv

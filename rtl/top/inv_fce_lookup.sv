@@ -55,12 +55,6 @@ module inv_fce_lookup
 );
 
   localparam int unsigned RULE_IDS = NUM_BANKS * BANK_ENTRIES + TCAM_ENTRIES;
-  // frame ops owed to the stats unit: every key in the lookup pipeline and
-  // the output register, plus the queue ahead of inv_stats
-  localparam int unsigned FOP_DEPTH = 32;
-  localparam int unsigned FOP_W = $bits(inv_fop_t);
-  localparam int unsigned OWED_W = $clog2(FOP_DEPTH + 1);
-  localparam int unsigned FIFO_CNT_W = $clog2(FOP_DEPTH + 3) + 1;
 
   // parameter range
   localparam bit BANK_ENTRIES_OK = (BANK_ENTRIES >= 1024) && (BANK_ENTRIES <= MAX_BANK_ENTRIES)
@@ -89,7 +83,7 @@ module inv_fce_lookup
   /* verilator lint_on UNUSEDSIGNAL */
   logic                          lookup_ready;
   logic                          age_ready;
-  logic                          tables_ready_q;
+  logic                          tables_ready;
 
   logic                          lk_cmd_valid;
   inv_cmd_t                      lk_cmd;
@@ -116,14 +110,6 @@ module inv_fce_lookup
   logic                          age_evt_ready;
 
   inv_port_cnt_t [NUM_PORTS-1:0] port_cnt;
-
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      tables_ready_q <= 1'b0;
-    end else begin
-      tables_ready_q <= lookup_ready && age_ready;
-    end
-  end
 
   inv_ctrl #(
       .NUM_BANKS      (NUM_BANKS),
@@ -155,7 +141,7 @@ module inv_fce_lookup
       .s_axil_rresp_o     (s_axil_rresp_o),
       .irq_o              (irq_o),
       .cfg_o              (cfg),
-      .tables_ready_i     (tables_ready_q),
+      .tables_ready_i     (tables_ready),
       .lk_cmd_valid_o     (lk_cmd_valid),
       .lk_cmd_o           (lk_cmd),
       .lk_cmd_ready_i     (lk_cmd_ready),
@@ -181,43 +167,9 @@ module inv_fce_lookup
   );
 
   // ===========================================================================
-  // Key admission
-  // ===========================================================================
-  // One cycle in cfg.reserve is left without a key for updates. The key is
-  // also held back while the frame ops owed to inv_stats could overflow
-  // their queue, because a result cannot wait and a lost op would never
-  // retire.
-  logic [       3:0] reserve_phase_q;
-  logic              reserved;
-  logic [OWED_W-1:0] owed_q;
-  logic              key_accept;
-  logic              fop_send;
-
-  assign reserved    = (cfg.reserve != '0) && (reserve_phase_q == cfg.reserve - 1'b1);
-  assign key_ready_o = tables_ready_q && !reserved && (32'(owed_q) < FOP_DEPTH);
-  assign key_accept  = key_valid_i && key_ready_o;
-
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      reserve_phase_q <= '0;
-    end else if ((cfg.reserve == '0) || (reserve_phase_q >= cfg.reserve - 1'b1)) begin
-      reserve_phase_q <= '0;
-    end else begin
-      reserve_phase_q <= reserve_phase_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      owed_q <= '0;
-    end else begin
-      owed_q <= owed_q + OWED_W'(key_accept) - OWED_W'(fop_send);
-    end
-  end
-
-  // ===========================================================================
   // Lookup
   // ===========================================================================
+  logic               key_accept;
   inv_key_req_t       key_req;
   logic               result_valid;
   // source, sequence and key of a result are not returned by this variant
@@ -253,88 +205,51 @@ module inv_fce_lookup
       .retire_i       (retire)
   );
 
-  // key length, alongside the lookup pipeline
-  logic [LOOKUP_LATENCY-1:0][LEN_W-1:0] len_q;
-
-  always_ff @(posedge clk_i) begin
-    len_q[0] <= key_len_i;
-    for (int unsigned stage = 1; stage < LOOKUP_LATENCY; stage++) begin
-      len_q[stage] <= len_q[stage-1];
-    end
-  end
-
   // ===========================================================================
-  // Result outputs
+  // Key admission and result port
   // ===========================================================================
-  logic                        res_valid_q;
-  logic                        res_hit_q;
-  logic        [RULE_ID_W-1:0] res_rule_id_q;
-  logic        [   PRIO_W-1:0] res_prio_q;
-  inv_action_t                 res_action_q;
-  logic        [   META_W-1:0] res_meta_q;
+  logic                fop_valid;
+  inv_fop_t            fop;
+  logic          [0:0] stats_full;
+  inv_port_cnt_t       cnt;
 
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      res_valid_q <= 1'b0;
-    end else begin
-      res_valid_q <= result_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (result_valid) begin
-      res_hit_q     <= result.hit;
-      res_rule_id_q <= result.rule_id;
-      res_prio_q    <= result.prio;
-      res_action_q  <= result.action;
-      res_meta_q    <= result.meta;
-    end
-  end
-
-  assign res_valid_o   = res_valid_q;
-  assign res_hit_o     = res_hit_q;
-  assign res_rule_id_o = res_rule_id_q;
-  assign res_prio_o    = res_prio_q;
-  assign res_action_o  = res_action_q;
-  assign res_meta_o    = res_meta_q;
+  inv_pipe_port u_port (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .lookup_ready_i  (lookup_ready),
+      .age_ready_i     (age_ready),
+      .tables_ready_o  (tables_ready),
+      .reserve_i       (cfg.reserve),
+      .key_valid_i     (key_valid_i),
+      .key_ready_o     (key_ready_o),
+      .key_len_i       (key_len_i),
+      .key_accept_o    (key_accept),
+      .result_valid_i  (result_valid),
+      .result_hit_i    (result.hit),
+      .result_rule_id_i(result.rule_id),
+      .result_prio_i   (result.prio),
+      .result_action_i (result.action),
+      .result_meta_i   (result.meta),
+      .res_valid_o     (res_valid_o),
+      .res_hit_o       (res_hit_o),
+      .res_rule_id_o   (res_rule_id_o),
+      .res_prio_o      (res_prio_o),
+      .res_action_o    (res_action_o),
+      .res_meta_o      (res_meta_o),
+      .fop_valid_o     (fop_valid),
+      .fop_o           (fop),
+      .fop_full_i      (stats_full[0]),
+      .cnt_o           (cnt)
+  );
 
   // ===========================================================================
   // Statistics
   // ===========================================================================
-  inv_fop_t                  fop;
-  logic                      fop_queue_full;
-  logic                      fop_queue_valid;
-  logic     [     FOP_W-1:0] fop_queue_bits;
-  logic     [FIFO_CNT_W-1:0] fop_queue_count;
-  logic     [           0:0] stats_full;
-  logic                      scan_valid;
-  logic     [ RULE_ID_W-1:0] scan_rule;
-  logic                      scan_ready;
-  logic                      scan_rsp_valid;
-  logic                      scan_hit;
-
-  assign fop = '{
-          kind: result.hit ? FOP_HIT : FOP_MISS,
-          rule_id: result.rule_id,
-          bytes: len_q[LOOKUP_LATENCY-1]
-      };
-
-  inv_fifo #(
-      .DEPTH(FOP_DEPTH),
-      .WIDTH(FOP_W)
-  ) u_fop_queue (
-      .clk_i  (clk_i),
-      .rst_ni (rst_n),
-      .push_i (result_valid),
-      .wdata_i(FOP_W'(fop)),
-      .full_o (fop_queue_full),
-      .pop_i  (fop_send),
-      .valid_o(fop_queue_valid),
-      .rdata_o(fop_queue_bits),
-      .count_o(fop_queue_count)
-  );
-
-  assign fop_send = fop_queue_valid && !stats_full[0];
+  logic                 scan_valid;
+  logic [RULE_ID_W-1:0] scan_rule;
+  logic                 scan_ready;
+  logic                 scan_rsp_valid;
+  logic                 scan_hit;
 
   inv_stats #(
       .RULE_IDS(RULE_IDS),
@@ -342,8 +257,8 @@ module inv_fce_lookup
   ) u_stats (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
-      .fop_valid_i     (fop_send),
-      .fop_i           (inv_fop_t'(fop_queue_bits)),
+      .fop_valid_i     (fop_valid),
+      .fop_i           (fop),
       .fop_full_o      (stats_full),
       .retire_o        (retire),
       .host_valid_i    (st_host_valid),
@@ -386,23 +301,9 @@ module inv_fce_lookup
   // ===========================================================================
   // Counters
   // ===========================================================================
-  inv_port_cnt_t cnt_q;
-
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      cnt_q <= '0;
-    end else begin
-      cnt_q          <= '0;
-      cnt_q.frame_in <= key_accept;
-      cnt_q.bytes_in <= key_accept ? key_len_i : '0;
-      cnt_q.hit      <= res_valid_q && res_hit_q;
-      cnt_q.miss     <= res_valid_q && !res_hit_q;
-    end
-  end
-
   always_comb begin
     port_cnt    = '0;
-    port_cnt[0] = cnt_q;
+    port_cnt[0] = cnt;
   end
 
   // ===========================================================================
@@ -412,29 +313,6 @@ module inv_fce_lookup
   `INV_ASSERT_INIT(bank_entries_in_range, BANK_ENTRIES_OK)
   `INV_ASSERT_INIT(tcam_entries_in_range, TCAM_ENTRIES_OK)
   `INV_ASSERT_INIT(slice_bits_valid, (TCAM_SLICE_BITS == 8) || (TCAM_SLICE_BITS == 4))
-  `INV_ASSERT_INIT(fop_queue_covers_pipeline, FOP_DEPTH > LOOKUP_LATENCY + 1)
-
-  `INV_ASSERT_NEVER(fop_queue_overflow, result_valid && fop_queue_full, clk_i, rst_n)
-`ifndef SYNTHESIS
-  // The byte count of a frame op comes from len_q, so every result must
-  // come exactly LOOKUP_LATENCY cycles after its key.
-  logic [LOOKUP_LATENCY-1:0] accept_pipe_q;
-
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      accept_pipe_q <= '0;
-    end else begin
-      accept_pipe_q <= {accept_pipe_q[LOOKUP_LATENCY-2:0], key_accept};
-    end
-  end
-
-  `INV_ASSERT(result_after_latency, result_valid == accept_pipe_q[LOOKUP_LATENCY-1], clk_i, rst_n)
-`endif
-  `INV_ASSERT(owed_covers_queue, 32'(fop_queue_count) <= 32'(owed_q), clk_i, rst_n)
-  `INV_ASSERT(owed_in_range, 32'(owed_q) <= FOP_DEPTH, clk_i, rst_n)
-  `INV_ASSERT_NEVER(key_before_ready, key_accept && !tables_ready_q, clk_i, rst_n)
-  `INV_ASSERT_KNOWN(key_ready_known, key_ready_o, clk_i, rst_n)
-  `INV_ASSERT_KNOWN(res_valid_known, res_valid_o, clk_i, rst_n)
   `INV_ASSERT_KNOWN(irq_known, irq_o, clk_i, rst_n)
 
 endmodule

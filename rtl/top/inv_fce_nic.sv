@@ -134,7 +134,7 @@ module inv_fce_nic
   inv_cfg_t                      cfg;
   logic                          lookup_ready;
   logic                          age_ready;
-  logic                          tables_ready_q;
+  logic                          tables_ready;
 
   logic                          lk_cmd_valid;
   inv_cmd_t                      lk_cmd;
@@ -161,15 +161,6 @@ module inv_fce_nic
   logic                          age_evt_ready;
 
   inv_port_cnt_t [NUM_PORTS-1:0] port_cnt;
-
-  // registered so that ingress and ctrl see one edge of the sweep end
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      tables_ready_q <= 1'b0;
-    end else begin
-      tables_ready_q <= lookup_ready && age_ready;
-    end
-  end
 
   inv_ctrl #(
     .NUM_BANKS       (NUM_BANKS),
@@ -201,7 +192,7 @@ module inv_fce_nic
     .s_axil_rresp_o      (s_axil_rresp_o),
     .irq_o               (irq_o),
     .cfg_o               (cfg),
-    .tables_ready_i      (tables_ready_q),
+    .tables_ready_i      (tables_ready),
     .lk_cmd_valid_o      (lk_cmd_valid),
     .lk_cmd_o            (lk_cmd),
     .lk_cmd_ready_i      (lk_cmd_ready),
@@ -245,7 +236,7 @@ module inv_fce_nic
     ) u_ingress (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
-      .enable_i        (tables_ready_q),
+      .enable_i        (tables_ready),
       .s_axis_tvalid_i (rx_tvalid[port]),
       .s_axis_tdata_i  (rx_tdata[port]),
       .s_axis_tkeep_i  (rx_tkeep[port]),
@@ -275,6 +266,7 @@ module inv_fce_nic
   logic                 result_valid;
   inv_result_t          result;
   logic [NUM_PORTS-1:0] retire;
+  logic [NUM_PORTS-1:0] res_valid;
 
   inv_lookup #(
     .NUM_BANKS       (NUM_BANKS),
@@ -301,6 +293,17 @@ module inv_fce_nic
     .retire_i        (retire)
   );
 
+  inv_nic_route u_route (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .lookup_ready_i (lookup_ready),
+    .age_ready_i    (age_ready),
+    .tables_ready_o (tables_ready),
+    .result_valid_i (result_valid),
+    .result_src_i   (result.src),
+    .res_valid_o    (res_valid)
+  );
+
   // ===========================================================================
   // Edit, exceptions and statistics
   // ===========================================================================
@@ -325,8 +328,6 @@ module inv_fce_nic
   logic                                      scan_hit;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_edit
-    localparam logic [SRC_W-1:0] PORT_ID = SRC_W'(port);
-
     inv_edit #(
       .PORT (SRC_W'(port))
     ) u_edit (
@@ -335,7 +336,7 @@ module inv_fce_nic
       .cfg_i            (cfg),
       .beat_valid_i     (beat_valid[port]),
       .beat_i           (beat[port]),
-      .res_valid_i      (result_valid && (result.src == PORT_ID)),
+      .res_valid_i      (res_valid[port]),
       .res_i            (result),
       .m_axis_tvalid_o  (tx_tvalid[port]),
       .m_axis_tdata_o   (tx_tdata[port]),
@@ -457,7 +458,7 @@ module inv_fce_nic
                    && ((TCAM_ENTRIES & (TCAM_ENTRIES - 1)) == 0))
   `INV_ASSERT_INIT(slice_bits_valid, (TCAM_SLICE_BITS == 8) || (TCAM_SLICE_BITS == 4))
 
-  `INV_ASSERT_NEVER(no_frame_before_ready, |beat_valid && !tables_ready_q, clk_i, rst_n)
+  `INV_ASSERT_NEVER(no_frame_before_ready, |beat_valid && !tables_ready, clk_i, rst_n)
   `INV_ASSERT_KNOWN(tx0_valid_known, m_axis_tx0_tvalid_o, clk_i, rst_n)
   `INV_ASSERT_KNOWN(tx1_valid_known, m_axis_tx1_tvalid_o, clk_i, rst_n)
   `INV_ASSERT_KNOWN(exc_valid_known, m_axis_exc_tvalid_o, clk_i, rst_n)
