@@ -325,6 +325,9 @@ the macro tiles (``ram_asap7``, ``fifo_asap7``) build with all of them.
 4. Layout scope
 ===============
 
+4.1 Units and parts
+-------------------
+
 Both variants are well past 40,000 cells at the default point, and the
 ternary path alone (``inv_tcam_path``) has 66,373 cells at the minimum
 point, so layout is done unit by unit. Each unit is laid out from its
@@ -336,8 +339,11 @@ first.
 
 A unit past 40,000 cells at its point is laid out in parts, each part being
 one of its submodules laid out alone at the default point. A part that is
-itself past 40,000 cells there is laid out at the minimum point. The parts
-are listed below with their size at synthesis (section 5.1).
+itself past 40,000 cells there is laid out at the minimum point. A module
+laid out only through its parts holds nothing but instances, connections
+and assertions, with the simulation-only registers that time some of the
+assertions. The parts are listed below with their size at synthesis
+(section 5.1).
 
 .. list-table:: Units laid out in parts
    :header-rows: 1
@@ -351,6 +357,10 @@ are listed below with their size at synthesis (section 5.1).
      - default
      - 9,567
    * -
+     - ``inv_tcam_match``
+     - min
+     - 16,359 (127,219 at the default point)
+   * -
      - ``inv_tcam_prio``
      - min
      - 7,790 (61,313 at the default point)
@@ -358,6 +368,22 @@ are listed below with their size at synthesis (section 5.1).
      - ``inv_tcam_upd``
      - default
      - 2,526
+   * - ``inv_exact_path``
+     - ``inv_exact_issue``
+     - default
+     - 573
+   * -
+     - ``inv_profile``
+     - default
+     - 4,057
+   * -
+     - ``inv_exact`` (one per bank)
+     - min
+     - 19,455
+   * -
+     - the parts of ``inv_cuckoo``
+     -
+     -
    * - ``inv_cuckoo``
      - ``inv_cuckoo_search``
      - default
@@ -366,6 +392,22 @@ are listed below with their size at synthesis (section 5.1).
      - ``inv_cuckoo_slots``
      - default
      - 18,364
+   * - ``inv_lookup``
+     - ``inv_lookup_cmd``
+     - default
+     - 4,153
+   * -
+     - ``inv_lookup_action``
+     - min
+     - 8,649
+   * -
+     - ``inv_resolve``
+     - default
+     - 1,012
+   * -
+     - the parts of ``inv_exact_path`` and ``inv_tcam_path``
+     -
+     -
    * - ``inv_edit``
      - ``inv_edit_disp``
      - default
@@ -390,24 +432,254 @@ are listed below with their size at synthesis (section 5.1).
      - ``inv_edit_excq``
      - default
      - 17,369
+   * - ``inv_fce_nic``
+     - ``inv_nic_route``
+     - default
+     - 7
+   * - ``inv_fce_lookup``
+     - ``inv_pipe_port``
+     - default
+     - 7,439
 
-The parts leave some logic of their unit untested in layout. In
-``inv_tcam`` and ``inv_tcam_path`` these are the AND of the 32 slice
-vectors and the request and result registers around them. The parts come
-to about 370,000 of the 499,052 cells of ``inv_tcam_path`` at the default
-point, counting the slice 32 times and the priority tree at its default
-size (section 5.1). In
-``inv_cuckoo`` it is the command sequencer of the unit itself, about
-34,000 of its 79,970 cells, which has no submodule boundary to cut at.
-``inv_edit`` holds only the connections of its parts. ``inv_exact_path``
-is covered by ``inv_profile``, ``inv_exact`` and the parts of
-``inv_cuckoo``, and ``inv_lookup`` by those, the ternary parts and
-``inv_resolve``, except for its action RAM and its request delay line.
+``inv_tcam_match`` holds everything of the ternary search between the key
+input and the hit output except the slices and the priority tree. These
+are the key stages, the slot markers, the valid bits, priorities and rule
+IDs of the slots, the column register, the AND of the slice vectors and
+the hit register. Its slot state and its AND grow with the number of
+entries, so it is laid out at the minimum point like the priority tree.
+``inv_lookup_action`` holds the action RAM, 130 ``fakeram7_256x256`` tiles
+at the default point, and is laid out at the minimum point for that reason.
+``inv_nic_route`` holds only the tables-ready flop and the per-port result
+valid (7 cells), but it is the only logic of the nic top besides the reset
+synchronizer, so it has a run of its own.
 
-The slice, the priority tree and the updater name their size ``ENTRIES``
-and ``SLICE_BITS`` rather than ``TCAM_ENTRIES`` and ``TCAM_SLICE_BITS``, so
-``syn/config.mk`` passes the point's ternary size under both pairs of names
-in ``VERILOG_TOP_PARAMS``. No other module declares those two names.
+Two pieces of logic are still in no run. The command sequencer of
+``inv_cuckoo`` is part of that module itself, about 34,000 of its 79,970
+cells, and has no submodule boundary to cut at yet. The reset synchronizer
+(``inv_rst_sync``, two flops) is the only logic of each top, and every unit
+laid out alone receives an already synchronized reset (section 2.3).
+
+``inv_excp`` is laid out whole, although its synthesis at the default
+point gives 40,408 cells, 1% past the limit.
+
+4.2 Run of every module
+-----------------------
+
+Every module of both variants is listed below with the run that lays it
+out and that run's result. A run is named as in ``PNR_RUNS`` (section 4.3).
+A module that is laid out only through its parts names no run. The RAM
+wrappers and the FIFO are laid out inside every run of a module that
+instantiates them. The packages hold no logic of their own.
+
+.. list-table:: Layout run of every module
+   :header-rows: 1
+
+   * - Module
+     - Variants
+     - Layout run
+     - Result
+   * - ``inv_fce_nic``
+     - nic
+     - none, its units and the part below (reset synchronizer excepted)
+     - as its parts
+   * - ``inv_nic_route``
+     - nic
+     - ``inv_nic_route:inv_fce_nic.f:default``
+     - not yet run
+   * - ``inv_fce_lookup``
+     - lookup
+     - none, its units and the part below (reset synchronizer excepted)
+     - as its parts
+   * - ``inv_pipe_port``
+     - lookup
+     - ``inv_pipe_port:inv_fce_lookup.f:default``
+     - not yet run
+   * - ``inv_rst_sync``
+     - both
+     - none (section 4.1)
+     - not laid out
+   * - ``inv_ingress``
+     - nic
+     - ``inv_ingress:inv_fce_nic.f:default``
+     - signed off
+   * - ``inv_parser``
+     - nic
+     - ``inv_ingress:inv_fce_nic.f:default``
+     - signed off
+   * - ``inv_key_arb``
+     - nic
+     - ``inv_key_arb:inv_fce_nic.f:default``
+     - signed off
+   * - ``inv_lookup``
+     - both
+     - none, parts only
+     - as its parts
+   * - ``inv_lookup_cmd``
+     - both
+     - ``inv_lookup_cmd:inv_fce_nic.f:default``
+     - not yet run
+   * - ``inv_drain``
+     - both
+     - ``inv_lookup_cmd:inv_fce_nic.f:default``
+     - not yet run
+   * - ``inv_lookup_action``
+     - both
+     - ``inv_lookup_action:inv_fce_nic.f:min``
+     - not yet run
+   * - ``inv_resolve``
+     - both
+     - ``inv_resolve:inv_fce_nic.f:default``
+     - signed off
+   * - ``inv_exact_path``
+     - both
+     - none, parts only
+     - as its parts
+   * - ``inv_exact_issue``
+     - both
+     - ``inv_exact_issue:inv_fce_nic.f:default``
+     - not yet run
+   * - ``inv_profile``
+     - both
+     - ``inv_profile:inv_fce_nic.f:default``
+     - signed off
+   * - ``inv_exact``
+     - both
+     - ``inv_exact:inv_fce_nic.f:min``
+     - not yet run
+   * - ``inv_cuckoo``
+     - both
+     - none, its command sequencer is in no run (section 4.1)
+     - not laid out
+   * - ``inv_cuckoo_search``
+     - both
+     - ``inv_cuckoo_search:inv_fce_nic.f:default``
+     - not yet run
+   * - ``inv_cuckoo_slots``
+     - both
+     - ``inv_cuckoo_slots:inv_fce_nic.f:default``
+     - not yet run
+   * - ``inv_tcam_path``
+     - both
+     - none, parts only
+     - as its parts
+   * - ``inv_tcam``
+     - both
+     - none, parts only
+     - as its parts
+   * - ``inv_tcam_match``
+     - both
+     - ``inv_tcam_match:inv_fce_nic.f:min``
+     - not yet run
+   * - ``inv_tcam_slice``
+     - both
+     - ``inv_tcam_slice:inv_fce_nic.f:default``
+     - not yet run
+   * - ``inv_tcam_prio``
+     - both
+     - ``inv_tcam_prio:inv_fce_nic.f:min``
+     - signed off
+   * - ``inv_tcam_prio_stage``
+     - both
+     - ``inv_tcam_prio:inv_fce_nic.f:min``
+     - signed off
+   * - ``inv_tcam_upd``
+     - both
+     - ``inv_tcam_upd:inv_fce_nic.f:default``
+     - signed off
+   * - ``inv_edit``
+     - nic
+     - none, parts only
+     - as its parts
+   * - ``inv_edit_line``
+     - nic
+     - ``inv_edit_line:inv_fce_nic.f:default``
+     - not yet run
+   * - ``inv_edit_disp``
+     - nic
+     - ``inv_edit_disp:inv_fce_nic.f:default``
+     - not yet run (first attempt stopped in clock tree synthesis)
+   * - ``inv_edit_excq``
+     - nic
+     - ``inv_edit_excq:inv_fce_nic.f:default``
+     - not yet run
+   * - ``inv_edit_shift``
+     - nic
+     - ``inv_edit_shift:inv_fce_nic.f:default``
+     - not yet run
+   * - ``inv_edit_rewrite``
+     - nic
+     - ``inv_edit_rewrite:inv_fce_nic.f:default``
+     - not yet run
+   * - ``inv_edit_ofifo``
+     - nic
+     - ``inv_edit_ofifo:inv_fce_nic.f:default``
+     - not yet run
+   * - ``inv_excp``
+     - nic
+     - ``inv_excp:inv_fce_nic.f:default``
+     - not yet run
+   * - ``inv_stats``
+     - both
+     - ``inv_stats:inv_fce_nic.f:min``
+     - not yet run
+   * - ``inv_stats_lane``
+     - both
+     - ``inv_stats:inv_fce_nic.f:min``
+     - not yet run
+   * - ``inv_age``
+     - both
+     - ``inv_age:inv_fce_nic.f:min``
+     - missed, BC hold -0.4 ps
+   * - ``inv_ctrl``
+     - both
+     - ``inv_ctrl:inv_fce_nic.f:default``
+     - not yet run
+   * - ``inv_ctrl_axil``
+     - both
+     - ``inv_ctrl:inv_fce_nic.f:default``
+     - not yet run
+   * - ``inv_ctrl_regs``
+     - both
+     - ``inv_ctrl:inv_fce_nic.f:default``
+     - not yet run
+   * - ``inv_ctrl_seq``
+     - both
+     - ``inv_ctrl:inv_fce_nic.f:default``
+     - not yet run
+   * - ``inv_ctrl_queues``
+     - both
+     - ``inv_ctrl:inv_fce_nic.f:default``
+     - not yet run
+   * - ``inv_ctrl_counters``
+     - both
+     - ``inv_ctrl:inv_fce_nic.f:default``
+     - not yet run
+   * - ``inv_fifo``
+     - both
+     - the runs of ``inv_ctrl``, ``inv_stats``, ``inv_age``, ``inv_excp``,
+       ``inv_key_arb``, ``inv_pipe_port`` and the parts of ``inv_edit``
+     - as those runs
+   * - ``inv_ram_sp``, ``inv_ram_sp_asap7``
+     - both
+     - the runs of ``inv_tcam_slice``, ``inv_exact``, ``inv_cuckoo_search``,
+       ``inv_lookup_action``, ``inv_stats`` and ``inv_age``
+     - as those runs
+   * - ``inv_ram_1r1w``, ``inv_ram_1r1w_asap7``
+     - both
+     - the runs of ``inv_lookup_action`` and of the parts of ``inv_edit``
+       and the users of ``inv_fifo``
+     - as those runs
+
+The results are those of section 5.4.
+
+4.3 Running the layouts
+-----------------------
+
+The slice, the priority tree, the updater and ``inv_tcam_match`` name their
+size ``ENTRIES`` and ``SLICE_BITS`` rather than ``TCAM_ENTRIES`` and
+``TCAM_SLICE_BITS``, so ``syn/config.mk`` passes the point's ternary size
+under both pairs of names in ``VERILOG_TOP_PARAMS``. No other module
+declares those two names.
 
 A run is named ``design:file_list:point`` in ``PNR_RUNS``, and ``make pnr``
 takes the runs one after the other, for example
