@@ -966,6 +966,23 @@ Under full line-rate traffic on both ports a TCAM_WRITE completes within
 installed entries of its bank before its commit point, and each moved rule
 keeps matching in every cycle of the move.
 
+9.4 Insert latency
+------------------
+
+An EXACT_INSERT posts its completion within 500 cycles of the response to
+its doorbell write, whatever its status (OK, EXISTS or FULL), when no other
+command is queued or executing and keys take at most two of every three
+cycles. This covers the nic with both ports within line rate (section 2.3)
+and the lookup variant at RESERVE = 1, 2 or 3 (section 14.1), whatever keys
+are offered. The bound includes the kick search and every move of section
+9.3, and it holds for a bank that is already full.
+
+A host that rings one EXACT_INSERT at a time, with doorbell responses at
+least 500 cycles apart, therefore never has more than two commands queued
+or executing (the one that may still run and the one just rung), and none
+of its doorbells is refused. This holds for an insert stream into a full
+bank, in which every insert completes FULL.
+
 10. Ordering and concurrency
 ============================
 
@@ -996,10 +1013,15 @@ Command and frame hit on one rule      the frame sees the old rule if its lookup
                                        the commit point and the new rule otherwise, never old
                                        priority with new action or the reverse
 Key under relocation by an insert      keeps hitting its rule in every cycle
-STATS_READ and a hit in one cycle      order free: the read includes the hit or not, and a
-                                       hit not included is counted afterwards
+STATS_READ and hits on its rule        hits whose result left before the doorbell response
+                                       are included, hits looked up after the completion is
+                                       posted are not, and the order of the others is free
+                                       (section 11.1)
 STATS_READ with clear and a hit        the hit is either returned and cleared, or left in the
                                        counters after the clear, never lost or counted twice
+EXACT_INSERT stream into a full bank   every insert completes FULL within the bound of
+                                       section 9.4, so inserts 500 cycles apart build no
+                                       backlog
 Aging scan and a hit on one rule       order free: the hit is seen by this visit or the next
 Aging scan and a delete of the rule    an expiry event may be queued before the delete's
                                        completion, never after it
@@ -1046,6 +1068,23 @@ keep at least three of every four operation cycles of a lane, and a host
 operation or visit at the head of a lane's queue starts within eight
 cycles. A rule hit in every cycle is counted without loss while STATS_READ
 and aging still progress.
+
+A STATS_READ returns the hits counted before its read step. The window
+below fixes which hits that must be, and leaves the order free only inside
+it. A hit leaves the block with its result (``res_valid_o``) in the lookup
+variant and with its frame completion (section 6.6) in the nic.
+
+1. Every hit that left the block before the response to the doorbell write
+   of the STATS_READ is included.
+2. No hit whose key is looked up after the completion of the STATS_READ is
+   posted is included.
+3. A hit between the two may be included or not. A hit that is not included
+   stays in the counters and is returned by a later read.
+
+A STATS_READ with clear = 1 clears exactly the hits it returns. Every hit of
+a rule is therefore returned by exactly one read with clear or stays in the
+counters, and a rule that has no hit inside the window of a read returns an
+exact value.
 
 Under any load on the ports and at any key rate, a STATS_READ posts its
 completion within 96 cycles of the response to its doorbell write when no
