@@ -324,6 +324,9 @@ module inv_host_bfm (
               ));
       end
     end
+    if (rec.cmd.opcode == CMD_STATS_READ && status == ST_OK) begin
+      model.complete_read(rec.version, rec.response_cycle, done, rec.data0, rec.data1);
+    end
     if (rec.cmd.opcode == CMD_EXACT_INSERT) begin
       if (status == ST_FULL) model.refuse_insert(rec.version);
       else model.settle_insert(rec.version);

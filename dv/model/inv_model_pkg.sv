@@ -26,6 +26,12 @@ package inv_model_pkg;
   localparam int unsigned EXC_BYTES = 128;
   localparam int unsigned WIRE_EXTRA = 24;
 
+  // EXACT_INSERT posts its completion within INSERT_BOUND cycles of its
+  // doorbell response, so inserts that far apart leave at most
+  // INSERT_BACKLOG commands queued or executing
+  localparam int unsigned INSERT_BOUND = 500;
+  localparam int unsigned INSERT_BACKLOG = 2;
+
   // ===========================================================================
   // Random numbers on a fixed seed
   // ===========================================================================
@@ -408,6 +414,25 @@ package inv_model_pkg;
   // Rule tables
   // ===========================================================================
 
+  // one hit of a rule: when its key entered, the cycle by which it had
+  // surely left the block, and whether it surely hit this rule
+  typedef struct {
+    longint      entered;
+    longint      left;
+    int unsigned bytes;
+    bit          certain;
+  } inv_hit_t;
+
+  // one STATS_READ of a rule, filled in when its completion is read
+  class inv_read;
+    bit              clear;
+    bit              finished;
+    longint          response_cycle;
+    longint          done_cycle;
+    longint unsigned data0;
+    longint unsigned data1;
+  endclass
+
   // counters of one installed rule, shared by its versions across modifies
   class inv_counter;
     longint unsigned packets_low;
@@ -415,6 +440,17 @@ package inv_model_pkg;
     longint unsigned bytes_low;
     longint unsigned bytes_high;
     int unsigned     cleared_at;  // version of the last STATS_READ with clear
+
+    // read window bookkeeping
+    int unsigned     rule_id;
+    bit              installed;
+    inv_hit_t        hits         [$];
+    inv_read         reads        [$];
+    int unsigned     next_read;
+    longint unsigned taken_packets;
+    longint unsigned taken_bytes;
+    longint unsigned last_packets;
+    longint unsigned last_bytes;
 
     function void count(int unsigned bytes, bit certain);
       packets_high++;
@@ -443,6 +479,65 @@ package inv_model_pkg;
 
     function bit exact();
       return packets_low == packets_high && bytes_low == bytes_high;
+    endfunction
+
+    function void log_hit(longint entered, longint left, int unsigned bytes, bit certain);
+      hits.push_back('{entered: entered, left: left, bytes: bytes, certain: certain});
+    endfunction
+
+    // Each read returns the hits counted before it less those taken by
+    // earlier reads with clear. That count must cover every certain hit that
+    // left before the doorbell response and no hit that entered after the
+    // completion was read, and it never falls from one read to the next.
+    function int unsigned check_reads(longint known_until, ref string faults[$]);
+      int unsigned count;
+      count = 0;
+      while (next_read < reads.size() && reads[next_read].finished &&
+             reads[next_read].done_cycle < known_until) begin
+        inv_read read;
+        longint unsigned low_packets;
+        longint unsigned low_bytes;
+        longint unsigned high_packets;
+        longint unsigned high_bytes;
+        longint unsigned seen_packets;
+        longint unsigned seen_bytes;
+        read = reads[next_read];
+        low_packets = 0;
+        low_bytes = 0;
+        high_packets = 0;
+        high_bytes = 0;
+        foreach (hits[idx]) begin
+          if (hits[idx].certain && hits[idx].left < read.response_cycle) begin
+            low_packets++;
+            low_bytes += hits[idx].bytes;
+          end
+          if (hits[idx].entered <= read.done_cycle) begin
+            high_packets++;
+            high_bytes += hits[idx].bytes;
+          end
+        end
+        seen_packets = taken_packets + read.data0;
+        seen_bytes = taken_bytes + read.data1;
+        if (seen_packets < low_packets || seen_packets > high_packets || seen_bytes < low_bytes ||
+            seen_bytes > high_bytes || seen_packets < last_packets || seen_bytes < last_bytes) begin
+          faults.push_back($sformatf({
+                           "STATS_READ of rule %0d answered at %0d, read at %0d: %0d packets ",
+                           "%0d bytes, %0d taken by earlier clears, window %0d..%0d packets ",
+                           "%0d..%0d bytes, earlier read saw %0d packets"},
+                           rule_id, read.response_cycle, read.done_cycle, read.data0, read.data1,
+                           taken_packets, low_packets, high_packets, low_bytes, high_bytes,
+                           last_packets));
+        end
+        last_packets = seen_packets;
+        last_bytes = seen_bytes;
+        if (read.clear) begin
+          taken_packets = seen_packets;
+          taken_bytes = seen_bytes;
+        end
+        next_read++;
+        count++;
+      end
+      return count;
     endfunction
   endclass
 
@@ -480,8 +575,6 @@ package inv_model_pkg;
     bit [15:0]       allowed;   // one bit per inv_status_e value
     inv_status_e     likely;
     bit              has_data;
-    longint unsigned data0;
-    longint unsigned data1;
   } inv_expect_t;
 
   class inv_model;
@@ -503,6 +596,11 @@ package inv_model_pkg;
 
     // insert applied at a version, so a refused insert can be undone
     inv_rule      pending_insert[int];
+    inv_counter   displaced[int];
+
+    // counters of every insert, and reads waiting for their completion
+    inv_counter   installed_counters[$];
+    inv_read      pending_read[int];
 
     function new(int unsigned banks, int unsigned entries, int unsigned ternary);
       inv_profile_t empty;
@@ -605,6 +703,56 @@ package inv_model_pkg;
       return counters[rule_id];
     endfunction
 
+    // the counters a new rule gets, kept so that a refused insert restores
+    // the old ones
+    function inv_counter install_counter(int unsigned rule_id, bit may_refuse);
+      inv_counter counter;
+      counter = new();
+      counter.rule_id = rule_id;
+      counter.installed = 1'b1;
+      if (may_refuse) displaced[version] = counters.exists(rule_id) ? counters[rule_id] : null;
+      counters[rule_id] = counter;
+      installed_counters.push_back(counter);
+      return counter;
+    endfunction
+
+    function void complete_read(int unsigned at_ver, longint response_cycle, longint done_cycle,
+                                longint unsigned data0, longint unsigned data1);
+      inv_read read;
+      if (!pending_read.exists(at_ver)) return;
+      read = pending_read[at_ver];
+      read.response_cycle = response_cycle;
+      read.done_cycle = done_cycle;
+      read.data0 = data0;
+      read.data1 = data1;
+      read.finished = 1'b1;
+      pending_read.delete(at_ver);
+    endfunction
+
+    // reads of installed rules completed before known_until, once every hit
+    // that entered before that cycle has been logged
+    function int unsigned check_reads(longint known_until, ref string faults[$]);
+      int unsigned count;
+      count = 0;
+      foreach (installed_counters[idx]) begin
+        if (installed_counters[idx].installed) begin
+          count += installed_counters[idx].check_reads(known_until, faults);
+        end
+      end
+      return count;
+    endfunction
+
+    function int unsigned reads_left();
+      int unsigned count;
+      count = 0;
+      foreach (installed_counters[idx]) begin
+        if (installed_counters[idx].installed) begin
+          count += installed_counters[idx].reads.size() - installed_counters[idx].next_read;
+        end
+      end
+      return count;
+    endfunction
+
     // ---------------------------------------------------------------------
     // Commands, applied in doorbell order
     // ---------------------------------------------------------------------
@@ -613,8 +761,6 @@ package inv_model_pkg;
       inv_expect_t result;
       result.allowed  = '0;
       result.has_data = 1'b0;
-      result.data0    = 0;
-      result.data1    = 0;
       result.allowed[status] = 1'b1;
       result.likely = status;
       return result;
@@ -682,8 +828,7 @@ package inv_model_pkg;
             entry = new_rule(cmd, bank, 0);
             entry.value = masked;
             entry.mask = profile_mask(profile_at(bank, version));
-            entry.counter = new();
-            counters[cmd.rule_id] = entry.counter;
+            entry.counter = install_counter(cmd.rule_id, 1'b1);
             exact_tab[bank][masked].push_back(entry);
             occupancy[bank]++;
             pending_insert[version] = entry;
@@ -709,8 +854,7 @@ package inv_model_pkg;
           entry = new_rule(cmd, -1, int'(cmd.slot));
           entry.value   = cmd.key;
           entry.mask    = inv_key_t'(cmd.mask);
-          entry.counter = new();
-          counters[cmd.rule_id] = entry.counter;
+          entry.counter = install_counter(cmd.rule_id, 1'b0);
           tcam_tab[int'(cmd.slot)].push_back(entry);
           if (cmd.retire_en) begin
             inv_rule retired;
@@ -746,8 +890,9 @@ package inv_model_pkg;
           result = expect_only(ST_OK);
           result.has_data = 1'b1;
           counter = counter_of(cmd.rule_id);
-          result.data0 = counter.packets_low;
-          result.data1 = counter.bytes_low;
+          pending_read[version] = new();
+          pending_read[version].clear = cmd.clear;
+          counter.reads.push_back(pending_read[version]);
           if (cmd.clear) begin
             counter.clear();
             counter.cleared_at = version;
@@ -767,10 +912,17 @@ package inv_model_pkg;
       entry.del_ver = entry.add_ver;
       occupancy[entry.unit]--;
       pending_insert.delete(at_ver);
+      entry.counter.installed = 1'b0;
+      if (counters[entry.rule_id] == entry.counter) begin
+        if (displaced[at_ver] != null) counters[entry.rule_id] = displaced[at_ver];
+        else counters.delete(entry.rule_id);
+      end
+      displaced.delete(at_ver);
     endfunction
 
     function void settle_insert(int unsigned at_ver);
       if (pending_insert.exists(at_ver)) pending_insert.delete(at_ver);
+      if (displaced.exists(at_ver)) displaced.delete(at_ver);
     endfunction
 
     // drop versions that no frame can still look up

@@ -20,6 +20,8 @@ module tb_fce_lookup #(
   // than an insert that relocates completes within COMMAND_BOUND cycles of
   // its doorbell with the default reservation, polling included
   localparam int unsigned COMMAND_BOUND = 1024 + 64;
+  // completion polling adds up to POLL_SLACK cycles to a command
+  localparam int unsigned POLL_SLACK = 64;
 
   // aging and counter figures of the specification: the longest pass, the
   // shortest tick that skips none, and the STATS_READ bound from the
@@ -238,8 +240,13 @@ module tb_fce_lookup #(
   logic   irq_last;
   longint irq_rise;
 
+  longint irq_rises[$];
+
   always @(posedge clk) begin
-    if (irq && !irq_last) irq_rise = cycle;
+    if (irq && !irq_last) begin
+      irq_rise = cycle;
+      irq_rises.push_back(cycle);
+    end
     irq_last = irq;
   end
 
@@ -449,6 +456,8 @@ module tb_fce_lookup #(
         end
         foreach (counters[item]) begin
           counters[item].count_at(sent.length, counters.size() == 1, low_ver, high_ver);
+          counters[item].log_hit(sent.accept_cycle, seen.result_cycle, sent.length,
+                                 counters.size() == 1);
         end
         exp_low[C_FRAMES_IN]++;
         exp_high[C_FRAMES_IN]++;
@@ -492,10 +501,26 @@ module tb_fce_lookup #(
     repeat (RESULT_DELAY + 8) @(posedge clk);
   endtask
 
+  // STATS_READ results against their windows, for reads completed before a
+  // cycle up to which every key has been matched
+  int unsigned reads_checked = 0;
+
+  function automatic void check_reads(longint known_until);
+    string faults[$];
+    int unsigned count;
+    count = model.check_reads(known_until, faults);
+    checks += count;
+    reads_checked += count;
+    foreach (faults[idx]) fail(faults[idx]);
+  endfunction
+
   task automatic settle_now();
+    longint known_until;
+    known_until = cycle;
     drain();
     match_results();
     check_counters();
+    check_reads(known_until);
     check(u_keys.errors == 0, "result outside reset rules");
   endtask
 
@@ -658,6 +683,10 @@ module tb_fce_lookup #(
     if (test_exists(test_name)) begin
       start_test = 1'b1;
       wait (test_finished);
+      // reads after the last settle, when no key is left unmatched
+      if (u_keys.accepted.size() == 0 && u_keys.idle()) check_reads(cycle);
+      note($sformatf("STATS_READ windows: %0d results checked, %0d after the last settle not checked",
+                     reads_checked, model.reads_left()));
     end else begin
       fail($sformatf("unknown test %s", test_name));
     end

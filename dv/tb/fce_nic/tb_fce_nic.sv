@@ -310,8 +310,13 @@ module tb_fce_nic #(
   logic   irq_last = 1'b0;
   longint irq_rise = -1;
 
+  longint irq_rises[$];
+
   always @(posedge clk) begin
-    if (irq && !irq_last) irq_rise = cycle;
+    if (irq && !irq_last) begin
+      irq_rise = cycle;
+      irq_rises.push_back(cycle);
+    end
     irq_last = irq;
   end
 
@@ -800,9 +805,13 @@ module tb_fce_nic #(
       rec_expect[port].push_back(expect_rec);
     end
 
-    // rule counters
+    // Rule counters. A frame completion comes at the end of the delay line or
+    // at the last beat, so PASS_LATENCY after the last beat it has surely
+    // been raised.
     foreach (counters[idx]) begin
       counters[idx].count(frame.data.size(), counters.size() == 1 && all_hit && !vanish);
+      counters[idx].log_hit(frame.first_cycle, frame.last_cycle + PASS_LATENCY, frame.data.size(),
+                            counters.size() == 1 && all_hit && !vanish);
     end
   endfunction
 
@@ -1122,13 +1131,29 @@ module tb_fce_nic #(
   endtask
 
   // every frame sent so far against the model, then the counters
+  // STATS_READ results against their windows, for reads completed before a
+  // cycle up to which every frame has been matched
+  int unsigned reads_checked = 0;
+
+  function automatic void check_reads(longint known_until);
+    string faults[$];
+    int unsigned count;
+    count = model.check_reads(known_until, faults);
+    checks += count;
+    reads_checked += count;
+    foreach (faults[idx]) fail(faults[idx]);
+  endfunction
+
   task automatic settle_now();
+    longint known_until;
+    known_until = cycle;
     drain();
     history_ordered();
     match_port(0);
     match_port(1);
     match_records();
     check_counters();
+    check_reads(known_until);
     check(u_tx0.errors == 0 && u_tx1.errors == 0 && u_exc.errors == 0,
           "stream protocol errors on tx or exc");
   endtask
@@ -1188,6 +1213,12 @@ module tb_fce_nic #(
     if (test_exists(test_name)) begin
       start_test = 1'b1;
       wait (test_finished);
+      // reads after the last settle, when no frame is left unmatched
+      if (frames[0].size() == 0 && frames[1].size() == 0 && u_rx0.idle() && u_rx1.idle()) begin
+        check_reads(cycle);
+      end
+      note($sformatf("STATS_READ windows: %0d results checked, %0d after the last settle not checked",
+                     reads_checked, model.reads_left()));
     end else begin
       fail($sformatf("unknown test %s", test_name));
     end
