@@ -14,6 +14,16 @@ exception merge) have testbenches of their own with models written from the
 unit contracts. Expected values always come from a model or from an
 independent implementation (scapy for the rewrites), never from the design.
 
+Both top-level testbenches log every rule hit with the cycle its key
+entered and the cycle by which it had surely left the block, and check
+every STATS_READ result against the read window of the specification once
+all hits up to its completion are known. The count that a read returns
+plus the counts taken by earlier reads with clear must lie between the
+certain hits that left before its doorbell response and the possible hits
+that entered before its completion was read, and must not fall from one
+read to the next. A rule without hits inside the window is therefore
+checked exactly.
+
 Every testbench is module based, with tasks and bus-functional models for
 AXI4-Stream (sources with line-rate pacing and bursts, sinks with random
 backpressure on fixed seeds), AXI4-Lite and the lookup key port. All run in
@@ -67,16 +77,24 @@ fce_nic      Both ports end to end against the model: line rate with 60- to
              exactly 43 cycles), one-beat frames on every cycle of both ports
              with stalled sinks, STATS_READ and aging, TOKEN_CFG refill on a
              repeated value, and the aging pass, STATS_READ latency and
-             expiry windows under line rate.
+             expiry windows under line rate. A bank filled to its first
+             FULL takes one insert every 500 cycles under line rate, each of
+             a new key with the hash of a refused one: every insert must
+             complete FULL within the insert bound, no doorbell may be
+             refused, at most two commands may be outstanding, and every
+             installed key must still hit and count (worst and mean FULL
+             latency printed).
 fce_lookup   The lookup variant: the worked example of the FlowCache thesis
              (section 2.3, Tables 2 and 3), the update reservation, lane
              toggling, table fill to 90% occupancy per bank, random traffic
              and commands. Exact rule counters under six key patterns, the
              reserved action kind, event-queue overflow and the interrupt,
              two keys in three at RESERVE = 3 with STATS_READ and aging, the
-             statistics credit bound, inserts at 85% fill under keys (mean
-             and worst printed), and the aging pass and STATS_READ latency
-             against their bounds.
+             statistics credit bound, inserts at 85% fill under keys against
+             the insert bound and backlog of the specification (mean and
+             worst printed), the full-bank insert stream of fce_nic under
+             two keys in three cycles, and the aging pass and STATS_READ
+             latency against their bounds.
 lookup       inv_lookup with both match paths: worked example, tie order,
              modify under hits (old or new rule, never a mix), drain before
              a delete completes, random mixed commands, reset mid-command.

@@ -1521,10 +1521,7 @@ endtask
 // insert, so they are the ones its kicks may move.
 task automatic test_insert_load();
   localparam int unsigned FILL_PERCENT = 85;
-  localparam int unsigned PERIOD = 500;
-  // commands rung and not completed that a doorbell may find, half the
-  // command FIFO
-  localparam int unsigned BACKLOG_BOUND = 4;
+  localparam int unsigned PERIOD = INSERT_BOUND;
   int unsigned inserts;
   int unsigned target;
   int unsigned row_bits;
@@ -1653,6 +1650,9 @@ task automatic test_insert_load();
           $sformatf("insert %0d under keys: %s, doorbell response %0d", idx,
                     stream[idx].status.name(), stream[idx].doorbell_resp));
     if (stream[idx].done) begin
+      check(stream[idx].done_cycle - stream[idx].response_cycle <= INSERT_BOUND + POLL_SLACK,
+            $sformatf("insert %0d: completion read %0d cycles after its doorbell response, bound %0d",
+                      idx, stream[idx].done_cycle - stream[idx].response_cycle, INSERT_BOUND));
       latency_total += stream[idx].latency();
       latency_count++;
       if (stream[idx].latency() > latency_worst) latency_worst = stream[idx].latency();
@@ -1660,8 +1660,12 @@ task automatic test_insert_load();
   end
   check(latency_count == inserts, $sformatf("%0d of %0d inserts completed", latency_count,
                                             inserts));
-  check(backlog_worst <= BACKLOG_BOUND, $sformatf(
-        "a doorbell found %0d commands outstanding, bound %0d", backlog_worst, BACKLOG_BOUND));
+  // The count is taken before staging and excludes the new command. It
+  // stands in for commands queued or executing, and is high by the polling
+  // delay.
+  check(backlog_worst + 1 <= INSERT_BACKLOG, $sformatf(
+        "a doorbell found %0d commands outstanding, %0d with it, bound %0d", backlog_worst,
+        backlog_worst + 1, INSERT_BACKLOG));
   reg_check(REG_DB_REFUSED, 32'h0, "DB_REFUSED after the insert stream");
   note($sformatf({"insert at %0d%% fill under two keys in three cycles: %0d inserts, ",
                   "mean %0d cycles, worst %0d cycles (doorbell to completion read), ",
@@ -1801,6 +1805,289 @@ task automatic test_credit_window();
 endtask
 
 // =============================================================================
+// full_insert
+// =============================================================================
+// Bank 0 is filled until an insert completes FULL. A FULL insert leaves the
+// table as it was, so a new key with the same hash lands on the same two
+// buckets and completes FULL as well. Such keys are inserted one every
+// INSERT_BOUND cycles while keys take two of every three cycles.
+localparam int unsigned FULL_BANK = 0;
+localparam logic [31:0] FULL_SEED = 32'h5EED_0000;
+
+function automatic inv_key_t fill_key();
+  inv_key_t value;
+  value = '0;
+  value[63:0] = {rng.next(), rng.next()};
+  return value;
+endfunction
+
+// the key with its L4 ports solved so that it hashes to target; the
+// profile of the bank keeps every field
+function automatic inv_key_t key_with_hash(inv_key_t base, logic [31:0] target);
+  inv_key_t key;
+  logic [31:0] origin;
+  logic [31:0] columns[32];
+  key = base;
+  {key.l4_src, key.l4_dst} = '0;
+  origin = crc32c_key(FULL_SEED, key);
+  for (int col = 0; col < 32; col++) begin
+    inv_key_t probe;
+    probe = key;
+    {probe.l4_src, probe.l4_dst} = 32'd1 << col;
+    columns[col] = crc32c_key(FULL_SEED, probe) ^ origin;
+  end
+  {key.l4_src, key.l4_dst} = inv_gf2_pkg::solve_gf2(columns, target ^ origin);
+  return key;
+endfunction
+
+task automatic full_bank_insert(input inv_key_t value, output rule_t rule);
+  inv_cmd_rec rec;
+  rule.key     = value;
+  rule.unit    = FULL_BANK;
+  rule.slot    = 0;
+  rule.rule_id = alloc_rule();
+  exact_cmd(CMD_EXACT_INSERT, FULL_BANK, value, rule.rule_id, 100, forward_action(rule.rule_id % 16),
+            0, rec);
+  rule.rec = rec;
+endtask
+
+task automatic test_full_insert();
+  int unsigned inserts;
+  rule_t fill[$];
+  inv_key_t refused[$];
+  inv_cmd_rec stream[$];
+  inv_cmd_rec probe;
+  logic [31:0] target;
+  logic [31:0] status;
+  int unsigned scanned;
+  int unsigned installed;
+  bit found;
+  bit stop;
+  longint latency_total;
+  longint latency_worst;
+  int unsigned latency_count;
+  int unsigned backlog_worst;
+  longint service_worst;
+  longint last_posted;
+  longint last_read;
+  if (!$value$plusargs("inserts=%d", inserts)) inserts = 32;
+  start_up();
+  watch_reserve(3);
+  for (int bank = 0; bank < int'(NUM_BANKS); bank++) begin
+    set_profile(bank, '1, 32, 32, FULL_SEED + bank);
+  end
+  u_host.poll_gap = 1;
+
+  // fill, without keys, until the first FULL
+  u_host.check_cpl_data = 1'b0;
+  u_host.max_outstanding = 8;
+  found = 1'b0;
+  scanned = 0;
+  while (!found && fill.size() < BANK_ENTRIES + 64) begin
+    rule_t rule;
+    full_bank_insert(fill_key(), rule);
+    fill.push_back(rule);
+    while (scanned < fill.size() && fill[scanned].rec.finished) begin
+      if (fill[scanned].rec.done && fill[scanned].rec.status == ST_FULL) found = 1'b1;
+      scanned++;
+    end
+  end
+  u_host.wait_all(100000);
+  for (int idx = fill.size() - 1; idx >= 0; idx--) begin
+    if (fill[idx].rec.done && fill[idx].rec.status == ST_FULL) begin
+      refused.push_back(fill[idx].key);
+      fill.delete(idx);
+    end
+  end
+  check(refused.size() != 0, $sformatf("bank %0d took %0d inserts without FULL", FULL_BANK,
+                                       fill.size()));
+  if (refused.size() == 0) return;
+
+  // A probe with the hash of a refused key that completes FULL fixes the
+  // buckets. One that completes OK changed the table, so another is sent.
+  target = crc32c_key(FULL_SEED, refused[0]);
+  found = 1'b0;
+  for (int attempt = 0; attempt < 64 && !found; attempt++) begin
+    rule_t rule;
+    full_bank_insert(key_with_hash(fill_key(), target), rule);
+    u_host.wait_done(rule.rec, 100000);
+    check(crc32c_key(FULL_SEED, rule.key) == target, "probe key does not have the chosen hash");
+    if (rule.rec.done && rule.rec.status == ST_FULL) begin
+      refused.push_back(rule.key);
+      probe = rule.rec;
+      found = 1'b1;
+    end else begin
+      fill.push_back(rule);
+    end
+  end
+  check(found, "no probe with a refused key's hash completed FULL");
+  if (!found) return;
+  installed = model.live_entries(FULL_BANK);
+  note($sformatf("bank %0d full at %0d of %0d entries (%0d%%), %0d keys of the fill refused",
+                 FULL_BANK, installed, BANK_ENTRIES, installed * 100 / BANK_ENTRIES,
+                 refused.size()));
+
+  // keys on two of every three cycles, one insert into the full bank every
+  // INSERT_BOUND cycles, whatever the backlog
+  u_host.reg_write(REG_IRQ_ENABLE, 32'h1);
+  u_host.check_cpl_data = 1'b1;
+  u_host.max_outstanding = 1000;
+  irq_rises.delete();
+  u_keys.offer_always();
+  stop = 1'b0;
+  fork
+    begin
+      while (!stop) begin
+        if (u_keys.pending.size() < 100) begin
+          for (int idx = 0; idx < 100; idx++) begin
+            inv_key_t value;
+            int unsigned pick;
+            pick = rng.below(10);
+            if (pick < 6) value = fill[rng.below(fill.size())].key;
+            else if (pick < 8) value = refused[rng.below(refused.size())];
+            else value = fill_key();
+            offer_key(value, 64 + rng.below(1400));
+          end
+        end
+        @(posedge clk);
+      end
+    end
+    begin
+      longint next_at;
+      longint limit;
+      bit all_done;
+      repeat (200) @(posedge clk);
+      next_at = cycle;
+      for (int idx = 0; idx < int'(inserts); idx++) begin
+        rule_t rule;
+        while (cycle < next_at) @(posedge clk);
+        next_at += INSERT_BOUND;
+        u_host.reg_read(REG_STATUS, status);
+        check(!status[STATUS_CMD_FULL], $sformatf("insert %0d: STATUS.cmd_full before its doorbell",
+                                                  idx));
+        full_bank_insert(key_with_hash(fill_key(), target), rule);
+        stream.push_back(rule.rec);
+        refused.push_back(rule.key);
+      end
+      limit = cycle + 4 * INSERT_BOUND * inserts;
+      do begin
+        @(posedge clk);
+        all_done = 1'b1;
+        foreach (stream[idx]) all_done &= stream[idx].finished;
+      end while (!all_done && cycle < limit);
+      stop = 1'b1;
+    end
+  join
+  settle();
+
+  // every insert FULL within the bound, and the backlog within its bound
+  latency_total = 0;
+  latency_worst = 0;
+  latency_count = 0;
+  backlog_worst = 0;
+  service_worst = 0;
+  last_posted = -1;
+  last_read = probe.done_cycle;
+  foreach (stream[idx]) begin
+    inv_cmd_rec rec;
+    longint posted;
+    longint latency;
+    int unsigned backlog;
+    rec = stream[idx];
+    check(rec.doorbell_resp == 2'b00 && rec.done && rec.status == ST_FULL, $sformatf(
+          "insert %0d into the full bank: doorbell response %0d, %s", idx, rec.doorbell_resp,
+          rec.done ? rec.status.name() : "no completion"));
+    if (!rec.done) continue;
+
+    // Posting time from the rise of irq_o once the previous completion was
+    // read, else the completion read itself.
+    posted = -1;
+    foreach (irq_rises[item]) begin
+      if (posted < 0 && irq_rises[item] >= rec.response_cycle &&
+          irq_rises[item] > last_read && irq_rises[item] <= rec.done_cycle) begin
+        posted = irq_rises[item];
+      end
+    end
+    if (posted < 0) posted = rec.done_cycle;
+    last_read = rec.done_cycle;
+    if (posted != rec.done_cycle) begin
+      latency = posted - rec.response_cycle;
+      check(latency <= INSERT_BOUND + IRQ_DELAY, $sformatf(
+            "insert %0d: FULL posted %0d cycles after its doorbell response, bound %0d", idx,
+            latency, INSERT_BOUND));
+    end else begin
+      latency = rec.done_cycle - rec.response_cycle;
+      check(latency <= INSERT_BOUND + POLL_SLACK, $sformatf(
+            "insert %0d: FULL read %0d cycles after its doorbell response, bound %0d", idx,
+            latency, INSERT_BOUND));
+    end
+    latency_total += latency;
+    latency_count++;
+    if (latency > latency_worst) latency_worst = latency;
+
+    // time taken by this insert alone, from its doorbell response or the
+    // previous posting, whichever is later
+    begin
+      longint service;
+      service = posted - ((last_posted > rec.response_cycle) ? last_posted : rec.response_cycle);
+      if (service > service_worst) service_worst = service;
+      last_posted = posted;
+    end
+
+    // Commands answered and not yet completed when this doorbell was
+    // answered, this one included. The completion read stands for the
+    // posting, so the count is high by the polling delay.
+    backlog = 0;
+    foreach (u_host.history[item]) begin
+      inv_cmd_rec other;
+      other = u_host.history[item];
+      if (other.response_cycle <= rec.response_cycle &&
+          (!other.done || other.done_cycle > rec.response_cycle)) begin
+        backlog++;
+      end
+    end
+    if (backlog > backlog_worst) backlog_worst = backlog;
+  end
+  check(latency_count == inserts, $sformatf("%0d of %0d inserts completed", latency_count,
+                                            inserts));
+  check(backlog_worst <= INSERT_BACKLOG, $sformatf(
+        "a doorbell found %0d commands queued or executing, bound %0d", backlog_worst,
+        INSERT_BACKLOG));
+  reg_check(REG_DB_REFUSED, 32'h0, "DB_REFUSED after the insert stream");
+  reg_check(REG_ERROR, 32'h0, "ERROR after the insert stream");
+  note($sformatf({"FULL under two keys in three cycles: %0d inserts, mean %0d cycles, worst %0d cycles ",
+                  "(doorbell response to posting), worst %0d cycles alone, backlog worst %0d"},
+                 latency_count, (latency_count == 0) ? 0 : latency_total / latency_count,
+                 latency_worst, service_worst, backlog_worst));
+
+  // every key of the bank and every refused key once
+  foreach (refused[idx]) begin
+    check(model.lookup(refused[idx], model.version) == null, $sformatf(
+          "refused key %0d matches a rule in the model", idx));
+  end
+  u_host.max_outstanding = 6;
+  foreach (fill[idx]) begin
+    offer_key(fill[idx].key, 64);
+    if (idx % 64 == 63) while (u_keys.pending.size() > 32) @(posedge clk);
+  end
+  foreach (refused[idx]) offer_key(refused[idx], 65);
+  settle();
+
+  // counters of every rule of the bank, exact since the port is idle
+  foreach (fill[idx]) begin
+    inv_cmd_t cmd;
+    inv_cmd_rec rec;
+    check(model.counter_of(fill[idx].rule_id).packets_low > 0, $sformatf(
+          "rule %0d of the full bank was not hit", fill[idx].rule_id));
+    cmd = blank_cmd(CMD_STATS_READ);
+    cmd.rule_id = RULE_ID_W'(fill[idx].rule_id);
+    u_host.send(cmd, rec);
+  end
+  u_host.wait_all(100000);
+  settle();
+endtask
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 // Each test runs in a process of its own, which keeps every compiled
@@ -1812,7 +2099,7 @@ function automatic bit test_exists(string name);
   case (name)
     "smoke", "worked_example", "reserve_updates", "lane_toggle", "table_fill", "random",
         "counters_directed", "reserved_action", "evt_overflow", "accept_rate", "insert_load",
-        "credit_window":
+        "credit_window", "full_insert":
     return 1'b1;
     default: return 1'b0;
   endcase
@@ -1910,6 +2197,14 @@ initial begin
   wait (start_test);
   if (test_name == "credit_window") begin
     test_credit_window();
+    test_finished = 1'b1;
+  end
+end
+
+initial begin
+  wait (start_test);
+  if (test_name == "full_insert") begin
+    test_full_insert();
     test_finished = 1'b1;
   end
 end

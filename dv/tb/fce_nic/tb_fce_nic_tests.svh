@@ -2089,6 +2089,317 @@ task automatic test_token_refill();
 endtask
 
 // =============================================================================
+// full_insert
+// =============================================================================
+// Bank 0 is filled until an insert completes FULL. A FULL insert leaves the
+// table as it was, so a new flow whose masked key has the same hash lands on
+// the same two buckets and completes FULL as well. Such flows are inserted
+// one every INSERT_BOUND cycles while both ports run at line rate.
+localparam int unsigned FULL_BANK = 0;
+localparam int unsigned FILL_PRIO = 2000;
+
+// a flow outside the addresses of random_flow, so that no pool rule matches it
+function automatic inv_frame_spec_t fill_flow();
+  inv_frame_spec_t spec;
+  spec = random_flow(0);
+  spec.eth_dst = {40'h02_00_00_00_20, 8'(rng.next())};
+  spec.ip_src = {8'd11, 24'(rng.next())};
+  spec.ip_dst = {8'd12, 24'(rng.next())};
+  return spec;
+endfunction
+
+function automatic logic [31:0] flow_hash(inv_frame_spec_t spec, int unsigned bank);
+  inv_profile_t profile;
+  profile = standard_profile(bank);
+  return crc32c_key(profile.seed, key_of(spec, 0) & profile_mask(profile));
+endfunction
+
+// the flow with its L4 ports solved so that its masked key hashes to target
+function automatic inv_frame_spec_t flow_with_hash(inv_frame_spec_t base, int unsigned bank,
+                                                   logic [31:0] target);
+  inv_profile_t profile;
+  inv_frame_spec_t spec;
+  inv_key_t key;
+  logic [31:0] origin;
+  logic [31:0] columns[32];
+  logic [31:0] ports;
+  profile = standard_profile(bank);
+  spec = base;
+  spec.l4_src = '0;
+  spec.l4_dst = '0;
+  key = key_of(spec, 0) & profile_mask(profile);
+  origin = crc32c_key(profile.seed, key);
+  for (int col = 0; col < 32; col++) begin
+    inv_key_t probe;
+    probe = key;
+    {probe.l4_src, probe.l4_dst} = 32'd1 << col;
+    columns[col] = crc32c_key(profile.seed, probe) ^ origin;
+  end
+  ports = inv_gf2_pkg::solve_gf2(columns, target ^ origin);
+  spec.l4_src = ports[31:16];
+  spec.l4_dst = ports[15:0];
+  return spec;
+endfunction
+
+task automatic full_bank_insert(input inv_frame_spec_t spec, output flow_t flow);
+  inv_cmd_rec rec;
+  flow.spec    = spec;
+  flow.unit    = FULL_BANK;
+  flow.slot    = 0;
+  flow.rule_id = alloc_rule();
+  exact_insert(FULL_BANK, key_of(spec, 0), flow.rule_id, FILL_PRIO, forward_to(flow.rule_id % 16),
+               0, rec);
+  flow.rec = rec;
+endtask
+
+task automatic test_full_insert();
+  int unsigned inserts;
+  flow_t fill[$];
+  inv_frame_spec_t refused[$];
+  inv_cmd_rec stream[$];
+  inv_cmd_rec probe;
+  logic [31:0] target;
+  logic [31:0] status;
+  int unsigned scanned;
+  int unsigned installed;
+  bit found;
+  bit stop;
+  longint latency_total;
+  longint latency_worst;
+  int unsigned latency_count;
+  int unsigned backlog_worst;
+  longint service_worst;
+  longint last_posted;
+  longint last_read;
+  if (!$value$plusargs("inserts=%d", inserts)) inserts = 32;
+  start_up();
+  setup_profiles();
+  install_flows(6 * NUM_BANKS + 8, 1'b1, 25);
+
+  // fill, without traffic, until the first FULL
+  u_host.check_cpl_data = 1'b0;
+  found = 1'b0;
+  scanned = 0;
+  while (!found && fill.size() < BANK_ENTRIES + 64) begin
+    flow_t flow;
+    full_bank_insert(fill_flow(), flow);
+    fill.push_back(flow);
+    while (scanned < fill.size() && fill[scanned].rec.finished) begin
+      if (fill[scanned].rec.done && fill[scanned].rec.status == ST_FULL) found = 1'b1;
+      scanned++;
+    end
+  end
+  u_host.wait_all(100000);
+  for (int idx = fill.size() - 1; idx >= 0; idx--) begin
+    if (fill[idx].rec.done && fill[idx].rec.status == ST_FULL) begin
+      refused.push_back(fill[idx].spec);
+      fill.delete(idx);
+    end
+  end
+  check(refused.size() != 0, $sformatf("bank %0d took %0d inserts without FULL", FULL_BANK,
+                                       fill.size()));
+  if (refused.size() == 0) return;
+
+  // A probe with the hash of a refused flow that completes FULL fixes the
+  // buckets. One that completes OK changed the table, so another is sent.
+  target = flow_hash(refused[0], FULL_BANK);
+  found = 1'b0;
+  for (int attempt = 0; attempt < 64 && !found; attempt++) begin
+    flow_t flow;
+    full_bank_insert(flow_with_hash(fill_flow(), FULL_BANK, target), flow);
+    u_host.wait_done(flow.rec, 100000);
+    check(flow_hash(flow.spec, FULL_BANK) == target, "probe flow does not have the chosen hash");
+    if (flow.rec.done && flow.rec.status == ST_FULL) begin
+      refused.push_back(flow.spec);
+      probe = flow.rec;
+      found = 1'b1;
+    end else begin
+      fill.push_back(flow);
+    end
+  end
+  check(found, "no probe with a refused flow's hash completed FULL");
+  if (!found) return;
+  installed = model.live_entries(FULL_BANK);
+  note($sformatf("bank %0d full at %0d of %0d entries (%0d%%), %0d flows of the fill refused",
+                 FULL_BANK, installed, BANK_ENTRIES, installed * 100 / BANK_ENTRIES,
+                 refused.size()));
+
+  // line rate on both ports, one insert into the full bank every
+  // INSERT_BOUND cycles, whatever the backlog
+  u_host.reg_write(REG_IRQ_ENABLE, 32'h1);
+  u_host.poll_gap = 1;
+  u_host.check_cpl_data = 1'b1;
+  u_host.max_outstanding = 1000;
+  irq_rises.delete();
+  check_latency = 1'b1;
+  stop = 1'b0;
+  fork
+    begin
+      while (!stop) begin
+        for (int port = 0; port < 2; port++) begin
+          for (int idx = 0; idx < 64; idx++) begin
+            inv_frame_spec_t spec;
+            int unsigned pick;
+            pick = rng.below(10);
+            if (pick < 5) spec = flow_pool[rng.below(flow_pool.size())].spec;
+            else if (pick < 9) spec = fill[rng.below(fill.size())].spec;
+            else spec = refused[rng.below(refused.size())];
+            spec.length = rng.chance(50) ? 64 : 65;
+            send_frame(make_frame(port, spec));
+          end
+        end
+        while (!stop && u_rx0.pending.size() > 32) @(posedge clk);
+      end
+      wait_sources();
+    end
+    begin
+      longint next_at;
+      longint limit;
+      bit all_done;
+      repeat (200) @(posedge clk);
+      next_at = cycle;
+      for (int idx = 0; idx < int'(inserts); idx++) begin
+        flow_t flow;
+        while (cycle < next_at) @(posedge clk);
+        next_at += INSERT_BOUND;
+        u_host.reg_read(REG_STATUS, status);
+        check(!status[STATUS_CMD_FULL], $sformatf("insert %0d: STATUS.cmd_full before its doorbell",
+                                                  idx));
+        full_bank_insert(flow_with_hash(fill_flow(), FULL_BANK, target), flow);
+        stream.push_back(flow.rec);
+        refused.push_back(flow.spec);
+      end
+      limit = cycle + 4 * INSERT_BOUND * inserts;
+      do begin
+        @(posedge clk);
+        all_done = 1'b1;
+        foreach (stream[idx]) all_done &= stream[idx].finished;
+      end while (!all_done && cycle < limit);
+      stop = 1'b1;
+    end
+  join
+  settle();
+
+  // every insert FULL within the bound, and the backlog within its bound
+  latency_total = 0;
+  latency_worst = 0;
+  latency_count = 0;
+  backlog_worst = 0;
+  service_worst = 0;
+  last_posted = -1;
+  last_read = probe.done_cycle;
+  foreach (stream[idx]) begin
+    inv_cmd_rec rec;
+    longint posted;
+    longint latency;
+    int unsigned backlog;
+    rec = stream[idx];
+    check(rec.doorbell_resp == 2'b00 && rec.done && rec.status == ST_FULL, $sformatf(
+          "insert %0d into the full bank: doorbell response %0d, %s", idx, rec.doorbell_resp,
+          rec.done ? rec.status.name() : "no completion"));
+    if (!rec.done) continue;
+
+    // Posting time from the rise of irq_o once the previous completion was
+    // read, else the completion read itself.
+    posted = -1;
+    foreach (irq_rises[item]) begin
+      if (posted < 0 && irq_rises[item] >= rec.response_cycle &&
+          irq_rises[item] > last_read && irq_rises[item] <= rec.done_cycle) begin
+        posted = irq_rises[item];
+      end
+    end
+    if (posted < 0) posted = rec.done_cycle;
+    last_read = rec.done_cycle;
+    if (posted != rec.done_cycle) begin
+      latency = posted - rec.response_cycle;
+      check(latency <= INSERT_BOUND + IRQ_DELAY, $sformatf(
+            "insert %0d: FULL posted %0d cycles after its doorbell response, bound %0d", idx,
+            latency, INSERT_BOUND));
+    end else begin
+      latency = rec.done_cycle - rec.response_cycle;
+      check(latency <= INSERT_BOUND + POLL_SLACK, $sformatf(
+            "insert %0d: FULL read %0d cycles after its doorbell response, bound %0d", idx,
+            latency, INSERT_BOUND));
+    end
+    latency_total += latency;
+    latency_count++;
+    if (latency > latency_worst) latency_worst = latency;
+
+    // time taken by this insert alone, from its doorbell response or the
+    // previous posting, whichever is later
+    begin
+      longint service;
+      service = posted - ((last_posted > rec.response_cycle) ? last_posted : rec.response_cycle);
+      if (service > service_worst) service_worst = service;
+      last_posted = posted;
+    end
+
+    // Commands answered and not yet completed when this doorbell was
+    // answered, this one included. The completion read stands for the
+    // posting, so the count is high by the polling delay.
+    backlog = 0;
+    foreach (u_host.history[item]) begin
+      inv_cmd_rec other;
+      other = u_host.history[item];
+      if (other.response_cycle <= rec.response_cycle &&
+          (!other.done || other.done_cycle > rec.response_cycle)) begin
+        backlog++;
+      end
+    end
+    if (backlog > backlog_worst) backlog_worst = backlog;
+  end
+  check(latency_count == inserts, $sformatf("%0d of %0d inserts completed", latency_count,
+                                            inserts));
+  check(backlog_worst <= INSERT_BACKLOG, $sformatf(
+        "a doorbell found %0d commands queued or executing, bound %0d", backlog_worst,
+        INSERT_BACKLOG));
+  reg_check(REG_DB_REFUSED, 32'h0, "DB_REFUSED after the insert stream");
+  reg_check(REG_ERROR, 32'h0, "ERROR after the insert stream");
+  note($sformatf({"FULL under line rate: %0d inserts, mean %0d cycles, worst %0d cycles ",
+                  "(doorbell response to posting), worst %0d cycles alone, backlog worst %0d"},
+                 latency_count, (latency_count == 0) ? 0 : latency_total / latency_count,
+                 latency_worst, service_worst, backlog_worst));
+  print_latency();
+
+  // every flow of the bank and every refused flow once, at line rate
+  foreach (refused[idx]) begin
+    check(model.lookup(key_of(refused[idx], 0), model.version) == null &&
+            model.lookup(key_of(refused[idx], 1), model.version) == null, $sformatf(
+          "refused flow %0d matches a rule in the model", idx));
+  end
+  u_host.max_outstanding = 6;
+  check_latency = 1'b0;
+  foreach (fill[idx]) begin
+    inv_frame_spec_t spec;
+    spec = fill[idx].spec;
+    spec.length = 64;
+    send_frame(make_frame(idx % 2, spec));
+    if (idx % 64 == 63) while (u_rx0.pending.size() > 32 || u_rx1.pending.size() > 32) @(posedge clk);
+  end
+  foreach (refused[idx]) begin
+    inv_frame_spec_t spec;
+    spec = refused[idx];
+    spec.length = 65;
+    send_frame(make_frame(idx % 2, spec));
+  end
+  settle();
+
+  // counters of every rule of the bank, exact since the ports are idle
+  foreach (fill[idx]) begin
+    inv_cmd_t cmd;
+    inv_cmd_rec rec;
+    check(model.counter_of(fill[idx].rule_id).packets_low > 0, $sformatf(
+          "rule %0d of the full bank was not hit", fill[idx].rule_id));
+    cmd = blank_cmd(CMD_STATS_READ);
+    cmd.rule_id = RULE_ID_W'(fill[idx].rule_id);
+    u_host.send(cmd, rec);
+  end
+  u_host.wait_all(100000);
+  check_flow_stats();
+  settle();
+endtask
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 // Each test runs in a process of its own, which keeps every compiled
@@ -2121,7 +2432,8 @@ function automatic bit test_exists(string name);
       "accounting_paced",
       "rewrite_paced",
       "overload",
-      "token_refill":
+      "token_refill",
+      "full_insert":
     return 1'b1;
     default: return 1'b0;
   endcase
@@ -2327,3 +2639,10 @@ initial begin
   end
 end
 
+initial begin
+  wait (start_test);
+  if (test_name == "full_insert") begin
+    test_full_insert();
+    test_finished = 1'b1;
+  end
+end
