@@ -978,7 +978,7 @@ are offered. The bound includes the kick search and every move of section
 9.3, and it holds for a bank that is already full.
 
 A host that rings one EXACT_INSERT at a time, with doorbell responses at
-least 500 cycles apart, therefore never has more than two commands queued
+least that bound apart, therefore never has more than two commands queued
 or executing (the one that may still run and the one just rung), and none
 of its doorbells is refused. This holds for an insert stream into a full
 bank, in which every insert completes FULL.
@@ -1019,9 +1019,10 @@ STATS_READ and hits on its rule        hits whose result left before the doorbel
                                        (section 11.1)
 STATS_READ with clear and a hit        the hit is either returned and cleared, or left in the
                                        counters after the clear, never lost or counted twice
+                                       (section 11.1)
 EXACT_INSERT stream into a full bank   every insert completes FULL within the bound of
-                                       section 9.4, so inserts 500 cycles apart build no
-                                       backlog
+                                       section 9.4, so a stream at the pace given there
+                                       builds no backlog
 Aging scan and a hit on one rule       order free: the hit is seen by this visit or the next
 Aging scan and a delete of the rule    an expiry event may be queued before the delete's
                                        completion, never after it
