@@ -1013,10 +1013,10 @@ Command and frame hit on one rule      the frame sees the old rule if its lookup
                                        the commit point and the new rule otherwise, never old
                                        priority with new action or the reverse
 Key under relocation by an insert      keeps hitting its rule in every cycle
-STATS_READ and hits on its rule        hits whose result left before the doorbell response
-                                       are included, hits looked up after the completion is
-                                       posted are not, and the order of the others is free
-                                       (section 11.1)
+STATS_READ and hits on its rule        hits that left the block well before the doorbell
+                                       response are included, hits looked up after the
+                                       completion is posted are not, and the order of the
+                                       others is free (section 11.1)
 STATS_READ with clear and a hit        the hit is either returned and cleared, or left in the
                                        counters after the clear, never lost or counted twice
                                        (section 11.1)
@@ -1070,13 +1070,17 @@ operation or visit at the head of a lane's queue starts within eight
 cycles. A rule hit in every cycle is counted without loss while STATS_READ
 and aging still progress.
 
-A STATS_READ returns the hits counted before its read step. The window
-below fixes which hits that must be, and leaves the order free only inside
-it. A hit leaves the block with its result (``res_valid_o``) in the lookup
-variant and with its frame completion (section 6.6) in the nic.
+A hit leaves the block with its result (``res_valid_o``) in the lookup
+variant and with its frame completion (section 6.6) in the nic, and it is
+counted at most L = 64 cycles later. L covers the keys that the credit of
+section 14.1 lets wait for the counters and the frame operations queued in
+the nic (section 6.4). A STATS_READ reads the counters in one step between
+the response to its doorbell write and the posting of its completion, and
+returns every hit counted before that step. Its result therefore lies in
+the window below, and the order is free only inside it.
 
-1. Every hit that left the block before the response to the doorbell write
-   of the STATS_READ is included.
+1. Every hit that left the block at least L cycles before the response to
+   the doorbell write of the STATS_READ is included.
 2. No hit whose key is looked up after the completion of the STATS_READ is
    posted is included.
 3. A hit between the two may be included or not. A hit that is not included

@@ -17,12 +17,12 @@ independent implementation (scapy for the rewrites), never from the design.
 Both top-level testbenches log every rule hit with the cycle its key
 entered and the cycle by which it had surely left the block, and check
 every STATS_READ result against the read window of the specification once
-all hits up to its completion are known. The count that a read returns
-plus the counts taken by earlier reads with clear must lie between the
-certain hits that left before its doorbell response and the possible hits
-that entered before its completion was read, and must not fall from one
-read to the next. A rule without hits inside the window is therefore
-checked exactly.
+all hits up to its completion are known. The count that a read returns plus
+the counts taken by earlier reads with clear must lie between the certain
+hits that left at least the counting lag of the specification before its
+doorbell response and the possible hits that entered before its completion
+was read, and must not fall from one read to the next. A rule without hits
+inside the window is therefore checked exactly.
 
 Every testbench is module based, with tasks and bus-functional models for
 AXI4-Stream (sources with line-rate pacing and bursts, sinks with random

@@ -32,6 +32,9 @@ package inv_model_pkg;
   localparam int unsigned INSERT_BOUND = 500;
   localparam int unsigned INSERT_BACKLOG = 2;
 
+  // a hit is counted at most COUNT_LAG cycles after it leaves the block
+  localparam int unsigned COUNT_LAG = 64;
+
   // ===========================================================================
   // Random numbers on a fixed seed
   // ===========================================================================
@@ -451,6 +454,7 @@ package inv_model_pkg;
     longint unsigned taken_bytes;
     longint unsigned last_packets;
     longint unsigned last_bytes;
+    longint          worst_lag;
 
     function void count(int unsigned bytes, bit certain);
       packets_high++;
@@ -487,8 +491,9 @@ package inv_model_pkg;
 
     // Each read returns the hits counted before it less those taken by
     // earlier reads with clear. That count must cover every certain hit that
-    // left before the doorbell response and no hit that entered after the
-    // completion was read, and it never falls from one read to the next.
+    // left COUNT_LAG cycles before the doorbell response and no hit that
+    // entered after the completion was read, and it never falls from one
+    // read to the next.
     function int unsigned check_reads(longint known_until, ref string faults[$]);
       int unsigned count;
       count = 0;
@@ -507,7 +512,7 @@ package inv_model_pkg;
         high_packets = 0;
         high_bytes = 0;
         foreach (hits[idx]) begin
-          if (hits[idx].certain && hits[idx].left < read.response_cycle) begin
+          if (hits[idx].certain && hits[idx].left + COUNT_LAG <= read.response_cycle) begin
             low_packets++;
             low_bytes += hits[idx].bytes;
           end
@@ -518,6 +523,23 @@ package inv_model_pkg;
         end
         seen_packets = taken_packets + read.data0;
         seen_bytes = taken_bytes + read.data1;
+
+        // lag the read needs: how long before the response the earliest
+        // certain hit it left out had left
+        begin
+          longint left_times[$];
+          foreach (hits[idx]) begin
+            if (hits[idx].certain && hits[idx].left < read.response_cycle) begin
+              left_times.push_back(hits[idx].left);
+            end
+          end
+          if (left_times.size() > seen_packets) begin
+            left_times.sort();
+            if (read.response_cycle - left_times[seen_packets] > worst_lag) begin
+              worst_lag = read.response_cycle - left_times[seen_packets];
+            end
+          end
+        end
         if (seen_packets < low_packets || seen_packets > high_packets || seen_bytes < low_bytes ||
             seen_bytes > high_bytes || seen_packets < last_packets || seen_bytes < last_bytes) begin
           faults.push_back($sformatf({
@@ -740,6 +762,17 @@ package inv_model_pkg;
         end
       end
       return count;
+    endfunction
+
+    // longest time a certain hit had been out of the block and was still
+    // not in a read's result
+    function longint worst_lag();
+      longint worst;
+      worst = 0;
+      foreach (installed_counters[idx]) begin
+        if (installed_counters[idx].worst_lag > worst) worst = installed_counters[idx].worst_lag;
+      end
+      return worst;
     endfunction
 
     function int unsigned reads_left();

@@ -685,8 +685,9 @@ module tb_fce_lookup #(
       wait (test_finished);
       // reads after the last settle, when no key is left unmatched
       if (u_keys.accepted.size() == 0 && u_keys.idle()) check_reads(cycle);
-      note($sformatf("STATS_READ windows: %0d results checked, %0d after the last settle not checked",
-                     reads_checked, model.reads_left()));
+      note($sformatf({"STATS_READ windows: %0d results checked, %0d after the last settle not ",
+                      "checked, longest counting lag %0d cycles"}, reads_checked,
+                     model.reads_left(), model.worst_lag()));
     end else begin
       fail($sformatf("unknown test %s", test_name));
     end

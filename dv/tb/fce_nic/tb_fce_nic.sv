@@ -1217,8 +1217,9 @@ module tb_fce_nic #(
       if (frames[0].size() == 0 && frames[1].size() == 0 && u_rx0.idle() && u_rx1.idle()) begin
         check_reads(cycle);
       end
-      note($sformatf("STATS_READ windows: %0d results checked, %0d after the last settle not checked",
-                     reads_checked, model.reads_left()));
+      note($sformatf({"STATS_READ windows: %0d results checked, %0d after the last settle not ",
+                      "checked, longest counting lag %0d cycles"}, reads_checked,
+                     model.reads_left(), model.worst_lag()));
     end else begin
       fail($sformatf("unknown test %s", test_name));
     end
