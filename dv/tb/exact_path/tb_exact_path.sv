@@ -79,7 +79,7 @@ module tb_exact_path
   );
 
   bind inv_exact_path relocation_check #(.NUM_BANKS(NUM_BANKS)) u_relocation_check (.clk_i(clk_i), .rst_ni(rst_ni), .key_valid_i(key_valid_i), .key_i(key_i), .hit_i(hit_o), .cmd_valid_i(cmd_valid_i), .cmd_i(cmd_i), .cmd_done_i(cmd_done_o), .cmd_status_i(cmd_status_o));
-  bind inv_exact_path search_path_check #(.NUM_BANKS(NUM_BANKS), .BANK_ENTRIES(BANK_ENTRIES)) u_search_path_check (.clk_i(clk_i), .rst_ni(rst_ni), .write_a_i(acc_write_a), .write_b_i(acc_write_b), .row_a_i(acc_row_a), .row_b_i(acc_row_b), .wdata_i(acc_wdata), .seed_i(seed), .bank_i(u_cuckoo.bank_q), .root_a_i(u_cuckoo.root_bucket_a), .root_b_i(u_cuckoo.root_bucket_b), .slot_req_i(u_cuckoo.req_q), .slots_busy_i(u_cuckoo.slots_busy), .done_i(u_cuckoo.search_done), .found_i(u_cuckoo.search_found), .length_i(u_cuckoo.search_len), .half_i(u_cuckoo.search_half), .bucket_i(u_cuckoo.search_bucket), .way_i(u_cuckoo.search_way));
+  bind inv_exact_path search_path_check #(.NUM_BANKS(NUM_BANKS), .BANK_ENTRIES(BANK_ENTRIES)) u_search_path_check (.clk_i(clk_i), .rst_ni(rst_ni), .write_a_i(acc_write_a), .write_b_i(acc_write_b), .row_a_i(acc_row_a), .row_b_i(acc_row_b), .wdata_i(acc_wdata), .seed_i(seed), .bank_i(u_cuckoo.u_seq.bank_q), .root_a_i(u_cuckoo.root_bucket_a), .root_b_i(u_cuckoo.root_bucket_b), .slot_req_i(u_cuckoo.u_seq.req_q), .slots_busy_i(u_cuckoo.slots_busy), .done_i(u_cuckoo.search_done), .found_i(u_cuckoo.search_found), .length_i(u_cuckoo.search_len), .half_i(u_cuckoo.search_half), .bucket_i(u_cuckoo.search_bucket), .way_i(u_cuckoo.search_way));
 
   // ===========================================================================
   // Bookkeeping
