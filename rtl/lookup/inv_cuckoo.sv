@@ -67,58 +67,59 @@ module inv_cuckoo
   // ===========================================================================
   // Connections
   // ===========================================================================
-  logic        [BANK_SEL_W-1:0]               bank;
-  logic                                       op_probe;
-  logic                                       op_read;
-  logic                                       op_write_a;
-  logic                                       op_write_b;
-  logic                                       op_stash;
-  logic                                       op_search;
-  logic        [   LEVEL_W-1:0]               op_level;
-  logic        [    PAIR_W-1:0]               op_pair;
-  logic        [           1:0]               op_node_valid;
-  logic        [  ROW_BITS-1:0]               op_row_a;
-  logic        [  ROW_BITS-1:0]               op_row_b;
-  logic        [   STASH_W-1:0]               op_stash_idx;
-  inv_bucket_t                                wdata;
+  logic        [BANK_SEL_W-1:0]                             bank;
+  logic                                                     op_probe;
+  logic                                                     op_read;
+  logic                                                     op_write_a;
+  logic                                                     op_write_b;
+  logic                                                     op_stash;
+  logic                                                     op_search;
+  logic        [   LEVEL_W-1:0]                             op_level;
+  logic        [    PAIR_W-1:0]                             op_pair;
+  logic        [           1:0]                             op_node_valid;
+  logic        [  ROW_BITS-1:0]                             op_row_a;
+  logic        [  ROW_BITS-1:0]                             op_row_b;
+  logic        [   STASH_W-1:0]                             op_stash_idx;
+  inv_bucket_t                                              wdata;
 
   // probe results
-  logic        [  ROW_BITS-1:0]               root_bucket_a;
-  logic        [  ROW_BITS-1:0]               root_bucket_b;
-  inv_key_t                                   probe_key;
-  logic        [CANDIDATES-1:0]               match;
-  logic        [ RULE_ID_W-1:0]               found_rule;
-  logic                                       probe_back;
+  logic        [  ROW_BITS-1:0]                             root_bucket_a;
+  logic        [  ROW_BITS-1:0]                             root_bucket_b;
+  inv_key_t                                                 probe_key;
+  logic        [CANDIDATES-1:0]                             match;
+  logic        [ RULE_ID_W-1:0]                             found_rule;
+  logic                                                     probe_back;
 
   // rows of the last probe or read, by half
-  inv_bucket_t [           1:0]               cap_row;
-  logic                                       cap_valid;
-  logic                                       cap_search;
-  logic        [   LEVEL_W-1:0]               cap_level;
-  logic        [    PAIR_W-1:0]               cap_pair;
-  logic        [           1:0]               cap_node_valid;
-  logic        [           1:0][ROW_BITS-1:0] cap_bucket;
-  logic                                       slots_busy;
-  logic                                       write_settling;
-  logic                                       write_in_flight;
+  inv_bucket_t [           1:0]                             cap_row;
+  logic                                                     cap_valid;
+  logic                                                     cap_search;
+  logic        [   LEVEL_W-1:0]                             cap_level;
+  logic        [    PAIR_W-1:0]                             cap_pair;
+  logic        [           1:0]                             cap_node_valid;
+  logic                                                     slots_busy;
+  logic                                                     write_settling;
+  logic                                                     write_in_flight;
 
   // kick search
-  logic                                       search_start;
-  logic        [          31:0]               search_seed;
-  logic                                       search_read_want;
-  logic        [  ROW_BITS-1:0]               search_row_a;
-  logic        [  ROW_BITS-1:0]               search_row_b;
-  logic        [   LEVEL_W-1:0]               search_level;
-  logic        [    PAIR_W-1:0]               search_pair;
-  logic        [           1:0]               search_node_valid;
-  logic                                       search_issue;
-  logic                                       search_cap;
-  logic                                       search_done;
-  logic                                       search_found;
-  logic        [   LEVEL_W-1:0]               search_len;
-  logic                                       search_half;
-  logic        [   MAX_MOVES:1][ROW_BITS-1:0] search_bucket;
-  logic        [   MAX_MOVES:0][   WAY_W-1:0] search_way;
+  logic                                                     search_start;
+  logic        [          31:0]                             search_seed;
+  logic                                                     search_read_want;
+  logic        [  ROW_BITS-1:0]                             search_row_a;
+  logic        [  ROW_BITS-1:0]                             search_row_b;
+  logic        [   LEVEL_W-1:0]                             search_level;
+  logic        [    PAIR_W-1:0]                             search_pair;
+  logic        [           1:0]                             search_node_valid;
+  logic                                                     search_issue;
+  logic                                                     search_cap;
+  logic                                                     search_done;
+  logic                                                     search_found;
+  logic        [   LEVEL_W-1:0]                             search_len;
+  logic                                                     search_half;
+  logic        [   MAX_MOVES:1][ROW_BITS-1:0]               search_bucket;
+  logic        [   MAX_MOVES:0][   WAY_W-1:0]               search_way;
+  logic        [           1:0][    WAYS-1:0][ROW_BITS-1:0] query_row;
+  logic        [           1:0][    WAYS-1:0]               query_full;
 
   // ===========================================================================
   // Command sequencer
@@ -213,14 +214,34 @@ module inv_cuckoo
       .cap_level_i      (cap_level),
       .cap_pair_i       (cap_pair),
       .cap_node_valid_i (cap_node_valid),
-      .cap_bucket_i     (cap_bucket),
       .cap_row_i        (cap_row),
+      .query_row_o      (query_row),
+      .full_i           (query_full),
       .done_o           (search_done),
       .found_o          (search_found),
       .path_len_o       (search_len),
       .path_half_o      (search_half),
       .path_bucket_o    (search_bucket),
       .path_way_o       (search_way)
+  );
+
+  // ===========================================================================
+  // Full flags
+  // ===========================================================================
+  inv_cuckoo_fill #(
+      .NUM_BANKS   (NUM_BANKS),
+      .BANK_ENTRIES(BANK_ENTRIES)
+  ) u_fill (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .write_a_i  (acc_write_a_o),
+      .write_b_i  (acc_write_b_o),
+      .row_a_i    (acc_row_a_o),
+      .row_b_i    (acc_row_b_o),
+      .wdata_i    (wdata),
+      .bank_i     (bank),
+      .query_row_i(query_row),
+      .full_o     (query_full)
   );
 
   // ===========================================================================
@@ -273,7 +294,6 @@ module inv_cuckoo
       .cap_level_o     (cap_level),
       .cap_pair_o      (cap_pair),
       .cap_node_valid_o(cap_node_valid),
-      .cap_bucket_o    (cap_bucket),
       .busy_o          (slots_busy),
       .write_settling_o(write_settling),
       .write_pending_o (write_in_flight)

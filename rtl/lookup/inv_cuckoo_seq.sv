@@ -242,7 +242,8 @@ module inv_cuckoo_seq
     end
   end
 
-  assign search_issue_o = (state_q == ST_SEARCH) && !req_q && search_want_i;
+  // a search read may take the op register in the cycle its holder is granted
+  assign search_issue_o = (state_q == ST_SEARCH) && (!req_q || slot_gnt_i) && search_want_i;
 
   // ===========================================================================
   // Slot ops and row images

@@ -64,7 +64,6 @@ module inv_cuckoo_slots
     output logic          [   LEVEL_W-1:0]                 cap_level_o,
     output logic          [    PAIR_W-1:0]                 cap_pair_o,
     output logic          [           1:0]                 cap_node_valid_o,
-    output logic          [           1:0][  ROW_BITS-1:0] cap_bucket_o,
     // slots in flight
     output logic                                           busy_o,
     output logic                                           write_settling_o,
@@ -182,8 +181,6 @@ module inv_cuckoo_slots
       cap_level_o      <= slot_q[4].level;
       cap_pair_o       <= slot_q[4].pair;
       cap_node_valid_o <= slot_q[4].node_valid;
-      cap_bucket_o[0]  <= slot_q[4].row_a;
-      cap_bucket_o[1]  <= slot_q[4].row_b;
     end
     if (probe_done_o) begin
       match_o      <= match_i[bank_i];

@@ -92,8 +92,9 @@ module tb_exact_path
   string           test_name;
   string           test_base;
 
-  localparam string TEST_NAMES[9] = '{
+  localparam string TEST_NAMES[10] = '{
       "insert_load",
+      "full_time",
       "random_ops",
       "insert_exists",
       "insert_full",
@@ -610,8 +611,10 @@ module tb_exact_path
     int bank;
     bit status_ok;
     bank = int'(command.bank);
-    // after a reset the command goes out in the first ready cycle
-    if (!ready) begin
+    // After a reset the command goes out in the first ready cycle. A command
+    // issued in the time step that asserts the reset sees ready before the
+    // reset has reached it, so the reset itself is checked too.
+    if (!ready || !rst_n) begin
       @(posedge ready);
     end else begin
       @(posedge clk);
@@ -1315,6 +1318,61 @@ module tb_exact_path
     sweep_live();
   endtask
 
+  // FULL completion times of a bank filled to its first FULL. Every FULL must
+  // complete within FULL_BOUND cycles of its start, first under keys on two
+  // cycles of three and then under keys on 66% of the cycles at random.
+  localparam int unsigned FULL_BOUND = 500;
+
+  task automatic test_full_time();
+    inv_status_e     status;
+    int unsigned     samples;
+    int unsigned     occupancy;
+    int unsigned     inserted;
+    longint unsigned times     [2][$];
+    string           pattern   [2];
+
+    if (!$value$plusargs("samples=%d", samples)) begin
+      samples = 200;
+    end
+    pattern[0] = "keys on two cycles of three";
+    pattern[1] = "random keys";
+    set_profile(0, random_profile(1'b0), status);
+
+    // fill bank 0 with random keys to its first FULL
+    key_load = 33;
+    do begin
+      insert(0, random_key(), PRIO_W'($urandom()), status);
+    end while (status != ST_FULL);
+    occupancy = model.count(0);
+    $display("full_time: first FULL at %0d of %0d entries", occupancy, BANK_ENTRIES);
+
+    // further inserts, most of them FULL; the few that find room stay
+    for (int mode = 0; mode < 2; mode++) begin
+      two_of_three = (mode == 0);
+      key_load     = 66;
+      inserted     = 0;
+      for (int unsigned idx = 0; idx < samples; idx++) begin
+        insert(0, random_key(), PRIO_W'($urandom()), status);
+        if (status == ST_FULL) begin
+          times[mode].push_back(last_cycles);
+          check(last_cycles <= FULL_BOUND, $sformatf(
+                "FULL under %s took %0d cycles, more than %0d", pattern[mode], last_cycles,
+                FULL_BOUND));
+        end else begin
+          check(status == ST_OK, $sformatf("insert into a full bank: %s", status.name()));
+          inserted++;
+        end
+      end
+      report_times($sformatf("full_time FULL results, %s", pattern[mode]), times[mode]);
+      $display("full_time: %0d of %0d inserts found room under %s", inserted, samples,
+               pattern[mode]);
+      check(times[mode].size() * 2 >= samples, $sformatf(
+            "only %0d of %0d inserts into a full bank were FULL", times[mode].size(), samples));
+    end
+    two_of_three = 1'b0;
+    sweep_live();
+  endtask
+
   // a row of one half that is not in the list yet
   function automatic int unsigned fresh_row(ref int unsigned taken[$]);
     int unsigned row;
@@ -1450,6 +1508,7 @@ module tb_exact_path
       "reset_mid":            test_reset_mid();
       "kick_churn":           test_kick_churn();
       "insert_load":          test_insert_load();
+      "full_time":            test_full_time();
       default: begin
         $display("unknown test %s", test_name);
         errors++;
