@@ -86,7 +86,8 @@ lookup       inv_lookup with both match paths: worked example, tie order,
 exact_path   Cuckoo banks and engine: random commands under a key every
              cycle, EXISTS and FULL leaving the tables unchanged, a full stash
              with a failing kick chain, table fill, a key hit on every cycle
-             while it is relocated, kick churn, reset mid-command.
+             while it is relocated, kick churn, reset mid-command, insert
+             times at 85% fill and FULL times of a full bank (section 3.1).
 tcam_path    Ternary unit: random rules and keys, BUSY on a valid slot, a
              column update under load within 1,024 cycles, also with keys
              that leave one half of every slice only the idle cycle or keep
@@ -117,6 +118,34 @@ ram, fifo    RAM and FIFO wrappers: random traffic against a model, full and
              empty, simultaneous read and write, reset mid-operation; the
              ``_asap7`` folders repeat them on the macro tiles.
 ===========  ==================================================================
+
+3.1 Exact insert timing
+-----------------------
+
+Two exact_path tests time EXACT_INSERT from the cycle its command is
+presented to the engine to its completion. ``insert_load`` fills every bank
+to 85% with random keys and then times 400 inserts, each followed by an
+untimed delete that keeps the load, under keys on two cycles of three
+(``insert_load_random`` offers a key on 66% of the cycles at random).
+``full_time`` fills bank 0 with random keys to its first FULL and then
+inserts random keys until it has 200 FULL results under keys on two cycles
+of three and 200 more under random keys. Inserts that still find room stay
+in the bank. The test fails when any FULL takes more than 500 cycles, or
+when 800 inserts of one pattern find room before it has its 200 FULL
+results. The figures below were measured by ``make test``.
+
+=========================================  ===============  ===============  ===============
+Figure (cycles, mean and worst)            min              default          max
+=========================================  ===============  ===============  ===============
+FULL, keys on two cycles of three          276.0 and 277    276.6 and 280    277.2 and 280
+FULL, random keys                          274.0 and 344    273.7 and 339    274.5 and 344
+OK insert at 85% fill (``insert_load``)    28.2 and 59      28.8 and 62      28.7 and 66
+=========================================  ===============  ===============  ===============
+
+A FULL reads every pair of levels 1 to 3 of both trees that is not skipped,
+at most 84, and the keys on two cycles of three leave one free slot in
+three cycles, so the time is set by those reads. Under random keys a FULL
+is slower when long runs of keys leave no free slot.
 
 4. Formal proofs
 ================
@@ -159,11 +188,12 @@ reach_stash  as image, must reach a stash insert while the         24     reache
              tracked key is installed
 ===========  ====================================================  =====  ==============================
 
-The ``reset`` task never reaches a kick search, because at its size a
-failing search reads 84 bucket pairs and steps over 256 more, some 500
-cycles. The ``image`` and ``idle`` tasks are meant as the induction step
-over idle states that covers every command, kick chains and stash inserts
-included, with ``reset`` as the base case. Both start from any image a bank
+The ``reset`` task never reaches a kick search, because its 30 cycles
+hold at most two inserts after the initialization sweep, and a search
+starts only when both buckets of the probed pair are full. The ``image``
+and ``idle`` tasks are meant as the induction step over idle states that
+covers every command, kick chains and stash inserts included, with
+``reset`` as the base case. Both start from any image a bank
 can reach: every valid entry in its own bucket or in the stash, no key
 twice, the entry count equal to the valid entries, and the checker's masks
 equal to the profiles'. The tracked key may already be installed. The
@@ -186,8 +216,9 @@ That the real search reports only valid paths, with no read pending or in
 the slot pipeline, is checked in simulation only, by
 dv/tb/exact_path/search_path_check.sv, which every exact_path test binds and
 which prints the number of paths it checked by length. A bounded proof of it
-does not fit, because a four-move path is found only after at least 84 pair
-reads.
+does not fit, because a four-move path is found only after at least 21 pair
+reads (the pairs of levels 1 and 2 and one of level 3), from a table in
+which every bucket of those levels is full.
 
 Two reductions keep these tasks small. The engine's write-data register has
 its key bits above bit 5, rule ID bits 17 to 4 and its priority tied to

@@ -1321,6 +1321,8 @@ module tb_exact_path
   // FULL completion times of a bank filled to its first FULL. Every FULL must
   // complete within FULL_BOUND cycles of its start, first under keys on two
   // cycles of three and then under keys on 66% of the cycles at random.
+  // Inserts that still find room stay, so the bank keeps filling until each
+  // pattern has its number of FULL results.
   localparam int unsigned FULL_BOUND = 500;
 
   task automatic test_full_time();
@@ -1346,12 +1348,11 @@ module tb_exact_path
     occupancy = model.count(0);
     $display("full_time: first FULL at %0d of %0d entries", occupancy, BANK_ENTRIES);
 
-    // further inserts, most of them FULL; the few that find room stay
     for (int mode = 0; mode < 2; mode++) begin
       two_of_three = (mode == 0);
       key_load     = 66;
       inserted     = 0;
-      for (int unsigned idx = 0; idx < samples; idx++) begin
+      while ((times[mode].size() < samples) && (inserted < 4 * samples)) begin
         insert(0, random_key(), PRIO_W'($urandom()), status);
         if (status == ST_FULL) begin
           times[mode].push_back(last_cycles);
@@ -1364,10 +1365,11 @@ module tb_exact_path
         end
       end
       report_times($sformatf("full_time FULL results, %s", pattern[mode]), times[mode]);
-      $display("full_time: %0d of %0d inserts found room under %s", inserted, samples,
-               pattern[mode]);
-      check(times[mode].size() * 2 >= samples, $sformatf(
-            "only %0d of %0d inserts into a full bank were FULL", times[mode].size(), samples));
+      $display("full_time: %0d inserts found room under %s, bank at %0d entries", inserted,
+               pattern[mode], model.count(0));
+      check(times[mode].size() == samples, $sformatf(
+            "%0d FULL results under %s, expected %0d", times[mode].size(), pattern[mode],
+            samples));
     end
     two_of_three = 1'b0;
     sweep_live();
