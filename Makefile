@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, test, elaboration, coverage, formal, mutants and layout
+# Makefile : lint, tests, elaboration, coverage, formal, mutants and layout
 # =============================================================================
 
 SHELL      := /bin/bash
@@ -12,7 +12,7 @@ POINTS     := min default max slice4
 export TMPDIR ?= /tmp
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
-.PHONY: all ci lint test elab coverage formal mutants rewrite synth pnr clean
+.PHONY: all ci lint test regress elab coverage formal mutants rewrite synth pnr clean
 
 all: ci
 
@@ -34,11 +34,17 @@ lint:
 	done
 
 # -----------------------------------------------------------------------------
-# Simulation, always with coverage instrumentation so that make coverage can
-# merge the data of the last run instead of simulating again
+# Simulation. make test runs with coverage instrumentation so that make
+# coverage can merge the data of the last run instead of simulating again.
+# make regress adds the tests of dv/regress.txt, in a folder of its own and
+# without coverage.
 # -----------------------------------------------------------------------------
 test:
 	$(PYTHON) dv/run_tests.py --coverage --build-root $(BUILD)/sim --jobs $(JOBS) $(if $(TESTS),'$(TESTS)')
+
+regress:
+	$(PYTHON) dv/run_tests.py --suite regress --build-root $(BUILD)/regress --jobs $(JOBS) \
+	  --timeout 14400 $(if $(TESTS),'$(TESTS)')
 
 # -----------------------------------------------------------------------------
 # Elaboration: latches, loops, undriven and multiply driven nets

@@ -5,11 +5,12 @@
 """Builds each testbench once per parameter set and runs its tests.
 
 Every testbench folder dv/tb/<name>/ holds files.f (sources, relative to the
-folder) and tests.txt, one test a line: name, point, then plusargs. A test
-passes only when the simulator exits 0, prints "TEST PASSED checks=N" with N
-above zero, and prints no error. A build failure or a time-out fails every
-test it touches. Tests named in dv/known_failures.txt run and are reported,
-but do not fail the run.
+folder) and tests.txt, one test a line: name, point, then plusargs. The
+tests named in dv/regress.txt run only with --suite regress, with the
+plusargs given there. A test passes only when the simulator exits 0, prints
+"TEST PASSED checks=N" with N above zero, and prints no error. A build
+failure or a time-out fails every test it touches. Tests named in
+dv/known_failures.txt run and are reported, but do not fail the run.
 
 Points that give a testbench top the same parameter values share one build.
 Builds and simulations share one pool of CPU slots. A test starts as soon as
@@ -52,6 +53,7 @@ PASS_RE = re.compile(r"^TEST PASSED checks=(\d+)\s*$", re.M)
 ERROR_RE = re.compile(r"(%Error|%Fatal|Assertion failed|assertion .* failed|TEST FAILED)", re.I)
 
 DURATIONS = ROOT / "dv" / "test_durations.txt"
+REGRESS = ROOT / "dv" / "regress.txt"
 
 # Guesses for work that neither the build folder nor dv/test_durations.txt
 # has a duration for. Durations only order the work, never decide a result.
@@ -69,8 +71,24 @@ O0_SLOWDOWN = 7.0
 # -----------------------------------------------------------------------------
 # Test list
 # -----------------------------------------------------------------------------
-def read_tests(only):
-    tests = []
+def read_regress():
+    """Tests of dv/regress.txt: tb/test/point, then the plusargs that make
+    regress runs it with."""
+    entries = {}
+    if REGRESS.exists():
+        for number, line in enumerate(REGRESS.read_text().splitlines(), 1):
+            fields = line.split("#", 1)[0].split()
+            if not fields:
+                continue
+            if fields[0].count("/") != 2 or fields[0] in entries:
+                raise SystemExit(f"{REGRESS.relative_to(ROOT)}:{number}: bad or repeated test '{fields[0]}'")
+            entries[fields[0]] = fields[1:]
+    return entries
+
+
+def read_lines():
+    """Every tests.txt line as (tb, name, point, plusargs)."""
+    lines = []
     for tests_file in sorted(TB_DIR.glob("*/tests.txt")):
         tb = tests_file.parent.name
         for line in tests_file.read_text().splitlines():
@@ -80,12 +98,39 @@ def read_tests(only):
             fields = line.split()
             if len(fields) < 2:
                 raise SystemExit(f"{tests_file}: no point in line '{line}'")
-            name, point, plusargs = fields[0], fields[1], fields[2:]
-            if point not in POINTS:
-                raise SystemExit(f"{tests_file}: unknown point {point}")
-            full = f"{tb}/{name}/{point}"
-            if only and not any(re.search(pattern, full) for pattern in only):
+            if fields[1] not in POINTS:
+                raise SystemExit(f"{tests_file}: unknown point {fields[1]}")
+            lines.append((tb, fields[0], fields[1], fields[2:]))
+    return lines
+
+
+def read_tests(only, suite="test"):
+    """Tests of one suite. make test runs every tests.txt line but those
+    listed in dv/regress.txt, and make regress runs every line, those listed
+    with the plusargs of their regress.txt line, and the tests that
+    regress.txt adds."""
+    regress = read_regress()
+    tests = []
+    for tb, name, point, plusargs in read_lines():
+        full = f"{tb}/{name}/{point}"
+        if full in regress:
+            if suite == "test":
+                regress.pop(full)
                 continue
+            plusargs = regress.pop(full)
+        if only and not any(re.search(pattern, full) for pattern in only):
+            continue
+        tests.append((tb, name, point, plusargs))
+
+    # the rest are added tests, each running a test of its testbench
+    names = {(tb, name) for tb, name, _, _ in read_lines()}
+    for full, plusargs in regress.items():
+        tb, name, point = full.split("/")
+        runs = [arg[len("+test="):] for arg in plusargs if arg.startswith("+test=")]
+        if point not in POINTS or len(runs) != 1 or (tb, runs[0]) not in names:
+            raise SystemExit(f"{REGRESS.relative_to(ROOT)}: {full} is in no tests.txt and "
+                             "names no test of its testbench with +test=")
+        if suite == "regress" and (not only or any(re.search(pattern, full) for pattern in only)):
             tests.append((tb, name, point, plusargs))
     return tests
 
@@ -333,6 +378,8 @@ def main():
     parser.add_argument("--build-root", default=str(ROOT / "build" / "sim"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2,
                         help="CPU slots shared by builds and simulations")
+    parser.add_argument("--suite", choices=("test", "regress"), default="test",
+                        help="test leaves out the tests of dv/regress.txt, regress runs them")
     parser.add_argument("--build-jobs", type=int, default=2,
                         help="compiler processes per build when slots are spare")
     parser.add_argument("--timeout", type=int, default=2400, help="seconds per test")
@@ -347,7 +394,7 @@ def main():
 
     signal.signal(signal.SIGTERM, stop_all)
     signal.signal(signal.SIGINT, stop_all)
-    tests = read_tests(args.only)
+    tests = read_tests(args.only, args.suite)
     known = read_known()
     if not tests:
         print("no tests selected")
@@ -502,7 +549,7 @@ def main():
           f"{sum(item[5] for item in results):.0f} s wall, {sum(item[6] for item in results):.0f} s CPU; "
           f"total {total:.0f} s on {args.jobs} slots")
 
-    manifest = {"coverage": args.coverage, "filter": args.only, "digest": digest,
+    manifest = {"suite": args.suite, "coverage": args.coverage, "filter": args.only, "digest": digest,
                 "seconds": round(total, 1), "jobs": args.jobs, "tests": records,
                 "builds": [{"build": label, "ok": ok, "seconds": round(seconds, 1),
                             "cpu": round(cpu, 1), "jobs": granted}

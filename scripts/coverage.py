@@ -64,7 +64,9 @@ def record_problems(record):
         problems.append(f"the last run was a subset ({' '.join(record['filter'])})")
     if record.get("digest") != run_tests.source_digest():
         problems.append("rtl/ or dv/ changed since the last run")
-    suite = {f"{tb}/{name}/{point}" for tb, name, point, _ in run_tests.read_tests([])}
+    if record.get("suite", "test") != "test":
+        problems.append(f"the last run was make {record['suite']}, not make test")
+    suite = {f"{tb}/{name}/{point}" for tb, name, point, _ in run_tests.read_tests([], "test")}
     ran = {test["test"] for test in record.get("tests", [])}
     if suite != ran:
         problems.append(f"the last run does not match the test list ({len(suite ^ ran)} differ)")
