@@ -5,7 +5,8 @@
 SHELL      := /bin/bash
 PYTHON     ?= python3
 BUILD      ?= build
-JOBS       ?= $(shell nproc)
+# the CPUs this process may run on, so that a run under taskset keeps to them
+JOBS       ?= $(shell $(PYTHON) -c 'import os; print(len(os.sched_getaffinity(0)))')
 BUILDS     := inv_fce_nic inv_fce_lookup
 POINTS     := min default max slice4
 
@@ -50,11 +51,10 @@ regress:
 # Elaboration: latches, loops, undriven and multiply driven nets
 # -----------------------------------------------------------------------------
 elab:
-	@mkdir -p $(BUILD)/elab; pids=""; for build in $(BUILDS); do \
-	  echo "elab $$build"; \
-	  yosys -q -l $(BUILD)/elab/$$build.log -c syn/elab.tcl -- $$build & pids="$$pids $$!"; \
-	done; fail=0; for pid in $$pids; do wait $$pid || fail=1; done; \
-	[ $$fail = 0 ] || { echo "elab failed (see $(BUILD)/elab/*.log)"; exit 1; }
+	@mkdir -p $(BUILD)/elab; \
+	printf '%s\n' $(BUILDS) | xargs -P $(JOBS) -I {} sh -c \
+	  'echo "elab {}"; yosys -q -l $(BUILD)/elab/{}.log -c syn/elab.tcl -- {}' \
+	  || { echo "elab failed (see $(BUILD)/elab/*.log)"; exit 1; }
 
 # -----------------------------------------------------------------------------
 # Layout flow, outside CI

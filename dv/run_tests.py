@@ -376,7 +376,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("only", nargs="*", help="regular expressions on tb/test/point")
     parser.add_argument("--build-root", default=str(ROOT / "build" / "sim"))
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2,
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
                         help="CPU slots shared by builds and simulations")
     parser.add_argument("--suite", choices=("test", "regress"), default="test",
                         help="test leaves out the tests of dv/regress.txt, regress runs them")

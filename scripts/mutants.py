@@ -20,6 +20,7 @@ run   Applies each row to a copy of rtl/ and dv/ and runs its test. A row is
 
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import re
 import shutil
@@ -283,7 +284,7 @@ def main():
     draw_parser.add_argument("--seed", type=int, default=1)
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--only", default="")
-    run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     run_parser.add_argument("--timeout", type=int, default=900)
     run_parser.add_argument("--build-root", default=str(ROOT / "build"),
                             help="holds sim/ from make test and receives mutants/")
