@@ -256,8 +256,9 @@ def build(tb, params, out, coverage, build_jobs, timeout, unoptimized=False):
            "-O2", "--x-assign", "unique", "--x-initial", "unique", "--timescale", "1ns/1ps",
            "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-UNOPTFLAT",
            "--top-module", top, "-Mdir", str(obj), "-o", top]
-    if unoptimized:
-        cmd += ["-MAKEFLAGS", "OPT_FAST=-O0"]
+    # -O1 in place of Verilator's -Os, because the top testbenches then
+    # compile in slightly less CPU time and simulate about 15% faster
+    cmd += ["-MAKEFLAGS", "OPT_FAST=-O0" if unoptimized else "OPT_FAST=-O1"]
     # absolute source paths, because testbenches find their case files from
     # `__FILE__ while they run in the build folder
     cmd += ["-F", str(TB_DIR / tb / "files.f")]
