@@ -207,8 +207,9 @@ def run_one(row, timeout, build_root, jobs):
     if not used:
         return ident, "line-gone"
     moved = "" if used == int(number) else f", line moved to {used}"
+    # one compiler per mutant, because the mutants already fill the CPUs
     cmd = [sys.executable, str(work / "dv" / "run_tests.py"), "--build-root", str(work / "sim"),
-           "--jobs", "1", "--timeout", str(timeout), f"^({test})$"]
+           "--jobs", "1", "--build-jobs", "1", "--timeout", str(timeout), f"^({test})$"]
     result = subprocess.run(cmd, capture_output=True, text=True)
     text = result.stdout
     (work / "run.log").write_text(text + result.stderr)
