@@ -1,18 +1,19 @@
 # =============================================================================
-# Makefile : lint, test, elaboration, coverage, formal, mutants and layout
+# Makefile : lint, tests, elaboration, coverage, formal, mutants and layout
 # =============================================================================
 
 SHELL      := /bin/bash
 PYTHON     ?= python3
 BUILD      ?= build
-JOBS       ?= $(shell nproc)
+# the CPUs this process may run on, so that a run under taskset keeps to them
+JOBS       ?= $(shell $(PYTHON) -c 'import os; print(len(os.sched_getaffinity(0)))')
 BUILDS     := inv_fce_nic inv_fce_lookup
 POINTS     := min default max slice4
 
 export TMPDIR ?= /tmp
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
-.PHONY: all ci lint test elab coverage formal mutants rewrite synth pnr clean
+.PHONY: all ci lint test regress elab coverage formal mutants rewrite synth pnr clean
 
 all: ci
 
@@ -34,21 +35,26 @@ lint:
 	done
 
 # -----------------------------------------------------------------------------
-# Simulation, always with coverage instrumentation so that make coverage can
-# merge the data of the last run instead of simulating again
+# Simulation. make test runs with coverage instrumentation so that make
+# coverage can merge the data of the last run instead of simulating again.
+# make regress adds the tests of dv/regress.txt, in a folder of its own and
+# without coverage.
 # -----------------------------------------------------------------------------
 test:
 	$(PYTHON) dv/run_tests.py --coverage --build-root $(BUILD)/sim --jobs $(JOBS) $(if $(TESTS),'$(TESTS)')
+
+regress:
+	$(PYTHON) dv/run_tests.py --suite regress --build-root $(BUILD)/regress --jobs $(JOBS) \
+	  --timeout 14400 $(if $(TESTS),'$(TESTS)')
 
 # -----------------------------------------------------------------------------
 # Elaboration: latches, loops, undriven and multiply driven nets
 # -----------------------------------------------------------------------------
 elab:
-	@mkdir -p $(BUILD)/elab; pids=""; for build in $(BUILDS); do \
-	  echo "elab $$build"; \
-	  yosys -q -l $(BUILD)/elab/$$build.log -c syn/elab.tcl -- $$build & pids="$$pids $$!"; \
-	done; fail=0; for pid in $$pids; do wait $$pid || fail=1; done; \
-	[ $$fail = 0 ] || { echo "elab failed (see $(BUILD)/elab/*.log)"; exit 1; }
+	@mkdir -p $(BUILD)/elab; \
+	printf '%s\n' $(BUILDS) | xargs -P $(JOBS) -I {} sh -c \
+	  'echo "elab {}"; yosys -q -l $(BUILD)/elab/{}.log -c syn/elab.tcl -- {}' \
+	  || { echo "elab failed (see $(BUILD)/elab/*.log)"; exit 1; }
 
 # -----------------------------------------------------------------------------
 # Layout flow, outside CI

@@ -20,6 +20,7 @@ run   Applies each row to a copy of rtl/ and dv/ and runs its test. A row is
 
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import re
 import shutil
@@ -206,8 +207,9 @@ def run_one(row, timeout, build_root, jobs):
     if not used:
         return ident, "line-gone"
     moved = "" if used == int(number) else f", line moved to {used}"
+    # one compiler per mutant, because the mutants already fill the CPUs
     cmd = [sys.executable, str(work / "dv" / "run_tests.py"), "--build-root", str(work / "sim"),
-           "--jobs", "1", "--timeout", str(timeout), f"^({test})$"]
+           "--jobs", "1", "--build-jobs", "1", "--timeout", str(timeout), f"^({test})$"]
     result = subprocess.run(cmd, capture_output=True, text=True)
     text = result.stdout
     (work / "run.log").write_text(text + result.stderr)
@@ -283,7 +285,7 @@ def main():
     draw_parser.add_argument("--seed", type=int, default=1)
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--only", default="")
-    run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     run_parser.add_argument("--timeout", type=int, default=900)
     run_parser.add_argument("--build-root", default=str(ROOT / "build"),
                             help="holds sim/ from make test and receives mutants/")
