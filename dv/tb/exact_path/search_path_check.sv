@@ -119,9 +119,83 @@ module search_path_check
   end
 
   // ===========================================================================
+  // Any valid path
+  // ===========================================================================
+  // Walks every path of up to four moves from both probed buckets, so it is
+  // evaluated only in the cycle a search reports. A reported path must be
+  // among those walked, which keeps the walk itself honest.
+  function automatic logic [ROW_BITS-1:0] alternate(input inv_exact_entry_t entry,
+                                                    input logic next_half);
+    logic [31:0]      hash;
+    logic [ROW_W-1:0] other;
+    hash  = crc32c_key(seed_i[bank_i], entry.key);
+    other = next_half ? bucket_b(hash, ROW_BITS) : bucket_a(hash, ROW_BITS);
+    return other[ROW_BITS-1:0];
+  endfunction
+
+  function automatic logic any_path();
+    logic                             exists;
+    logic [MAX_MOVES:0][ROW_BITS-1:0] node;
+    inv_exact_entry_t                 entry;
+    exists = 1'b0;
+    for (int unsigned half = 0; half < 2; half++) begin
+      node[0] = (half != 0) ? root_b_i : root_a_i;
+      for (int unsigned way0 = 0; way0 < WAYS; way0++) begin
+        entry = shadow_q[bank_i][half][node[0]][way0];
+        if (!entry.valid) continue;
+        node[1] = alternate(entry, !half[0]);
+        for (int unsigned way1 = 0; way1 < WAYS; way1++) begin
+          entry = shadow_q[bank_i][!half[0]][node[1]][way1];
+          if (!entry.valid) begin
+            exists = 1'b1;
+            continue;
+          end
+          node[2] = alternate(entry, half[0]);
+          if (node[2] == node[0]) continue;
+          for (int unsigned way2 = 0; way2 < WAYS; way2++) begin
+            entry = shadow_q[bank_i][half][node[2]][way2];
+            if (!entry.valid) begin
+              exists = 1'b1;
+              continue;
+            end
+            node[3] = alternate(entry, !half[0]);
+            if (node[3] == node[1]) continue;
+            for (int unsigned way3 = 0; way3 < WAYS; way3++) begin
+              entry = shadow_q[bank_i][!half[0]][node[3]][way3];
+              if (!entry.valid) begin
+                exists = 1'b1;
+                continue;
+              end
+              node[4] = alternate(entry, half[0]);
+              if ((node[4] == node[0]) || (node[4] == node[2])) continue;
+              for (int unsigned way4 = 0; way4 < WAYS; way4++) begin
+                if (!shadow_q[bank_i][half][node[4]][way4].valid) begin
+                  exists = 1'b1;
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+    return exists;
+  endfunction
+
+  logic path_exists;
+
+  always_comb begin
+    path_exists = 1'b0;
+    if (done_i) begin
+      path_exists = any_path();
+    end
+  end
+
+  // ===========================================================================
   // Properties
   // ===========================================================================
   `INV_ASSERT(search_path_valid, (done_i && found_i) |-> path_ok)
+  `INV_ASSERT(search_fail_no_path, (done_i && !found_i) |-> !path_exists)
+  `INV_ASSERT(search_path_walked, (done_i && found_i) |-> path_exists)
   `INV_ASSERT(search_reads_drained, done_i |-> (!slot_req_i && !slots_busy_i))
 
   // ===========================================================================
