@@ -27,11 +27,21 @@
 // over at any time either a failure or a path that is valid against the
 // table: every source entry valid and hashing to the next bucket in the
 // other half, a free last way, no bucket twice in one half, one to four
-// moves. The path search itself is checked by search_path_check.
+// moves. The search itself is checked by formal/cuckoo_search and by
+// search_path_check.
 //
 // IDLE_CHECK clear drops the idle assertions, NO_KEYS drops the lookups, and
 // a nonzero REACH replaces the properties by one reach assertion that is
 // expected to fail.
+//
+// The kick tasks narrow the run further. ONE_BANK sends every command to
+// bank 0, STASH_OPEN leaves that many stash entries to the run (the script
+// fills the rest with keys outside the run), TRACKED_ONLY and ONE_LOOKUP
+// allow one lookup, of the tracked key, and ONE_COMMAND one command, taken
+// in the first cycle. MID_START starts that command as an insert whose
+// probe found both buckets full and the key absent, with the engine waiting
+// for the search, and EAGER gives every grant, rule-op completion and the
+// search handover as early as the port rules allow.
 module cuckoo_formal_top
   import inv_pkg::*;
 #(
@@ -44,11 +54,19 @@ module cuckoo_formal_top
     parameter  bit          IDLE_CHECK   = 1'b1,
     parameter  bit          NO_KEYS      = 1'b0,
     parameter  int unsigned KEY_BITS     = 16,
-    localparam int unsigned RULE_IDS     = 16,
+    parameter  int unsigned RULE_IDS     = 16,
+    parameter  bit          ONE_BANK     = 1'b0,
+    parameter  int unsigned STASH_OPEN   = STASH_ENTRIES,
+    parameter  bit          TRACKED_ONLY = 1'b0,
+    parameter  bit          ONE_COMMAND  = 1'b0,
+    parameter  bit          ONE_LOOKUP   = 1'b0,
+    parameter  bit          MID_START    = 1'b0,
+    parameter  bit          EAGER        = 1'b0,
     localparam int unsigned ROWS         = bank_rows(BANK_ENTRIES),
     localparam int unsigned ROW_BITS     = $clog2(ROWS),
     localparam int unsigned BANK_SEL_W   = $clog2(NUM_BANKS),
     localparam int unsigned SLOTS        = 2 * ROWS * WAYS + STASH_ENTRIES,
+    localparam int unsigned OPEN_SLOTS   = 2 * ROWS * WAYS + STASH_OPEN,
     localparam int unsigned COUNT_W      = $clog2(BANK_ENTRIES + STASH_ENTRIES + 1)
 ) (
     input logic                clk_i,
@@ -83,7 +101,7 @@ module cuckoo_formal_top
   // Held command
   // ===========================================================================
   logic                          ready;
-  logic                          cmd_valid_q = 1'b0;
+  logic                          cmd_valid_q = MID_START;
   inv_cmd_t                      cmd_q;
   logic                          cmd_done;
   inv_status_e                   cmd_status;
@@ -96,13 +114,29 @@ module cuckoo_formal_top
   logic                          rule_op_valid;
   inv_rule_op_t                  rule_op;
 
+  logic cmd_taken_q = MID_START;
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cmd_valid_q <= 1'b0;
     end else if (cmd_done) begin
       cmd_valid_q <= 1'b0;
-    end else if (!cmd_valid_q && cmd_start_i && ready) begin
+    end else if (!cmd_valid_q && cmd_start_i && ready && !(ONE_COMMAND && cmd_taken_q)) begin
       cmd_valid_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (cmd_valid_q) begin
+      cmd_taken_q <= 1'b1;
+    end
+  end
+
+  logic key_taken_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (key_valid_i) begin
+      key_taken_q <= 1'b1;
     end
   end
 
@@ -129,16 +163,24 @@ module cuckoo_formal_top
     if (FIXED_SEED) begin
       cmd_q.profile.seed = '0;
     end
+    if (ONE_BANK) begin
+      cmd_q.bank = '0;
+    end
   end
 
   // ===========================================================================
   // Interface rules
   // ===========================================================================
   always @(*) begin
+    assume (!(ONE_COMMAND && first_q && !cmd_start_i));
     assume (!key_valid_i || ready);
     assume (!(NO_KEYS && key_valid_i));
+    assume (!(ONE_LOOKUP && key_taken_q && key_valid_i));
+    assume (!(TRACKED_ONLY && key_valid_i && (key_i != u_check.free_key[KEY_BITS-1:0])));
     assume (!slot_gnt_i || (slot_req && !key_valid_i));
     assume (!rule_op_done_i || rule_op_valid);
+    assume (!(EAGER && (slot_gnt_i != (slot_req && !key_valid_i))));
+    assume (!(EAGER && (rule_op_done_i != rule_op_valid)));
   end
 
   // ===========================================================================
@@ -258,20 +300,20 @@ module cuckoo_formal_top
           image_ok[bank] = 1'b0;
         end
       end
-      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      for (int unsigned slot = 0; slot < OPEN_SLOTS; slot++) begin
         if (entry[bank][slot].valid && ((entry[bank][slot].key >> KEY_BITS) != '0)) begin
           image_ok[bank] = 1'b0;
         end
       end
-      for (int unsigned left = 0; left < SLOTS; left++) begin
-        for (int unsigned right = left + 1; right < SLOTS; right++) begin
+      for (int unsigned left = 0; left < OPEN_SLOTS; left++) begin
+        for (int unsigned right = left + 1; right < OPEN_SLOTS; right++) begin
           if (entry[bank][left].valid && entry[bank][right].valid
               && (entry[bank][left].key[KEY_BITS-1:0] == entry[bank][right].key[KEY_BITS-1:0])) begin
             image_ok[bank] = 1'b0;
           end
         end
       end
-      count_ok[bank] = (u_dut.u_cuckoo.count_q[bank] == valid_count);
+      count_ok[bank] = (u_dut.u_cuckoo.u_seq.count_q[bank] == valid_count);
     end
   end
 
@@ -315,8 +357,8 @@ module cuckoo_formal_top
     assign search_active = u_dut.u_cuckoo.u_search.active_q;
   end
 
-  assign engine_idle = (u_dut.u_cuckoo.state_q == 4'd0) && !u_dut.u_cuckoo.req_q
-                    && !u_dut.u_cuckoo.rule_valid_q && !u_dut.u_cuckoo.slots_busy
+  assign engine_idle = (u_dut.u_cuckoo.u_seq.state_q == 4'd0) && !u_dut.u_cuckoo.u_seq.req_q
+                    && !u_dut.u_cuckoo.u_seq.rule_valid_q && !u_dut.u_cuckoo.slots_busy
                     && !search_active && !cmd_valid_q;
 
   // ===========================================================================
@@ -324,7 +366,7 @@ module cuckoo_formal_top
   // ===========================================================================
   always @(*) begin
     if (FREE_START && first_q) begin
-      assume (engine_idle);
+      assume (MID_START || engine_idle);
       assume (ready);
       assume (!u_dut.u_cuckoo.u_slots.cap_valid_q);
       assume (mask_ok);
@@ -332,6 +374,58 @@ module cuckoo_formal_top
       assume (&image_ok);
       assume (&count_ok);
       assume (tracked_ok);
+    end
+  end
+
+  // An insert whose probe found both buckets full and the key absent, with
+  // the engine waiting for the kick search. The engine registers of that
+  // point are assumed here, its state by initial value in the script.
+  if (MID_START) begin : g_mid_start
+    inv_key_t               probe_key;
+    logic     [ 31:0]       probe_hash;
+    logic     [ROW_BITS-1:0] probe_home_a;
+    logic     [ROW_BITS-1:0] probe_home_b;
+    logic                   probe_absent;
+    logic                   roots_full;
+
+    assign probe_key    = cmd_q.key & u_dut.u_profile.mask_q[0];
+    assign probe_hash   = key_hash(lead[0], probe_key[KEY_BITS-1:0]);
+    assign probe_home_a = ROW_BITS'(bucket_a(probe_hash, ROW_BITS));
+    assign probe_home_b = ROW_BITS'(bucket_b(probe_hash, ROW_BITS));
+
+    always @(*) begin
+      probe_absent = 1'b1;
+      for (int unsigned slot = 0; slot < OPEN_SLOTS; slot++) begin
+        if (entry[0][slot].valid && (entry[0][slot].key[KEY_BITS-1:0] == probe_key[KEY_BITS-1:0])) begin
+          probe_absent = 1'b0;
+        end
+      end
+      roots_full = 1'b1;
+      for (int unsigned way = 0; way < WAYS; way++) begin
+        roots_full = roots_full && g_image[0].half_a[probe_home_a][way].valid
+                  && g_image[0].half_b[probe_home_b][way].valid;
+      end
+    end
+
+    always @(*) begin
+      if (first_q) begin
+        assume (cmd_q.opcode == CMD_EXACT_INSERT);
+        assume (32'(cmd_q.rule_id) < RULE_IDS);
+        assume (!u_dut.u_cuckoo.u_seq.req_q);
+        assume (!u_dut.u_cuckoo.u_seq.rule_valid_q);
+        assume (!u_dut.u_cuckoo.u_seq.to_stash_q);
+        assume (!u_dut.u_cuckoo.slots_busy);
+        assume (!u_dut.g_bank[0].u_exact.probe_s2_q);
+        assume (!u_dut.g_bank[0].u_exact.probe_s3_q);
+        assume (probe_absent);
+        assume (roots_full);
+        assume (u_dut.u_cuckoo.u_slots.probe_key_o == probe_key);
+        assume (u_dut.u_cuckoo.root_bucket_a == probe_home_a);
+        assume (u_dut.u_cuckoo.root_bucket_b == probe_home_b);
+        assume (u_dut.u_cuckoo.cap_row[0] == g_image[0].half_a[probe_home_a]);
+        assume (u_dut.u_cuckoo.cap_row[1] == g_image[0].half_b[probe_home_b]);
+        assume (u_dut.u_cuckoo.u_slots.match_o == '0);
+      end
     end
   end
 
@@ -371,9 +465,9 @@ module cuckoo_formal_top
     logic             [ MAX_MOVES:0][   WAY_W-1:0] node_way;
     inv_exact_entry_t [ MAX_MOVES:0]               node_entry;
 
-    assign handover = (u_dut.u_cuckoo.state_q == 4'd5) && u_dut.u_cuckoo.search_done
+    assign handover = (u_dut.u_cuckoo.u_seq.state_q == 4'd5) && u_dut.u_cuckoo.search_done
                    && u_dut.u_cuckoo.search_found;
-    assign bank     = u_dut.u_cuckoo.bank_q;
+    assign bank     = u_dut.u_cuckoo.u_seq.bank_q;
     assign length   = u_dut.u_cuckoo.search_len;
 
     always @(*) begin
@@ -421,6 +515,7 @@ module cuckoo_formal_top
 
     always @(*) begin
       assume (!u_dut.u_cuckoo.search_read_want);
+      assume (!(EAGER && (u_dut.u_cuckoo.u_seq.state_q == 4'd5) && !u_dut.u_cuckoo.search_done));
       if (handover) begin
         assume (path_ok);
       end
@@ -428,24 +523,40 @@ module cuckoo_formal_top
 
     // Reach checks, proved reachable by tasks that expect these assertions
     // to fail: the tracked key is moved along a four-move path and looked up
-    // while it is relocated, or an insert goes to the stash while the
-    // tracked key is installed.
+    // while it is relocated (1), or once its old copy is overwritten, with
+    // the result of that lookup compared (3), or an insert goes to the stash
+    // while the tracked key is installed (2).
     logic             move_build;
     inv_exact_entry_t moved_entry;
     logic             insert_done;
     logic             tracked_moved_q = 1'b0;
     logic             moved_lookup_q = 1'b0;
+    logic             bank_write;
+    logic [1:0]       moved_writes_q = '0;
+    logic             relocated_lookup_q = 1'b0;
 
-    assign move_build  = (u_dut.u_cuckoo.state_q == 4'd7) && u_dut.u_cuckoo.cap_valid;
-    assign moved_entry = u_dut.u_cuckoo.cap_row[!u_dut.u_cuckoo.move_half]
-                             [u_dut.u_cuckoo.path_way_q[u_dut.u_cuckoo.step_q-1'b1]];
+    assign bank_write = u_dut.g_bank[0].u_exact.acc_write_a_i || u_dut.g_bank[0].u_exact.acc_write_b_i;
+
+    assign move_build  = (u_dut.u_cuckoo.u_seq.state_q == 4'd7) && u_dut.u_cuckoo.cap_valid;
+    assign moved_entry = u_dut.u_cuckoo.cap_row[!u_dut.u_cuckoo.u_seq.move_half]
+                             [u_dut.u_cuckoo.u_seq.path_way_q[u_dut.u_cuckoo.u_seq.step_q-1'b1]];
     assign insert_done = cmd_done && (cmd_status == ST_OK) && (cmd_q.opcode == CMD_EXACT_INSERT);
 
     always @(posedge clk_i) begin
       if (engine_idle) begin
-        tracked_moved_q <= 1'b0;
-        moved_lookup_q  <= 1'b0;
+        tracked_moved_q    <= 1'b0;
+        moved_lookup_q     <= 1'b0;
+        moved_writes_q     <= '0;
+        relocated_lookup_q <= 1'b0;
       end else begin
+        // the copy is the first write after the capture, the overwrite of
+        // the old copy the second
+        if (tracked_moved_q && bank_write && (moved_writes_q != 2'd2)) begin
+          moved_writes_q <= moved_writes_q + 1'b1;
+        end
+        if ((moved_writes_q == 2'd2) && u_check.lookup[0]) begin
+          relocated_lookup_q <= 1'b1;
+        end
         if (move_build && u_check.installed_q[0] && (bank == u_check.free_bank)
             && (moved_entry.key == u_check.free_key)) begin
           tracked_moved_q <= 1'b1;
@@ -458,10 +569,14 @@ module cuckoo_formal_top
 
     always @(posedge clk_i) begin
       if (!first_q && (REACH == 1)) begin
-        assert (!(insert_done && (u_dut.u_cuckoo.path_len_q == 3'd4) && moved_lookup_q));
+        assert (!(insert_done && (u_dut.u_cuckoo.u_seq.path_len_q == 3'd4) && moved_lookup_q));
+      end
+      if (!first_q && (REACH == 3)) begin
+        assert (!(relocated_lookup_q && u_check.expect_q[EXACT_LAT][0]
+                  && (u_dut.u_cuckoo.u_seq.path_len_q == 3'd4)));
       end
       if (!first_q && (REACH == 2)) begin
-        assert (!(insert_done && u_dut.u_cuckoo.to_stash_q && u_check.installed_q[0]
+        assert (!(insert_done && u_dut.u_cuckoo.u_seq.to_stash_q && u_check.installed_q[0]
                   && (bank == u_check.free_bank)));
       end
     end
