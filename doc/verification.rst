@@ -121,9 +121,11 @@ ram, fifo    RAM and FIFO wrappers: random traffic against a model, full and
 4. Formal proofs
 ================
 
-SymbiYosys proves the properties below at small sizes. Each bounded proof
-states its depth in its .sby file. The same properties run as concurrent
-SVA in Verilator.
+SymbiYosys proves the properties below at small sizes with the abc bmc3
+engine. Each bounded proof states its depth in its .sby file. The same
+properties run as concurrent SVA in Verilator. ``make formal`` runs the
+tasks listed in formal/tasks.txt, and a task that fails, errors or runs out
+of time fails the target.
 
 ================================  ===========================================
 Property                          Proof
@@ -132,7 +134,13 @@ No counter increment is lost      formal/stats, bounded, depth 24
 A ternary update is atomic        formal/tcam, bounded, depth 38 and 36, with
                                   a cover task
 An installed exact key hits       formal/cuckoo, bounded, depth 30 from reset
+                                  and depth 22 from a kick search
+The kick search reports only      formal/cuckoo_search, bounded, depth 36
+valid paths
 ================================  ===========================================
+
+4.1 Installed exact keys
+------------------------
 
 The exact-key proof runs inv_exact_path with two banks. The solver picks
 one key, rule ID and bank and drives keys, commands, slot grants and
@@ -140,91 +148,140 @@ rule-op completions within the port rules. The key counts as installed from
 the cycle after its insert completes OK until a delete or modify of it is
 issued, and every lookup of it in that time must hit with its rule ID
 (dv/tb/exact_path/relocation_check.sv, bound into the exact_path testbench
-as concurrent SVA). The tasks of formal/cuckoo are listed below. Only
-``reset`` is run by ``make formal``.
+as concurrent SVA). The tasks of formal/cuckoo are listed below with the
+run times of one run each on this machine, under the load of other jobs.
+Run time is the wall-clock time of the task, with the solver's own time in
+parentheses.
 
-===========  ====================================================  =====  ==============================
-Task         Start and size                                        Depth  Result
-===========  ====================================================  =====  ==============================
-reset        reset, 16 entries a bank, keys in the low 16 bits,    30     pass
-             free seeds
-image        any reachable table image with the engine idle, 32    59     no failure in steps 0 to 20,
-             entries a bank, keys in the low 6 bits, zero seeds,          stopped after 34 minutes
-             search cut
-idle         as image, without keys, asserting the image           51     no failure in steps 0 to 2,
-             conditions whenever the engine is idle again                 stopped after 8 minutes
-reach_moves  as image, must reach a four-move insert that moves    50     reached in step 44
-             the tracked key while it is looked up
-reach_stash  as image, must reach a stash insert while the         24     reached in step 15
-             tracked key is installed
-===========  ====================================================  =====  ==============================
+==============  ===============================================  =====  ========  ====================
+Task            Start and size                                   Depth  In CI     Result
+==============  ===============================================  =====  ========  ====================
+reset           reset, 16 entries a bank, keys in the low 16     30     yes       pass
+                bits, free seeds
+kick            an insert waiting for the kick search, any       22     yes       pass, RESULT_KICK
+                reachable table image, reductions below
+kick_stash      as kick, must reach a stash insert while the     16     yes       RESULT_STASH
+                tracked key is installed
+kick_relocated  as kick, must move the tracked key along a       30     no        RESULT_RELOCATED
+                four-move path, overwrite its old copy and
+                compare a later lookup of it
+kick_moves      as kick, must complete a four-move insert that   40     no        RESULT_MOVES
+                moves the tracked key while it is looked up
+idle            any table image with the engine idle, 32         51     no        not finished
+                entries a bank, keys in the low 6 bits, no keys
+                looked up, asserting the image conditions
+                whenever the engine is idle again
+==============  ===============================================  =====  ========  ====================
 
 The ``reset`` task never reaches a kick search, because at its size a
 failing search reads 84 bucket pairs and steps over 256 more, some 500
-cycles. The ``image`` and ``idle`` tasks are meant as the induction step
-over idle states that covers every command, kick chains and stash inserts
-included, with ``reset`` as the base case. Both start from any image a bank
-can reach: every valid entry in its own bucket or in the stash, no key
-twice, the entry count equal to the valid entries, and the checker's masks
-equal to the profiles'. The tracked key may already be installed. The
-``image`` task checks every lookup of the tracked key, and the ``idle``
-task asserts the image conditions again whenever the engine is idle.
-Lookups change neither the tables nor the engine, and slot grants are free
-in both tasks, so the ``idle`` task leaves keys out. The size of 32 entries
-is the smallest at which a four-move path exists, because its buckets 0, 2
-and 4 lie in one half and must all differ.
+cycles. The ``kick`` tasks therefore start where the search begins. The
+held command is an insert of a key that is absent from the bank, whose two
+buckets are full, and the engine waits in its search state with the probe
+results captured. The bank holds any image that a bank can reach: every
+valid entry in its own bucket of its half or in the stash, no key twice,
+the entry count equal to the valid entries, and the checker's mask equal to
+the profile's. The tracked key may be installed in it. The kick search is
+cut out of the design. Its outputs are free, it issues no reads, and it
+hands over either a failure or a path that is valid against the table, as
+defined in section 4.2. That the image conditions hold whenever the engine
+is idle is the job of the ``idle`` task, which did not finish (no failure
+in steps 0 to 2 after 8 minutes), so the starting image of the ``kick``
+tasks rests on that argument. The timeline of the fastest run is the
+following. The search hands over in cycle 0, and each move takes 7 cycles
+from its read request to its write, so the first move is written in cycle
+10 and overwritten by the second in cycle 17. A stash insert is written in
+cycle 6. A lookup reads the table two cycles after it is issued and is
+compared 9 cycles after it is issued, and a clocked assertion reports in
+the step after the cycle it samples.
 
-Both tasks cut the kick search out. Its outputs are free, it issues no
-reads, and whenever it reports a path the path must be valid against the
-table. A valid path has one to four moves. Node 0 is the probed bucket of
+The ``kick`` task uses the reductions below. Each removes only states that
+cannot occur or that another run of the same proof covers.
+
+=================  ========================================================
+Reduction          Reason
+=================  ========================================================
+Write-data fields  Key bits 5 and above, rule ID bits 2 and above and the
+                   priority of the engine's write-data register, and the
+                   same fields of the open stash entries, are tied to zero.
+                   Every table and stash write takes its data from that
+                   register, which the engine loads from rows it has read,
+                   the probed key and the command, and an insert is only
+                   taken with a rule ID below 4. These bits are therefore
+                   zero in every reachable state, or for the priority never
+                   compared. Invalid stash entries are never compared.
+Stash entries      Entries 2 to 7 hold rules whose keys have bit 255 set.
+                   No key of the run has it, so these entries never match,
+                   are never freed and are never written.
+One bank           Commands and the tracked key use bank 0, and the engine's
+                   bank register is tied to 0. Banks share no table state
+                   and the engine serves one command at a time.
+Zero seeds         The CRC is linear, so a seed adds a constant to each
+                   bucket index and only renames the rows of a half.
+Tracked key        Its key bits 5 and above and rule ID bits 2 and above are
+                   zero, because no other key or rule is ever installed.
+One lookup         One lookup, of the tracked key, at any cycle. A lookup
+                   changes no table or engine state, and its result depends
+                   only on the table image of its read cycle, so each lookup
+                   of a longer run is the single lookup of another run.
+Earliest timing    Slot grants, rule-op completions and the search handover
+                   come as early as the port rules allow. A wait adds no
+                   table write, so a run with waits shows its lookups the
+                   same sequence of table images.
+=================  ========================================================
+
+The last two reductions and the image conditions are argued, not proved.
+At depth 22 the ``kick`` task compares lookups issued up to cycle 11, which
+read the table up to cycle 13. This covers the stash insert and the lookups
+after it, and the first move of a kick chain while both copies of the moved
+key exist. It does not cover the overwrite of the old copy, which needs
+depth 27 (a lookup issued in cycle 16 reads the table in cycle 18), nor the
+rest of the chain and its commit. The solver time grows steeply from step
+20, so the complete relocation of the tracked key along a four-move path is
+shown reachable (``kick_relocated``) but is not inside the bound of a task
+that finishes in ten minutes. Kick chains beyond their first copy are
+therefore still checked only in simulation, by the same property in the
+exact_path testbench, by search_path_check, by the engine's assertions and
+by the relocate_hit and kick_churn tests.
+
+4.2 Kick search paths
+---------------------
+
+formal/cuckoo_search runs inv_cuckoo_search alone. One search starts in the
+first cycle after reset. Its node lists, level-4 RAM and other registers
+without reset start free, which covers whatever an earlier search leaves,
+because a start reloads every control register of the search. The table is
+a free image of 32 entries with keys in their low 4 bits, held for the
+whole search, because no table write falls inside one. The search's reads
+return in issue order with the rows of that image, with at most 3
+outstanding and never in two cycles in a row, as the slot pipeline returns
+them. A valid path has one to four moves. Node 0 is the probed bucket of
 the path's half, and every other node lies in the other half from the node
 before it. Every node but the last holds a valid entry in the chosen way
-whose key hashes to the next node's bucket, the last node's way is free, and
-no bucket appears twice in one half. A failure may be reported at any time,
-so an insert can reach the stash or FULL from any full pair of buckets.
-That the real search reports only valid paths, with no read pending or in
-the slot pipeline, is checked in simulation only, by
-dv/tb/exact_path/search_path_check.sv, which every exact_path test binds and
-which prints the number of paths it checked by length. A bounded proof of it
-does not fit, because a four-move path is found only after at least 84 pair
-reads.
+whose key hashes to the next node's bucket, the last node's way is free,
+and no bucket appears twice in one half. When the search reports, every
+read must have returned, and a reported path must be valid.
 
-Two reductions keep these tasks small. The engine's write-data register has
-its key bits above bit 5, rule ID bits 17 to 4 and its priority tied to
-zero. The engine loads that register before every table or stash write from
-rows it has read, the probed key and the command, so these bits are zero,
-or for the priority never compared, in every reachable state, and Yosys
-then removes the same bits from the tables, stash, captures and key
-pipeline. The seeds are zero. Because the CRC is linear, a seed only adds a
-constant to every bucket index of a half, which renames its rows, and with
-6 key bits every pair of buckets is still the home of exactly 4 keys.
+===========  ============================================  =====  =====  ====================
+Task         Schedule of reads                             Depth  In CI  Result
+===========  ============================================  =====  =====  ====================
+eager        issued and returned as early as allowed       36     yes    pass, RESULT_EAGER
+paths        issued and returned at any time               26     no     RESULT_PATHS
+eager_two    as eager, must report a two-move path         30     no     RESULT_TWO
+eager_three  as eager, must report a three-move path       46     no     RESULT_THREE
+===========  ============================================  =====  =====  ====================
 
-The depth of 59 covers the longest command, an insert with four moves, with
-every grant and completion immediate, and the ``reach_moves`` trace follows
-the cycle count below exactly. The held command reaches the engine
-in cycle 1. The probe returns in cycle 8 and the search hands over in cycle
-10. Each move takes 7 cycles (read grant, capture 5 cycles later, write
-grant), so the last move is granted in cycle 38. The commit is granted in
-cycle 42 and written in cycle 45, and the engine is idle again in cycle 49,
-when its slot pipeline is empty. A lookup issued up to cycle 48 has its
-result compared 9 cycles later, by cycle 57, and a clocked assertion
-reports in the step after the cycle it samples, so the last check falls in
-step 58. Later lookups belong to the next induction step. A stash insert, a
-delete and a modify end sooner, and the ``idle`` task needs the steps up to
-50. A wait for a grant, a
-rule op or the search stretches the run without a table write of its own,
-and each table image of the run lasts at least 4 cycles, so runs with waits
-show lookups the same sequence of images. This last step is argued, not
-proved.
-
-The ``image`` and ``idle`` tasks did not finish within the time of a CI
-task on this machine, so they are not in formal/tasks.txt. Each step that
-can see a lookup result or an idle engine took the solver one to several
-minutes. Steps 0 to 20 of ``image`` check only lookups issued up to cycle
-10, before the first table write of any command. Kick chains and stash
-moves are therefore still checked only in simulation, by the same property
-bound into the exact_path testbench, by search_path_check, by the engine's
-assertions and by the relocate_hit and kick_churn tests.
+The bound of ``eager`` contains searches that report paths of one and two
+moves. A three-move path is first reported in step 44 and a four-move path
+later, so longer paths are outside the bound. A failed search steps through
+all 340 pairs of levels 1 to 4, so no failure lies inside any bound here,
+and the check that a failed search missed no valid path is made in
+simulation only. search_path_check, bound into every exact_path test,
+asserts that a reported path is valid against a shadow of the table, that
+no read is pending when the search reports, that a failed search had no
+valid path of up to four moves, and that every reported path is among the
+paths that its own walk of the table finds. The proof ran on the search as
+it stands before the read pipelining of the search.
 
 5. Mutants
 ==========

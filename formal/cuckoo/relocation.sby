@@ -11,6 +11,9 @@
 #                 kick search (both buckets full, key absent) over any
 #                 reachable table image, at 32 entries a bank. The search is
 #                 cut out and hands over any valid path or a failure. In CI.
+# kick_deep       As kick, depth 27, which compares lookups that read the
+#                 table after the first move of a chain has overwritten the
+#                 old copy of the moved key. Not in CI.
 # kick_stash      The insert goes to the stash while the tracked key is
 #                 installed. Expects its assertion to fail. In CI.
 # kick_relocated  The tracked key is moved along a four-move path, its old
@@ -60,6 +63,7 @@
 [tasks]
 reset
 kick cut mid
+kick_deep cut mid
 kick_stash cut mid reach
 kick_relocated cut mid reach
 kick_moves cut mid reach
@@ -69,6 +73,7 @@ idle cut
 mode bmc
 reset: depth 30
 kick: depth 22
+kick_deep: depth 27
 kick_stash: depth 16
 kick_stash: expect fail
 kick_relocated: depth 30
@@ -84,6 +89,7 @@ abc bmc3
 [script]
 reset: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=16 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
 kick: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=5 -G RULE_IDS=4 -G STASH_OPEN=2 -G ONE_BANK=1 -G TRACKED_ONLY=1 -G ONE_COMMAND=1 -G ONE_LOOKUP=1 -G MID_START=1 -G EAGER=1 -G IDLE_CHECK=0 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
+kick_deep: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=5 -G RULE_IDS=4 -G STASH_OPEN=2 -G ONE_BANK=1 -G TRACKED_ONLY=1 -G ONE_COMMAND=1 -G ONE_LOOKUP=1 -G MID_START=1 -G EAGER=1 -G IDLE_CHECK=0 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
 kick_stash: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=5 -G RULE_IDS=4 -G STASH_OPEN=2 -G ONE_BANK=1 -G TRACKED_ONLY=1 -G ONE_COMMAND=1 -G ONE_LOOKUP=1 -G MID_START=1 -G EAGER=1 -G REACH=2 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
 kick_relocated: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=5 -G RULE_IDS=4 -G STASH_OPEN=2 -G ONE_BANK=1 -G TRACKED_ONLY=1 -G ONE_COMMAND=1 -G ONE_LOOKUP=1 -G MID_START=1 -G EAGER=1 -G REACH=3 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
 kick_moves: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=5 -G RULE_IDS=4 -G STASH_OPEN=2 -G ONE_BANK=1 -G TRACKED_ONLY=1 -G ONE_COMMAND=1 -G ONE_LOOKUP=1 -G MID_START=1 -G EAGER=1 -G REACH=1 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv

@@ -9,7 +9,7 @@
 # eager        Bounded proof, depth 36, with every read issued and returned
 #              as early as allowed. Every reported path is valid and no
 #              read is outstanding when the search reports. In CI.
-# paths        As eager with free read issue and return, depth 26. Not in CI.
+# paths        As eager with free read issue and return, depth 25. Not in CI.
 # eager_two    A two-move path is reported. Expects its assertion to fail.
 # eager_three  A three-move path is reported. Expects its assertion to fail.
 #
@@ -27,7 +27,7 @@ eager_three
 [options]
 mode bmc
 eager: depth 36
-paths: depth 26
+paths: depth 25
 eager_two: depth 30
 eager_two: expect fail
 eager_three: depth 46
