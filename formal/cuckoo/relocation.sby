@@ -87,13 +87,13 @@ cut: aigsmt none
 abc bmc3
 
 [script]
-reset: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=16 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
-kick: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=5 -G RULE_IDS=4 -G STASH_OPEN=2 -G ONE_BANK=1 -G TRACKED_ONLY=1 -G ONE_COMMAND=1 -G ONE_LOOKUP=1 -G MID_START=1 -G EAGER=1 -G IDLE_CHECK=0 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
-kick_deep: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=5 -G RULE_IDS=4 -G STASH_OPEN=2 -G ONE_BANK=1 -G TRACKED_ONLY=1 -G ONE_COMMAND=1 -G ONE_LOOKUP=1 -G MID_START=1 -G EAGER=1 -G IDLE_CHECK=0 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
-kick_stash: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=5 -G RULE_IDS=4 -G STASH_OPEN=2 -G ONE_BANK=1 -G TRACKED_ONLY=1 -G ONE_COMMAND=1 -G ONE_LOOKUP=1 -G MID_START=1 -G EAGER=1 -G REACH=2 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
-kick_relocated: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=5 -G RULE_IDS=4 -G STASH_OPEN=2 -G ONE_BANK=1 -G TRACKED_ONLY=1 -G ONE_COMMAND=1 -G ONE_LOOKUP=1 -G MID_START=1 -G EAGER=1 -G REACH=3 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
-kick_moves: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=5 -G RULE_IDS=4 -G STASH_OPEN=2 -G ONE_BANK=1 -G TRACKED_ONLY=1 -G ONE_COMMAND=1 -G ONE_LOOKUP=1 -G MID_START=1 -G EAGER=1 -G REACH=1 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
-idle: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=6 -G NO_KEYS=1 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
+reset: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=16 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_fill.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
+kick: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=5 -G RULE_IDS=4 -G STASH_OPEN=2 -G ONE_BANK=1 -G TRACKED_ONLY=1 -G ONE_COMMAND=1 -G ONE_LOOKUP=1 -G MID_START=1 -G EAGER=1 -G IDLE_CHECK=0 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_fill.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
+kick_deep: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=5 -G RULE_IDS=4 -G STASH_OPEN=2 -G ONE_BANK=1 -G TRACKED_ONLY=1 -G ONE_COMMAND=1 -G ONE_LOOKUP=1 -G MID_START=1 -G EAGER=1 -G IDLE_CHECK=0 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_fill.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
+kick_stash: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=5 -G RULE_IDS=4 -G STASH_OPEN=2 -G ONE_BANK=1 -G TRACKED_ONLY=1 -G ONE_COMMAND=1 -G ONE_LOOKUP=1 -G MID_START=1 -G EAGER=1 -G REACH=2 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_fill.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
+kick_relocated: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=5 -G RULE_IDS=4 -G STASH_OPEN=2 -G ONE_BANK=1 -G TRACKED_ONLY=1 -G ONE_COMMAND=1 -G ONE_LOOKUP=1 -G MID_START=1 -G EAGER=1 -G REACH=3 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_fill.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
+kick_moves: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=5 -G RULE_IDS=4 -G STASH_OPEN=2 -G ONE_BANK=1 -G TRACKED_ONLY=1 -G ONE_COMMAND=1 -G ONE_LOOKUP=1 -G MID_START=1 -G EAGER=1 -G REACH=1 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_fill.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
+idle: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=6 -G NO_KEYS=1 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_fill.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
 cut: cutpoint w:u_dut.u_cuckoo.search_read_want w:u_dut.u_cuckoo.search_row_a w:u_dut.u_cuckoo.search_row_b w:u_dut.u_cuckoo.search_level w:u_dut.u_cuckoo.search_pair w:u_dut.u_cuckoo.search_node_valid w:u_dut.u_cuckoo.search_done w:u_dut.u_cuckoo.search_found w:u_dut.u_cuckoo.search_len w:u_dut.u_cuckoo.search_half w:u_dut.u_cuckoo.search_bucket w:u_dut.u_cuckoo.search_way
 prep -top cuckoo_formal_top
 memory_map
@@ -121,6 +121,7 @@ reach: chformal -assert -remove a:src=*relocation_check*
 ../../rtl/lookup/inv_exact.sv
 ../../rtl/lookup/inv_cuckoo_search.sv
 ../../rtl/lookup/inv_cuckoo_slots.sv
+../../rtl/lookup/inv_cuckoo_fill.sv
 ../../rtl/lookup/inv_cuckoo_seq.sv
 ../../rtl/lookup/inv_cuckoo.sv
 ../../rtl/lookup/inv_exact_path.sv

@@ -8,9 +8,9 @@
 // register of the search. The table is a free image held for the whole
 // search, as no table write falls inside one. Keys carry KEY_BITS free low
 // bits and zeros above. Reads are issued when the search wants one and the
-// environment allows, and return in order, never in two cycles in a row,
-// with the rows of the image, as the slot pipeline returns them. EAGER
-// issues and returns every read as early as that allows.
+// environment allows, and return in order with the rows of the image, as
+// the slot pipeline returns them. The full flag of a queried bucket is that
+// of the image. EAGER issues and returns every read as early as allowed.
 module search_formal_top
   import inv_pkg::*;
 #(
@@ -21,6 +21,7 @@ module search_formal_top
     parameter  bit          COMPLETE     = 1'b1,
     parameter  bit          EAGER        = 1'b0,
     parameter  int unsigned REACH        = 0,
+    parameter  bit          REACH_FAIL   = 1'b0,
     localparam int unsigned ROWS         = bank_rows(BANK_ENTRIES),
     localparam int unsigned ROW_BITS     = $clog2(ROWS),
     localparam int unsigned MAX_MOVES    = 4,
@@ -99,11 +100,10 @@ module search_formal_top
   logic [  LEVEL_W-1:0]                    cap_level_q;
   logic [   PAIR_W-1:0]                    cap_pair_q;
   logic [        1:0]                      cap_node_valid_q;
-  logic [        1:0][ROW_BITS-1:0]        cap_bucket_q;
   inv_bucket_t [1:0]                       cap_row;
 
   assign read_issue  = active_q && (EAGER || issue_i) && read_want && (count_q < QUEUE_W'(QUEUE_DEPTH));
-  assign read_return = (EAGER || return_i) && (count_q != '0) && !cap_valid_q;
+  assign read_return = (EAGER || return_i) && (count_q != '0);
 
   always @(posedge clk_i) begin
     if (!rst_n) begin
@@ -143,8 +143,6 @@ module search_formal_top
       cap_level_q          <= queue_q[0].level;
       cap_pair_q           <= queue_q[0].pair;
       cap_node_valid_q     <= queue_q[0].node_valid;
-      cap_bucket_q[0]      <= queue_q[0].row_a;
-      cap_bucket_q[1]      <= queue_q[0].row_b;
     end
   end
 
@@ -154,6 +152,20 @@ module search_formal_top
         cap_row[half][way]       = '0;
         cap_row[half][way].valid = cap_entry_valid_q[half][way];
         cap_row[half][way].key   = inv_key_t'(cap_key_q[half][way]);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Full flags of the queried buckets
+  // ===========================================================================
+  logic [1:0][WAYS-1:0][ROW_BITS-1:0] query_row;
+  logic [1:0][WAYS-1:0]               full;
+
+  always @(*) begin
+    for (int unsigned half = 0; half < 2; half++) begin
+      for (int unsigned way = 0; way < WAYS; way++) begin
+        full[half][way] = &valid_q[half][query_row[half][way]];
       end
     end
   end
@@ -214,8 +226,9 @@ module search_formal_top
       .cap_level_i      (cap_level_q),
       .cap_pair_i       (cap_pair_q),
       .cap_node_valid_i (cap_node_valid_q),
-      .cap_bucket_i     (cap_bucket_q),
       .cap_row_i        (cap_row),
+      .query_row_o      (query_row),
+      .full_i           (full),
       .done_o           (done),
       .found_o          (found),
       .path_len_o       (path_len),
@@ -290,17 +303,21 @@ module search_formal_top
   // Properties
   // ===========================================================================
   always @(posedge clk_i) begin
-    if (rst_n && (REACH == 0) && done) begin
+    if (rst_n && (REACH == 0) && !REACH_FAIL && done) begin
       assert (!found || found_ok);
       assert (!COMPLETE || found || !other_ok);
       assert ((count_q == '0) && !cap_valid_q);
     end
   end
 
-  // reach check, expected to fail: a path of REACH moves is reported
+  // reach checks, expected to fail: a path of REACH moves, or a failure,
+  // is reported
   always @(posedge clk_i) begin
     if (rst_n && (REACH != 0)) begin
       assert (!(done && found && (32'(path_len) == REACH)));
+    end
+    if (rst_n && REACH_FAIL) begin
+      assert (!(done && !found));
     end
   end
 
