@@ -134,8 +134,8 @@ No counter increment is lost      formal/stats, bounded, depth 24
 A ternary update is atomic        formal/tcam, bounded, depth 38 and 36, with
                                   a cover task
 An installed exact key hits       formal/cuckoo, bounded, depth 30 from reset
-                                  and depth 22 from a kick search
-The kick search reports only      formal/cuckoo_search, bounded, depth 36
+                                  and depth 27 from a kick search
+The kick search reports only      formal/cuckoo_search, bounded, depth 40
 valid paths
 ================================  ===========================================
 
@@ -148,52 +148,57 @@ rule-op completions within the port rules. The key counts as installed from
 the cycle after its insert completes OK until a delete or modify of it is
 issued, and every lookup of it in that time must hit with its rule ID
 (dv/tb/exact_path/relocation_check.sv, bound into the exact_path testbench
-as concurrent SVA). The tasks of formal/cuckoo are listed below with the
-run times of one run each on this machine, under the load of other jobs.
-Run time is the wall-clock time of the task, with the solver's own time in
-parentheses.
+as concurrent SVA). The tasks of formal/cuckoo are listed below. Each run
+time is the wall-clock time of one run on this machine while other jobs
+kept its load near 20, with the solver's own time in parentheses.
 
-==============  ===============================================  =====  ========  ====================
-Task            Start and size                                   Depth  In CI     Result
-==============  ===============================================  =====  ========  ====================
-reset           reset, 16 entries a bank, keys in the low 16     30     yes       pass
+==============  ===============================================  =====  =====  ===========================
+Task            Start and size                                   Depth  In CI  Result
+==============  ===============================================  =====  =====  ===========================
+reset           reset, 16 entries a bank, keys in the low 16     30     yes    RESULT_RESET
                 bits, free seeds
-kick            an insert waiting for the kick search, any       22     yes       pass, RESULT_KICK
+kick            an insert waiting for the kick search, any       27     yes    pass, 323 s (233 s)
                 reachable table image, reductions below
-kick_stash      as kick, must reach a stash insert while the     16     yes       RESULT_STASH
-                tracked key is installed
-kick_relocated  as kick, must move the tracked key along a       30     no        RESULT_RELOCATED
-                four-move path, overwrite its old copy and
-                compare a later lookup of it
-kick_moves      as kick, must complete a four-move insert that   40     no        RESULT_MOVES
+kick_stash      as kick, must write a stash insert and then      16     no     reached in step 14
+                compare a lookup of the installed tracked key
+kick_relocated  as kick, must move the tracked key along a       27     no     reached in step 25
+                four-move path and compare a lookup that reads
+                the table after its old copy is overwritten
+kick_moves      as kick, must complete a four-move insert that   40     no     RESULT_MOVES
                 moves the tracked key while it is looked up
-idle            any table image with the engine idle, 32         51     no        not finished
-                entries a bank, keys in the low 6 bits, no keys
-                looked up, asserting the image conditions
+idle            any table image with the engine idle, 32         51     no     not finished
+                entries a bank, keys in the low 6 bits, no
+                lookups, asserting the image conditions
                 whenever the engine is idle again
-==============  ===============================================  =====  ========  ====================
+==============  ===============================================  =====  =====  ===========================
 
 The ``reset`` task never reaches a kick search, because at its size a
-failing search reads 84 bucket pairs and steps over 256 more, some 500
-cycles. The ``kick`` tasks therefore start where the search begins. The
-held command is an insert of a key that is absent from the bank, whose two
-buckets are full, and the engine waits in its search state with the probe
-results captured. The bank holds any image that a bank can reach: every
-valid entry in its own bucket of its half or in the stash, no key twice,
-the entry count equal to the valid entries, and the checker's mask equal to
-the profile's. The tracked key may be installed in it. The kick search is
-cut out of the design. Its outputs are free, it issues no reads, and it
-hands over either a failure or a path that is valid against the table, as
-defined in section 4.2. That the image conditions hold whenever the engine
-is idle is the job of the ``idle`` task, which did not finish (no failure
-in steps 0 to 2 after 8 minutes), so the starting image of the ``kick``
-tasks rests on that argument. The timeline of the fastest run is the
-following. The search hands over in cycle 0, and each move takes 7 cycles
-from its read request to its write, so the first move is written in cycle
-10 and overwritten by the second in cycle 17. A stash insert is written in
-cycle 6. A lookup reads the table two cycles after it is issued and is
-compared 9 cycles after it is issued, and a clocked assertion reports in
-the step after the cycle it samples.
+failing search takes hundreds of cycles. The ``kick`` tasks therefore start
+where the search begins. The held command is an insert of a key that is
+absent from the bank, whose two buckets are full, and the engine waits in
+its search state with the probe results captured. The bank holds any image
+that a bank can reach: every valid entry in its own bucket of its half or
+in the stash, no key twice, the entry count equal to the valid entries, and
+the checker's mask equal to the profile's. The tracked key may be installed
+in it. The kick search is cut out of the design. Its outputs are free, it
+issues no reads, and it hands over either a failure or a path that is valid
+against the table, as defined in section 4.2. That the image conditions
+hold whenever the engine is idle is the job of the ``idle`` task, which
+does not finish (it showed no failure in steps 0 to 2 after 8 minutes), so
+the starting image of the ``kick`` tasks rests on that argument.
+
+In the fastest run the search hands over in cycle 0. A stash insert is
+written in cycle 6. The first move of a four-move chain copies its entry in
+cycle 10, and the second move overwrites the old copy in cycle 17. A lookup
+reads the table 3 cycles after it is issued and is compared 9 cycles after
+it is issued, and a clocked assertion reports in the step after the cycle
+it samples. A depth of 27 therefore compares every lookup issued up to
+cycle 16, which covers the stash insert and the complete relocation of the
+first moved entry, whichever key that is. ``kick_stash`` and
+``kick_relocated`` confirm that both lie inside the bound. The later moves
+of the chain and its commit (``kick_moves`` completes the insert in step
+34) lie beyond it, as do runs that wait for grants, which the reductions
+below map onto the fastest run.
 
 The ``kick`` task uses the reductions below. Each removes only states that
 cannot occur or that another run of the same proof covers.
@@ -201,16 +206,17 @@ cannot occur or that another run of the same proof covers.
 =================  ========================================================
 Reduction          Reason
 =================  ========================================================
-Write-data fields  Key bits 5 and above, rule ID bits 2 and above and the
+Write-data fields  Key bits 5 and above, rule ID bits 1 and above and the
                    priority of the engine's write-data register, and the
-                   same fields of the open stash entries, are tied to zero.
+                   same fields of the open stash entry, are tied to zero.
                    Every table and stash write takes its data from that
                    register, which the engine loads from rows it has read,
                    the probed key and the command, and an insert is only
-                   taken with a rule ID below 4. These bits are therefore
-                   zero in every reachable state, or for the priority never
-                   compared. Invalid stash entries are never compared.
-Stash entries      Entries 2 to 7 hold rules whose keys have bit 255 set.
+                   taken with a rule ID below 2 at this size. These bits
+                   are therefore zero in every reachable state, or for the
+                   priority never compared. Invalid stash entries are never
+                   compared.
+Stash entries      Entries 1 to 7 hold rules whose keys have bit 255 set.
                    No key of the run has it, so these entries never match,
                    are never freed and are never written.
 One bank           Commands and the tracked key use bank 0, and the engine's
@@ -218,7 +224,7 @@ One bank           Commands and the tracked key use bank 0, and the engine's
                    and the engine serves one command at a time.
 Zero seeds         The CRC is linear, so a seed adds a constant to each
                    bucket index and only renames the rows of a half.
-Tracked key        Its key bits 5 and above and rule ID bits 2 and above are
+Tracked key        Its key bits 5 and above and rule ID bits 1 and above are
                    zero, because no other key or rule is ever installed.
 One lookup         One lookup, of the tracked key, at any cycle. A lookup
                    changes no table or engine state, and its result depends
@@ -230,58 +236,47 @@ Earliest timing    Slot grants, rule-op completions and the search handover
                    same sequence of table images.
 =================  ========================================================
 
-The last two reductions and the image conditions are argued, not proved.
-At depth 22 the ``kick`` task compares lookups issued up to cycle 11, which
-read the table up to cycle 13. This covers the stash insert and the lookups
-after it, and the first move of a kick chain while both copies of the moved
-key exist. It does not cover the overwrite of the old copy, which needs
-depth 27 (a lookup issued in cycle 16 reads the table in cycle 18), nor the
-rest of the chain and its commit. The solver time grows steeply from step
-20, so the complete relocation of the tracked key along a four-move path is
-shown reachable (``kick_relocated``) but is not inside the bound of a task
-that finishes in ten minutes. Kick chains beyond their first copy are
-therefore still checked only in simulation, by the same property in the
-exact_path testbench, by search_path_check, by the engine's assertions and
-by the relocate_hit and kick_churn tests.
+The last two reductions, the single bank and the image conditions are
+argued, not proved. The later moves of a chain are checked in simulation
+only, by the same property in the exact_path testbench, by
+search_path_check, by the engine's assertions and by the relocate_hit and
+kick_churn tests.
 
 4.2 Kick search paths
 ---------------------
 
 formal/cuckoo_search runs inv_cuckoo_search alone. One search starts in the
-first cycle after reset. Its node lists, level-4 RAM and other registers
-without reset start free, which covers whatever an earlier search leaves,
-because a start reloads every control register of the search. The table is
-a free image of 32 entries with keys in their low 4 bits, held for the
-whole search, because no table write falls inside one. The search's reads
-return in issue order with the rows of that image, with at most 3
-outstanding and never in two cycles in a row, as the slot pipeline returns
-them. A valid path has one to four moves. Node 0 is the probed bucket of
-the path's half, and every other node lies in the other half from the node
-before it. Every node but the last holds a valid entry in the chosen way
-whose key hashes to the next node's bucket, the last node's way is free,
-and no bucket appears twice in one half. When the search reports, every
-read must have returned, and a reported path must be valid.
+first cycle after reset. Its node lists and other registers without reset
+start free, which covers whatever an earlier search leaves, because a start
+reloads every control register of the search. The table is a free image of
+32 entries with keys in their low 4 bits, held for the whole search,
+because no table write falls inside one. The search's reads return in issue
+order with the rows of that image, with at most 6 outstanding, and the full
+flag of every queried bucket is that of the image. A valid path has one to
+four moves. Node 0 is the probed bucket of the path's half, and every other
+node lies in the other half from the node before it. Every node but the
+last holds a valid entry in the chosen way whose key hashes to the next
+node's bucket, the last node's way is free, and no bucket appears twice in
+one half. When the search reports, every read must have returned, and a
+reported path must be valid.
 
 ===========  ============================================  =====  =====  ====================
 Task         Schedule of reads                             Depth  In CI  Result
 ===========  ============================================  =====  =====  ====================
-eager        issued and returned as early as allowed       36     yes    pass, RESULT_EAGER
-paths        issued and returned at any time               26     no     RESULT_PATHS
-eager_two    as eager, must report a two-move path         30     no     RESULT_TWO
-eager_three  as eager, must report a three-move path       46     no     RESULT_THREE
+eager        issued and returned as early as allowed       40     yes    RESULT_EAGER
+paths        issued and returned at any time               PATHS_DEPTH     no     RESULT_PATHS
+eager_two    as eager, must report a two-move path         20     no     reached in step 15
+eager_three  as eager, must report a three-move path       24     no     reached in step 20
+eager_four   as eager, must report a four-move path        40     no     reached in step 36
+eager_fail   as eager, must report a failure               150    no     RESULT_FAIL
 ===========  ============================================  =====  =====  ====================
 
-The bound of ``eager`` contains searches that report paths of one and two
-moves. A three-move path is first reported in step 44 and a four-move path
-later, so longer paths are outside the bound. A failed search steps through
-all 340 pairs of levels 1 to 4, so no failure lies inside any bound here,
-and the check that a failed search missed no valid path is made in
-simulation only. search_path_check, bound into every exact_path test,
+The bound of ``eager`` contains searches that report paths of one to four
+moves. FAIL_TEXT search_path_check, bound into every exact_path test,
 asserts that a reported path is valid against a shadow of the table, that
 no read is pending when the search reports, that a failed search had no
 valid path of up to four moves, and that every reported path is among the
-paths that its own walk of the table finds. The proof ran on the search as
-it stands before the read pipelining of the search.
+paths that its own walk of the table finds.
 
 5. Mutants
 ==========

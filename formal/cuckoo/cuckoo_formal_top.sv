@@ -523,9 +523,10 @@ module cuckoo_formal_top
 
     // Reach checks, proved reachable by tasks that expect these assertions
     // to fail: the tracked key is moved along a four-move path and looked up
-    // while it is relocated (1), or once its old copy is overwritten, with
-    // the result of that lookup compared (3), or an insert goes to the stash
-    // while the tracked key is installed (2).
+    // while it is relocated (1), or read by a lookup once its old copy is
+    // overwritten, with the result compared (3), or an insert is written to
+    // the stash while the tracked key is installed and a later lookup of the
+    // tracked key is compared (2).
     logic             move_build;
     inv_exact_entry_t moved_entry;
     logic             insert_done;
@@ -534,6 +535,20 @@ module cuckoo_formal_top
     logic             bank_write;
     logic [1:0]       moved_writes_q = '0;
     logic             relocated_lookup_q = 1'b0;
+    logic             stash_written_q = 1'b0;
+    logic             stash_lookup_q = 1'b0;
+
+    // a stash insert written while the tracked key is installed, then read
+    // by a lookup of the tracked key at the lookup stage
+    always @(posedge clk_i) begin
+      if (u_dut.g_bank[0].u_exact.stash_write_i && u_dut.u_cuckoo.u_seq.to_stash_q
+          && u_check.installed_q[0] && (bank == u_check.free_bank)) begin
+        stash_written_q <= 1'b1;
+      end
+      if (stash_written_q && u_check.expect_q[LOOKUP_STAGE][0]) begin
+        stash_lookup_q <= 1'b1;
+      end
+    end
 
     assign bank_write = u_dut.g_bank[0].u_exact.acc_write_a_i || u_dut.g_bank[0].u_exact.acc_write_b_i;
 
@@ -554,7 +569,9 @@ module cuckoo_formal_top
         if (tracked_moved_q && bank_write && (moved_writes_q != 2'd2)) begin
           moved_writes_q <= moved_writes_q + 1'b1;
         end
-        if ((moved_writes_q == 2'd2) && u_check.lookup[0]) begin
+        // a lookup of the tracked key that reads the table after the
+        // overwrite, at the lookup stage
+        if ((moved_writes_q == 2'd2) && u_check.expect_q[LOOKUP_STAGE][0]) begin
           relocated_lookup_q <= 1'b1;
         end
         if (move_build && u_check.installed_q[0] && (bank == u_check.free_bank)
@@ -576,8 +593,7 @@ module cuckoo_formal_top
                   && (u_dut.u_cuckoo.u_seq.path_len_q == 3'd4)));
       end
       if (!first_q && (REACH == 2)) begin
-        assert (!(insert_done && u_dut.u_cuckoo.u_seq.to_stash_q && u_check.installed_q[0]
-                  && (bank == u_check.free_bank)));
+        assert (!(stash_lookup_q && u_check.expect_q[EXACT_LAT][0]));
       end
     end
   end

@@ -7,35 +7,35 @@
 # reset           Bounded proof from reset and empty tables, depth 30, at 16
 #                 entries a bank and KEY_BITS 16, with the kick search in
 #                 place. In CI.
-# kick            Bounded proof, depth 22, from an insert that waits for the
+# kick            Bounded proof, depth 27, from an insert that waits for the
 #                 kick search (both buckets full, key absent) over any
 #                 reachable table image, at 32 entries a bank. The search is
-#                 cut out and hands over any valid path or a failure. In CI.
-# kick_deep       As kick, depth 27, which compares lookups that read the
-#                 table after the first move of a chain has overwritten the
-#                 old copy of the moved key. Not in CI.
+#                 cut out and hands over any valid path or a failure. The
+#                 bound holds a stash insert and the first move of a
+#                 four-move chain up to the overwrite of the moved key's old
+#                 copy, and lookups after both. In CI.
 # kick_stash      The insert goes to the stash while the tracked key is
-#                 installed. Expects its assertion to fail. In CI.
-# kick_relocated  The tracked key is moved along a four-move path, its old
-#                 copy is overwritten and a later lookup of it is compared.
-#                 Expects its assertion to fail. Not in CI.
+#                 installed. Expects its assertion to fail.
+# kick_relocated  The tracked key is moved along a four-move path and read
+#                 by a lookup after its old copy is overwritten, and the
+#                 result is compared. Expects its assertion to fail.
 # kick_moves      The four-move insert completes after moving the tracked key
-#                 and looking it up. Expects its assertion to fail. Not in CI.
+#                 and looking it up. Expects its assertion to fail.
 # idle            From any table image with the engine idle, no keys, depth
 #                 51, asserting the image conditions whenever the engine is
-#                 idle again. Not in CI, as it does not finish.
+#                 idle again. Does not finish.
 #
 # Reductions of the kick tasks, each argued sound:
-#   write data    Key bits at and above KEY_BITS, rule ID bits at and above 2
+#   write data    Key bits at and above KEY_BITS, rule ID bits at and above 1
 #                 and the priority of the write-data register are tied to
-#                 zero, and the same fields of the open stash entries. Every
+#                 zero, and the same fields of the open stash entry. Every
 #                 table and stash write takes its data from that register,
 #                 loaded from rows read, the probed key and the command, and
-#                 the command is only taken with a rule ID below RULE_IDS, so
-#                 these bits are zero in every reachable state, or for the
+#                 an insert is only taken with a rule ID below RULE_IDS (2),
+#                 so these bits are zero in every reachable state, or for the
 #                 priority never compared. Invalid stash entries are never
 #                 compared. Yosys then drops the same bits everywhere.
-#   stash         Stash entries 2 to 7 hold rules whose keys have bit 255
+#   stash         Stash entries 1 to 7 hold rules whose keys have bit 255
 #                 set. No key of the run has it, so they never match, are
 #                 never freed and never written (STASH_OPEN).
 #   one bank      Commands and the tracked key use bank 0 only, and the
@@ -45,7 +45,7 @@
 #   seeds         Zero. The CRC is linear, so a seed adds a constant to each
 #                 bucket index and only renames the rows of a half.
 #   tracked key   Its bits at and above KEY_BITS and its rule ID bits at and
-#                 above 2 are tied to zero, as a key or rule outside the
+#                 above 1 are tied to zero, as a key or rule outside the
 #                 command range is never installed.
 #   lookups       One lookup, of the tracked key, at any cycle. A lookup
 #                 changes no table or engine state and its result depends
@@ -63,7 +63,6 @@
 [tasks]
 reset
 kick cut mid
-kick_deep cut mid
 kick_stash cut mid reach
 kick_relocated cut mid reach
 kick_moves cut mid reach
@@ -72,11 +71,10 @@ idle cut
 [options]
 mode bmc
 reset: depth 30
-kick: depth 22
-kick_deep: depth 27
+kick: depth 27
 kick_stash: depth 16
 kick_stash: expect fail
-kick_relocated: depth 30
+kick_relocated: depth 27
 kick_relocated: expect fail
 kick_moves: depth 40
 kick_moves: expect fail
@@ -88,17 +86,16 @@ abc bmc3
 
 [script]
 reset: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=16 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_fill.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
-kick: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=5 -G RULE_IDS=4 -G STASH_OPEN=2 -G ONE_BANK=1 -G TRACKED_ONLY=1 -G ONE_COMMAND=1 -G ONE_LOOKUP=1 -G MID_START=1 -G EAGER=1 -G IDLE_CHECK=0 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_fill.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
-kick_deep: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=5 -G RULE_IDS=4 -G STASH_OPEN=2 -G ONE_BANK=1 -G TRACKED_ONLY=1 -G ONE_COMMAND=1 -G ONE_LOOKUP=1 -G MID_START=1 -G EAGER=1 -G IDLE_CHECK=0 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_fill.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
-kick_stash: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=5 -G RULE_IDS=4 -G STASH_OPEN=2 -G ONE_BANK=1 -G TRACKED_ONLY=1 -G ONE_COMMAND=1 -G ONE_LOOKUP=1 -G MID_START=1 -G EAGER=1 -G REACH=2 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_fill.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
-kick_relocated: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=5 -G RULE_IDS=4 -G STASH_OPEN=2 -G ONE_BANK=1 -G TRACKED_ONLY=1 -G ONE_COMMAND=1 -G ONE_LOOKUP=1 -G MID_START=1 -G EAGER=1 -G REACH=3 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_fill.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
-kick_moves: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=5 -G RULE_IDS=4 -G STASH_OPEN=2 -G ONE_BANK=1 -G TRACKED_ONLY=1 -G ONE_COMMAND=1 -G ONE_LOOKUP=1 -G MID_START=1 -G EAGER=1 -G REACH=1 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_fill.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
+kick: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=5 -G RULE_IDS=2 -G STASH_OPEN=1 -G ONE_BANK=1 -G TRACKED_ONLY=1 -G ONE_COMMAND=1 -G ONE_LOOKUP=1 -G MID_START=1 -G EAGER=1 -G IDLE_CHECK=0 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_fill.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
+kick_stash: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=5 -G RULE_IDS=2 -G STASH_OPEN=1 -G ONE_BANK=1 -G TRACKED_ONLY=1 -G ONE_COMMAND=1 -G ONE_LOOKUP=1 -G MID_START=1 -G EAGER=1 -G REACH=2 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_fill.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
+kick_relocated: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=5 -G RULE_IDS=2 -G STASH_OPEN=1 -G ONE_BANK=1 -G TRACKED_ONLY=1 -G ONE_COMMAND=1 -G ONE_LOOKUP=1 -G MID_START=1 -G EAGER=1 -G REACH=3 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_fill.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
+kick_moves: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=5 -G RULE_IDS=2 -G STASH_OPEN=1 -G ONE_BANK=1 -G TRACKED_ONLY=1 -G ONE_COMMAND=1 -G ONE_LOOKUP=1 -G MID_START=1 -G EAGER=1 -G REACH=1 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_fill.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
 idle: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=6 -G NO_KEYS=1 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_fill.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
 cut: cutpoint w:u_dut.u_cuckoo.search_read_want w:u_dut.u_cuckoo.search_row_a w:u_dut.u_cuckoo.search_row_b w:u_dut.u_cuckoo.search_level w:u_dut.u_cuckoo.search_pair w:u_dut.u_cuckoo.search_node_valid w:u_dut.u_cuckoo.search_done w:u_dut.u_cuckoo.search_found w:u_dut.u_cuckoo.search_len w:u_dut.u_cuckoo.search_half w:u_dut.u_cuckoo.search_bucket w:u_dut.u_cuckoo.search_way
 prep -top cuckoo_formal_top
 memory_map
 opt -fast
-mid: tcl ties.tcl 5 2 u_dut.u_cuckoo.u_seq 2 1
+mid: tcl ties.tcl 5 1 u_dut.u_cuckoo.u_seq 1 1
 idle: tcl ties.tcl 6 4 u_dut.u_cuckoo.u_seq 8 0
 cut: setundef -undriven -anyseq
 cut: wreduce

@@ -8,7 +8,10 @@
 # eager        Bounded proof, depth 40, with every read issued and returned
 #              as early as allowed. Every reported path is valid and no
 #              read is outstanding when the search reports. In CI.
-# paths        As eager with free read issue and return, depth 30. Not in CI.
+# complete     As eager, depth 92, which holds every search of this
+#              schedule, and a reported failure must have no valid path of
+#              up to four moves. Not in CI.
+# paths        As eager with free read issue and return, depth 23. Not in CI.
 # eager_two    A two-move path is reported. Expects its assertion to fail.
 # eager_three  A three-move path is reported. Expects its assertion to fail.
 # eager_four   A four-move path is reported. Expects its assertion to fail.
@@ -19,6 +22,7 @@
 
 [tasks]
 eager
+complete
 paths
 eager_two
 eager_three
@@ -28,7 +32,8 @@ eager_fail
 [options]
 mode bmc
 eager: depth 40
-paths: depth 30
+complete: depth 92
+paths: depth 23
 eager_two: depth 20
 eager_two: expect fail
 eager_three: depth 24
@@ -43,6 +48,7 @@ abc bmc3
 
 [script]
 eager: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G KEY_BITS=4 -G QUEUE_DEPTH=6 -G COMPLETE=0 -G EAGER=1 --top search_formal_top inv_pkg.sv inv_ram_sp.sv inv_cuckoo_search.sv search_formal_top.sv
+complete: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G KEY_BITS=4 -G QUEUE_DEPTH=6 -G COMPLETE=1 -G EAGER=1 --top search_formal_top inv_pkg.sv inv_ram_sp.sv inv_cuckoo_search.sv search_formal_top.sv
 paths: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G KEY_BITS=4 -G QUEUE_DEPTH=6 -G COMPLETE=0 --top search_formal_top inv_pkg.sv inv_ram_sp.sv inv_cuckoo_search.sv search_formal_top.sv
 eager_two: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G KEY_BITS=4 -G QUEUE_DEPTH=6 -G COMPLETE=0 -G EAGER=1 -G REACH=2 --top search_formal_top inv_pkg.sv inv_ram_sp.sv inv_cuckoo_search.sv search_formal_top.sv
 eager_three: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G KEY_BITS=4 -G QUEUE_DEPTH=6 -G COMPLETE=0 -G EAGER=1 -G REACH=3 --top search_formal_top inv_pkg.sv inv_ram_sp.sv inv_cuckoo_search.sv search_formal_top.sv
