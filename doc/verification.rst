@@ -155,7 +155,7 @@ kept its load near 20, with the solver's own time in parentheses.
 ==============  ===============================================  =====  =====  ===========================
 Task            Start and size                                   Depth  In CI  Result
 ==============  ===============================================  =====  =====  ===========================
-reset           reset, 16 entries a bank, keys in the low 16     30     yes    RESULT_RESET
+reset           reset, 16 entries a bank, keys in the low 16     30     yes    pass, 102 s (31 s)
                 bits, free seeds
 kick            an insert waiting for the kick search, any       27     yes    pass, 323 s (233 s)
                 reachable table image, reductions below
@@ -164,7 +164,7 @@ kick_stash      as kick, must write a stash insert and then      16     no     r
 kick_relocated  as kick, must move the tracked key along a       27     no     reached in step 25
                 four-move path and compare a lookup that reads
                 the table after its old copy is overwritten
-kick_moves      as kick, must complete a four-move insert that   40     no     RESULT_MOVES
+kick_moves      as kick, must complete a four-move insert that   40     no     reached in step 34
                 moves the tracked key while it is looked up
 idle            any table image with the engine idle, 32         51     no     not finished
                 entries a bank, keys in the low 6 bits, no
@@ -260,19 +260,27 @@ node's bucket, the last node's way is free, and no bucket appears twice in
 one half. When the search reports, every read must have returned, and a
 reported path must be valid.
 
-===========  ============================================  =====  =====  ====================
+===========  ============================================  =====  =====  ===========================
 Task         Schedule of reads                             Depth  In CI  Result
-===========  ============================================  =====  =====  ====================
-eager        issued and returned as early as allowed       40     yes    RESULT_EAGER
-paths        issued and returned at any time               PATHS_DEPTH     no     RESULT_PATHS
+===========  ============================================  =====  =====  ===========================
+eager        issued and returned as early as allowed       40     yes    pass, 189 s (121 s)
+complete     as eager, and a failed search must have no    92     no     RESULT_COMPLETE
+             valid path
+paths        issued and returned at any time               23     no     pass, steps 0 to 22 of a
+                                                                         run to depth 30 stopped
+                                                                         there (243 s solver)
 eager_two    as eager, must report a two-move path         20     no     reached in step 15
 eager_three  as eager, must report a three-move path       24     no     reached in step 20
 eager_four   as eager, must report a four-move path        40     no     reached in step 36
-eager_fail   as eager, must report a failure               150    no     RESULT_FAIL
-===========  ============================================  =====  =====  ====================
+eager_fail   as eager, must report a failure               150    no     reached in step 91
+===========  ============================================  =====  =====  ===========================
 
 The bound of ``eager`` contains searches that report paths of one to four
-moves. FAIL_TEXT search_path_check, bound into every exact_path test,
+moves. A failure is first reported in step 91, so the check that a failed
+search had no valid path of up to four moves needs the deeper ``complete``
+task, which is too slow for CI. With free read timing the proof reaches
+depth 23 only, which holds paths of one to three moves in the fastest
+timing. search_path_check, bound into every exact_path test,
 asserts that a reported path is valid against a shadow of the table, that
 no read is pending when the search reports, that a failed search had no
 valid path of up to four moves, and that every reported path is among the

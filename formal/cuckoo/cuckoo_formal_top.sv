@@ -433,7 +433,7 @@ module cuckoo_formal_top
     always @(*) begin
       if (FREE_START && first_q) begin
         assume (!u_dut.u_cuckoo.u_search.done_q);
-        assume (!u_dut.u_cuckoo.u_search.proc1_q);
+        assume (!u_dut.u_cuckoo.u_search.check_valid_q);
         assume (!u_dut.u_cuckoo.u_search.hash1_valid_q);
         assume (!u_dut.u_cuckoo.u_search.hash2_valid_q);
       end
