@@ -172,9 +172,9 @@ idle            any table image with the engine idle, 32         51     no     n
                 whenever the engine is idle again
 ==============  ===============================================  =====  =====  ===========================
 
-The ``reset`` task never reaches a kick search, because at its size a
-failing search takes hundreds of cycles. The ``kick`` tasks therefore start
-where the search begins. The held command is an insert of a key that is
+The ``reset`` task never reaches a kick search, because filling both
+buckets of a key from empty tables takes far more than its 30 steps. The
+``kick`` tasks therefore start where the search begins. The held command is an insert of a key that is
 absent from the bank, whose two buckets are full, and the engine waits in
 its search state with the probe results captured. The bank holds any image
 that a bank can reach: every valid entry in its own bucket of its half or
@@ -264,8 +264,9 @@ reported path must be valid.
 Task         Schedule of reads                             Depth  In CI  Result
 ===========  ============================================  =====  =====  ===========================
 eager        issued and returned as early as allowed       40     yes    pass, 189 s (121 s)
-complete     as eager, and a failed search must have no    92     no     RESULT_COMPLETE
-             valid path
+complete     as eager, and a failed search must have no    92     no     no failure in steps 0 to
+             valid path                                                  75, stopped after 1,126 s
+                                                                         of solver time
 paths        issued and returned at any time               23     no     pass, steps 0 to 22 of a
                                                                          run to depth 30 stopped
                                                                          there (243 s solver)
@@ -278,7 +279,7 @@ eager_fail   as eager, must report a failure               150    no     reached
 The bound of ``eager`` contains searches that report paths of one to four
 moves. A failure is first reported in step 91, so the check that a failed
 search had no valid path of up to four moves needs the deeper ``complete``
-task, which is too slow for CI. With free read timing the proof reaches
+task, which did not finish. With free read timing the proof reaches
 depth 23 only, which holds paths of one to three moves in the fastest
 timing. search_path_check, bound into every exact_path test,
 asserts that a reported path is valid against a shadow of the table, that

@@ -8,9 +8,9 @@
 # eager        Bounded proof, depth 40, with every read issued and returned
 #              as early as allowed. Every reported path is valid and no
 #              read is outstanding when the search reports. In CI.
-# complete     As eager, depth 92, which holds every search of this
-#              schedule, and a reported failure must have no valid path of
-#              up to four moves. Not in CI.
+# complete     As eager, depth 92, which holds the earliest failure (step
+#              91), and a reported failure must have no valid path of up
+#              to four moves. Does not finish.
 # paths        As eager with free read issue and return, depth 23. Not in CI.
 # eager_two    A two-move path is reported. Expects its assertion to fail.
 # eager_three  A three-move path is reported. Expects its assertion to fail.
