@@ -148,16 +148,18 @@ rule-op completions within the port rules. The key counts as installed from
 the cycle after its insert completes OK until a delete or modify of it is
 issued, and every lookup of it in that time must hit with its rule ID
 (dv/tb/exact_path/relocation_check.sv, bound into the exact_path testbench
-as concurrent SVA). The tasks of formal/cuckoo are listed below. Each run
-time is the wall-clock time of one run on this machine while other jobs
-kept its load near 20, with the solver's own time in parentheses.
+as concurrent SVA). The tasks of formal/cuckoo are listed below. A run
+time is the wall-clock time of the task in one ``make formal`` on this
+machine while other jobs kept its load between 8 and 20, with the solver's
+own time in parentheses. ``make formal`` took 564 s in all, of which the
+formal/cuckoo job took 292 s and formal/cuckoo_search 67 s.
 
 ==============  ===============================================  =====  =====  ===========================
 Task            Start and size                                   Depth  In CI  Result
 ==============  ===============================================  =====  =====  ===========================
-reset           reset, 16 entries a bank, keys in the low 16     30     yes    pass, 102 s (31 s)
+reset           reset, 16 entries a bank, keys in the low 16     30     yes    pass, 127 s (33 s)
                 bits, free seeds
-kick            an insert waiting for the kick search, any       27     yes    pass, 323 s (233 s)
+kick            an insert waiting for the kick search, any       27     yes    pass, 292 s (198 s)
                 reachable table image, reductions below
 kick_stash      as kick, must write a stash insert and then      16     no     reached in step 14
                 compare a lookup of the installed tracked key
@@ -263,7 +265,7 @@ reported path must be valid.
 ===========  ============================================  =====  =====  ===========================
 Task         Schedule of reads                             Depth  In CI  Result
 ===========  ============================================  =====  =====  ===========================
-eager        issued and returned as early as allowed       40     yes    pass, 189 s (121 s)
+eager        issued and returned as early as allowed       40     yes    pass, 67 s (45 s)
 complete     as eager, and a failed search must have no    92     no     no failure in steps 0 to
              valid path                                                  75, stopped after 1,126 s
                                                                          of solver time
