@@ -121,11 +121,11 @@ ram, fifo    RAM and FIFO wrappers: random traffic against a model, full and
 4. Formal proofs
 ================
 
-SymbiYosys proves the properties below at small sizes with the abc bmc3
-engine. Each bounded proof states its depth in its .sby file. The same
-properties run as concurrent SVA in Verilator. ``make formal`` runs the
-tasks listed in formal/tasks.txt, and a task that fails, errors or runs out
-of time fails the target.
+SymbiYosys proves the properties below at small sizes. Each bounded proof
+states its depth in its .sby file. The same properties run as concurrent
+SVA in Verilator. ``make formal`` runs the tasks listed in
+formal/tasks.txt, and a task that fails or ends in an error fails the
+target.
 
 ================================  ===========================================
 Property                          Proof
