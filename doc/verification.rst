@@ -168,7 +168,7 @@ kick_relocated  as kick, must move the tracked key along a       27     no     r
                 the table after its old copy is overwritten
 kick_moves      as kick, must complete a four-move insert that   40     no     reached in step 34
                 moves the tracked key while it is looked up
-idle            any table image with the engine idle, 32         51     no     not finished
+idle            any table image with the engine idle, 32         51     no     not run again
                 entries a bank, keys in the low 6 bits, no
                 lookups, asserting the image conditions
                 whenever the engine is idle again
@@ -185,8 +185,9 @@ the checker's mask equal to the profile's. The tracked key may be installed
 in it. The kick search is cut out of the design. Its outputs are free, it
 issues no reads, and it hands over either a failure or a path that is valid
 against the table, as defined in section 4.2. That the image conditions
-hold whenever the engine is idle is the job of the ``idle`` task, which
-does not finish (it showed no failure in steps 0 to 2 after 8 minutes), so
+hold whenever the engine is idle is the job of the ``idle`` task, which did
+not finish in an earlier run on the engine before its sequencer was split
+out (no failure in steps 0 to 2 after 8 minutes) and was not run again, so
 the starting image of the ``kick`` tasks rests on that argument.
 
 In the fastest run the search hands over in cycle 0. A stash insert is

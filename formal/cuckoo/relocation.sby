@@ -23,7 +23,7 @@
 #                 and looking it up. Expects its assertion to fail.
 # idle            From any table image with the engine idle, no keys, depth
 #                 51, asserting the image conditions whenever the engine is
-#                 idle again. Does not finish.
+#                 idle again. Did not finish in an earlier run.
 #
 # Reductions of the kick tasks, each argued sound:
 #   write data    Key bits at and above KEY_BITS, rule ID bits at and above 1
