@@ -170,7 +170,9 @@ is slower when long runs of keys leave no free slot.
 
 SymbiYosys proves the properties below at small sizes. Each bounded proof
 states its depth in its .sby file. The same properties run as concurrent
-SVA in Verilator.
+SVA in Verilator. ``make formal`` runs the tasks listed in
+formal/tasks.txt, and a task that fails or ends in an error fails the
+target.
 
 ================================  ===========================================
 Property                          Proof
@@ -179,7 +181,13 @@ No counter increment is lost      formal/stats, bounded, depth 24
 A ternary update is atomic        formal/tcam, bounded, depth 38 and 36, with
                                   a cover task
 An installed exact key hits       formal/cuckoo, bounded, depth 30 from reset
+                                  and depth 27 from a kick search
+The kick search reports only      formal/cuckoo_search, bounded, depth 40
+valid paths
 ================================  ===========================================
+
+4.1 Installed exact keys
+------------------------
 
 The exact-key proof runs inv_exact_path with two banks. The solver picks
 one key, rule ID and bank and drives keys, commands, slot grants and
@@ -187,93 +195,147 @@ rule-op completions within the port rules. The key counts as installed from
 the cycle after its insert completes OK until a delete or modify of it is
 issued, and every lookup of it in that time must hit with its rule ID
 (dv/tb/exact_path/relocation_check.sv, bound into the exact_path testbench
-as concurrent SVA). The tasks of formal/cuckoo are listed below. Only
-``reset`` is run by ``make formal``.
+as concurrent SVA). The tasks of formal/cuckoo are listed below. A run
+time is the wall-clock time of the task in one ``make formal`` on this
+machine while other jobs kept its load between 8 and 20, with the solver's
+own time in parentheses. ``make formal`` took 564 s in all, of which the
+formal/cuckoo job took 292 s and formal/cuckoo_search 67 s.
 
-===========  ====================================================  =====  ==============================
-Task         Start and size                                        Depth  Result
-===========  ====================================================  =====  ==============================
-reset        reset, 16 entries a bank, keys in the low 16 bits,    30     pass
-             free seeds
-image        any reachable table image with the engine idle, 32    59     no failure in steps 0 to 20,
-             entries a bank, keys in the low 6 bits, zero seeds,          stopped after 34 minutes
-             search cut
-idle         as image, without keys, asserting the image           51     no failure in steps 0 to 2,
-             conditions whenever the engine is idle again                 stopped after 8 minutes
-reach_moves  as image, must reach a four-move insert that moves    50     reached in step 44
-             the tracked key while it is looked up
-reach_stash  as image, must reach a stash insert while the         24     reached in step 15
-             tracked key is installed
-===========  ====================================================  =====  ==============================
+==============  ===============================================  =====  =====  ===========================
+Task            Start and size                                   Depth  In CI  Result
+==============  ===============================================  =====  =====  ===========================
+reset           reset, 16 entries a bank, keys in the low 16     30     yes    pass, 127 s (33 s)
+                bits, free seeds
+kick            an insert waiting for the kick search, any       27     yes    pass, 292 s (198 s)
+                reachable table image, reductions below
+kick_stash      as kick, must write a stash insert and then      16     no     reached in step 14
+                compare a lookup of the installed tracked key
+kick_relocated  as kick, must move the tracked key along a       27     no     reached in step 25
+                four-move path and compare a lookup that reads
+                the table after its old copy is overwritten
+kick_moves      as kick, must complete a four-move insert that   40     no     reached in step 34
+                moves the tracked key while it is looked up
+idle            any table image with the engine idle, 32         51     no     not run again
+                entries a bank, keys in the low 6 bits, no
+                lookups, asserting the image conditions
+                whenever the engine is idle again
+==============  ===============================================  =====  =====  ===========================
 
-The ``reset`` task never reaches a kick search, because its 30 cycles
-hold at most two inserts after the initialization sweep, and a search
-starts only when both buckets of the probed pair are full. The ``image``
-and ``idle`` tasks are meant as the induction step over idle states that
-covers every command, kick chains and stash inserts included, with
-``reset`` as the base case. Both start from any image a bank
-can reach: every valid entry in its own bucket or in the stash, no key
-twice, the entry count equal to the valid entries, and the checker's masks
-equal to the profiles'. The tracked key may already be installed. The
-``image`` task checks every lookup of the tracked key, and the ``idle``
-task asserts the image conditions again whenever the engine is idle.
-Lookups change neither the tables nor the engine, and slot grants are free
-in both tasks, so the ``idle`` task leaves keys out. The size of 32 entries
-is the smallest at which a four-move path exists, because its buckets 0, 2
-and 4 lie in one half and must all differ.
+The ``reset`` task never reaches a kick search, because filling both
+buckets of a key from empty tables takes far more than its 30 steps. The
+``kick`` tasks therefore start where the search begins. The held command is an insert of a key that is
+absent from the bank, whose two buckets are full, and the engine waits in
+its search state with the probe results captured. The bank holds any image
+that a bank can reach: every valid entry in its own bucket of its half or
+in the stash, no key twice, the entry count equal to the valid entries, and
+the checker's mask equal to the profile's. The tracked key may be installed
+in it. The kick search is cut out of the design. Its outputs are free, it
+issues no reads, and it hands over either a failure or a path that is valid
+against the table, as defined in section 4.2. That the image conditions
+hold whenever the engine is idle is the job of the ``idle`` task, which did
+not finish in an earlier run on the engine before its sequencer was split
+out (no failure in steps 0 to 2 after 8 minutes) and was not run again, so
+the starting image of the ``kick`` tasks rests on that argument.
 
-Both tasks cut the kick search out. Its outputs are free, it issues no
-reads, and whenever it reports a path the path must be valid against the
-table. A valid path has one to four moves. Node 0 is the probed bucket of
-the path's half, and every other node lies in the other half from the node
-before it. Every node but the last holds a valid entry in the chosen way
-whose key hashes to the next node's bucket, the last node's way is free, and
-no bucket appears twice in one half. A failure may be reported at any time,
-so an insert can reach the stash or FULL from any full pair of buckets.
-That the real search reports only valid paths, with no read pending or in
-the slot pipeline, is checked in simulation only, by
-dv/tb/exact_path/search_path_check.sv, which every exact_path test binds and
-which prints the number of paths it checked by length. A bounded proof of it
-does not fit, because a four-move path is found only after at least 21 pair
-reads (the pairs of levels 1 and 2 and one of level 3), from a table in
-which every bucket of those levels is full.
+In the fastest run the search hands over in cycle 0. A stash insert is
+written in cycle 6. The first move of a four-move chain copies its entry in
+cycle 10, and the second move overwrites the old copy in cycle 17. A lookup
+reads the table 3 cycles after it is issued and is compared 9 cycles after
+it is issued, and a clocked assertion reports in the step after the cycle
+it samples. A depth of 27 therefore compares every lookup issued up to
+cycle 16, which covers the stash insert and the complete relocation of the
+first moved entry, whichever key that is. ``kick_stash`` and
+``kick_relocated`` confirm that both lie inside the bound. The later moves
+of the chain and its commit (``kick_moves`` completes the insert in step
+34) lie beyond it, as do runs that wait for grants, which the reductions
+below map onto the fastest run.
 
-Two reductions keep these tasks small. The engine's write-data register has
-its key bits above bit 5, rule ID bits 17 to 4 and its priority tied to
-zero. The engine loads that register before every table or stash write from
-rows it has read, the probed key and the command, so these bits are zero,
-or for the priority never compared, in every reachable state, and Yosys
-then removes the same bits from the tables, stash, captures and key
-pipeline. The seeds are zero. Because the CRC is linear, a seed only adds a
-constant to every bucket index of a half, which renames its rows, and with
-6 key bits every pair of buckets is still the home of exactly 4 keys.
+The ``kick`` task uses the reductions below. Each removes only states that
+cannot occur or that another run of the same proof covers.
 
-The depth of 59 covers the longest command, an insert with four moves, with
-every grant and completion immediate, and the ``reach_moves`` trace follows
-the cycle count below exactly. The held command reaches the engine
-in cycle 1. The probe returns in cycle 8 and the search hands over in cycle
-10. Each move takes 7 cycles (read grant, capture 5 cycles later, write
-grant), so the last move is granted in cycle 38. The commit is granted in
-cycle 42 and written in cycle 45, and the engine is idle again in cycle 49,
-when its slot pipeline is empty. A lookup issued up to cycle 48 has its
-result compared 9 cycles later, by cycle 57, and a clocked assertion
-reports in the step after the cycle it samples, so the last check falls in
-step 58. Later lookups belong to the next induction step. A stash insert, a
-delete and a modify end sooner, and the ``idle`` task needs the steps up to
-50. A wait for a grant, a
-rule op or the search stretches the run without a table write of its own,
-and each table image of the run lasts at least 4 cycles, so runs with waits
-show lookups the same sequence of images. This last step is argued, not
-proved.
+=================  ========================================================
+Reduction          Reason
+=================  ========================================================
+Write-data fields  Key bits 5 and above, rule ID bits 1 and above and the
+                   priority of the engine's write-data register, and the
+                   same fields of the open stash entry, are tied to zero.
+                   Every table and stash write takes its data from that
+                   register, which the engine loads from rows it has read,
+                   the probed key and the command, and an insert is only
+                   taken with a rule ID below 2 at this size. These bits
+                   are therefore zero in every reachable state, or for the
+                   priority never compared. Invalid stash entries are never
+                   compared.
+Stash entries      Entries 1 to 7 hold rules whose keys have bit 255 set.
+                   No key of the run has it, so these entries never match,
+                   are never freed and are never written.
+One bank           Commands and the tracked key use bank 0, and the engine's
+                   bank register is tied to 0. Banks share no table state
+                   and the engine serves one command at a time.
+Zero seeds         The CRC is linear, so a seed adds a constant to each
+                   bucket index and only renames the rows of a half.
+Tracked key        Its key bits 5 and above and rule ID bits 1 and above are
+                   zero, because no other key or rule is ever installed.
+One lookup         One lookup, of the tracked key, at any cycle. A lookup
+                   changes no table or engine state, and its result depends
+                   only on the table image of its read cycle, so each lookup
+                   of a longer run is the single lookup of another run.
+Earliest timing    Slot grants, rule-op completions and the search handover
+                   come as early as the port rules allow. A wait adds no
+                   table write, so a run with waits shows its lookups the
+                   same sequence of table images.
+=================  ========================================================
 
-The ``image`` and ``idle`` tasks did not finish within the time of a CI
-task on this machine, so they are not in formal/tasks.txt. Each step that
-can see a lookup result or an idle engine took the solver one to several
-minutes. Steps 0 to 20 of ``image`` check only lookups issued up to cycle
-10, before the first table write of any command. Kick chains and stash
-moves are therefore still checked only in simulation, by the same property
-bound into the exact_path testbench, by search_path_check, by the engine's
-assertions and by the relocate_hit and kick_churn tests.
+The last two reductions, the single bank and the image conditions are
+argued, not proved. The later moves of a chain are checked in simulation
+only, by the same property in the exact_path testbench, by
+search_path_check, by the engine's assertions and by the relocate_hit and
+kick_churn tests.
+
+4.2 Kick search paths
+---------------------
+
+formal/cuckoo_search runs inv_cuckoo_search alone. One search starts in the
+first cycle after reset. Its node lists and other registers without reset
+start free, which covers whatever an earlier search leaves, because a start
+reloads every control register of the search. The table is a free image of
+32 entries with keys in their low 4 bits, held for the whole search,
+because no table write falls inside one. The search's reads return in issue
+order with the rows of that image, with at most 6 outstanding, and the full
+flag of every queried bucket is that of the image. A valid path has one to
+four moves. Node 0 is the probed bucket of the path's half, and every other
+node lies in the other half from the node before it. Every node but the
+last holds a valid entry in the chosen way whose key hashes to the next
+node's bucket, the last node's way is free, and no bucket appears twice in
+one half. When the search reports, every read must have returned, and a
+reported path must be valid.
+
+===========  ============================================  =====  =====  ===========================
+Task         Schedule of reads                             Depth  In CI  Result
+===========  ============================================  =====  =====  ===========================
+eager        issued and returned as early as allowed       40     yes    pass, 67 s (45 s)
+complete     as eager, and a failed search must have no    92     no     no failure in steps 0 to
+             valid path                                                  75, stopped after 1,126 s
+                                                                         of solver time
+paths        issued and returned at any time               23     no     pass, steps 0 to 22 of a
+                                                                         run to depth 30 stopped
+                                                                         there (243 s solver)
+eager_two    as eager, must report a two-move path         20     no     reached in step 15
+eager_three  as eager, must report a three-move path       24     no     reached in step 20
+eager_four   as eager, must report a four-move path        40     no     reached in step 36
+eager_fail   as eager, must report a failure               150    no     reached in step 91
+===========  ============================================  =====  =====  ===========================
+
+The bound of ``eager`` contains searches that report paths of one to four
+moves. A failure is first reported in step 91, so the check that a failed
+search had no valid path of up to four moves needs the deeper ``complete``
+task, which did not finish. With free read timing the proof reaches
+depth 23 only, which holds paths of one to three moves in the fastest
+timing. search_path_check, bound into every exact_path test,
+asserts that a reported path is valid against a shadow of the table, that
+no read is pending when the search reports, that a failed search had no
+valid path of up to four moves, and that every reported path is among the
+paths that its own walk of the table finds.
 
 5. Mutants
 ==========
