@@ -61,21 +61,28 @@ fully measured. Measured figures name the make target that measured them.
        layout run. ``inv_tcam_prio`` has 61,313 cells at the default point,
        so it is laid out at the minimum point only.
    * - Relocation proof
-     - Bounded, depth 30 from reset, at two banks of 16 entries with keys
-       in their low 16 bits (formal/cuckoo, task ``reset``, in CI). The
-       induction step from any reachable table image at 32 entries a bank,
-       with the kick search replaced by any valid path (tasks ``image``,
-       depth 59, and ``idle``, depth 51), did not finish at either of the
-       two attempts: ``image`` showed no failure in steps 0 to 20 after 34
-       minutes, steps that reach no table write, and ``idle`` in steps 0 to
-       2. Neither is in CI. The tasks ``reach_moves`` and ``reach_stash``
-       show that a four-move chain moving the tracked key and a stash
-       insert are reachable in that harness. Kick chains and stash moves
-       are therefore checked only in simulation, and that the search hands
-       over only valid paths is checked only in simulation
-       (search_path_check in every exact_path test). The treatment of grant
-       waits in the depth argument and the tie of unused write-data bits
-       are argued, not proved.
+     - Bounded, depth 30 from reset at two banks of 16 entries (task
+       ``reset``), and depth 27 from an insert waiting for the kick search
+       over any reachable table image at 32 entries a bank (task ``kick``),
+       both in CI (formal/cuckoo). The ``kick`` bound holds a stash insert
+       and the complete relocation of the first moved entry of a four-move
+       chain, with lookups after both (tasks ``kick_stash`` and
+       ``kick_relocated``, outside CI), but not the later moves and the
+       commit of the chain. A run at depth 44 reached step 24 after 850 s of
+       solver time. The starting image rests on the image conditions at
+       idle, whose task (``idle``) has not finished, and the reductions to
+       one bank, one lookup and the earliest grants are argued, not proved.
+       The ties leave a model that the SMT back end refuses, so the cut
+       tasks run on abc only and report a failure without a trace.
+   * - Kick search proof
+     - formal/cuckoo_search, task ``eager`` (depth 40, in CI), proves that
+       the pipelined search hands over only valid paths of one to four
+       moves when reads are issued and returned as early as allowed. With
+       free read timing the proof reaches depth 23 (task ``paths``, outside
+       CI). The check that a failed search missed no valid path (task
+       ``complete``, depth 92) showed no failure in steps 0 to 75 and did not
+       finish, so that check is made in simulation only
+       (search_path_check, bound into every exact_path test).
    * - Unbounded proofs
      - The counter forwarding and ternary update proofs are bounded (depths
        in their .sby files). The unbounded counter proof (task ``prove``)
@@ -113,12 +120,6 @@ the other points, to bound the run time.
 The points below were found by reasoning or by probes and are not covered
 by a failing test.
 
-- A FULL result takes about 1,075 cycles under keys on two cycles of three
-  (1,370 under random keys), so a host that inserts into an already full
-  bank at one insert every 500 cycles builds a growing command backlog.
-- The kick search issues a node read only after the previous grant and its
-  rehash takes one result every two cycles, so it uses at most one of two
-  consecutive free cycles.
 - Discard operations of late frames may reach the statistics unit after
   later frames' hit and miss operations. Only their count is used.
 - After a long overload the first frames of a port can stay late for a few
@@ -129,11 +130,6 @@ by a failing test.
   simulation only. The editor's frame-operation queue has less margin than
   before (hits keep 0.375 of the lane slots against 0.331 needed at line
   rate).
-- The insert-load test checks a backlog of at most 4 outstanding commands,
-  a bound chosen by the testbench and not stated by the specification.
-- The reference model counts a hit whose result came out before a
-  STATS_READ doorbell as counted before that read's commit point. The
-  specification gives no such timing.
 - The ternary update bound was measured under constant, random and
   starving key patterns (786 cycles worst against 1,024). The argument that
   no key pattern at two keys in three cycles does worse was checked by an
@@ -164,6 +160,28 @@ by a failing test.
   only because ``fce_nic/smoke_seed2`` evaluates an unnamed random start
   state of its register before reset reaches it, at time zero. No test
   reaches it after reset.
+- The kick search reads the full flag of every bucket from
+  ``inv_cuckoo_fill``, which holds one flag per bucket of every bank in
+  flops with eight read ports. It takes 67,324 cells at the default point,
+  more than the rest of the search, and 234,146 cells for its 32,768 flags
+  at the maximum point, where its worst setup slack at synthesis is
+  +122.3 ps.
+- The registers show no count of commands queued or executing, so
+  ``fce_nic/full_insert``, ``fce_lookup/full_insert`` and
+  ``fce_lookup/insert_load`` count doorbells answered minus completions
+  read, which is high by the polling delay. The FULL latency is taken from
+  the rise of ``irq_o``, or from the completion read where no rise is seen.
+- The counting lag of 64 cycles in the STATS_READ window is argued from
+  the credit and lane rules and not proved. The longest lag seen is 9
+  cycles (``fce_lookup/credit_window``, RESERVE = 0).
+- In the nic the STATS_READ window check takes a hit as surely left
+  PASS_LATENCY cycles after the last beat of its frame. For
+  store-and-forward frames this is later than the frame completion, so the
+  lower bound checked there is looser than the specification's.
+- A STATS_READ completed after the last settle of a test is checked
+  against its window only when no frame or key is left unmatched at the
+  end. Each test prints the number left unchecked, which was 0 in every run
+  made so far.
 - The tiler picks, for each array, the macro of least placed area (outline
   plus its pin channel and halo), not of least outline area. On outline
   area alone deep arrays would take hundreds of small macros for about 15%
