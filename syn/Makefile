@@ -102,9 +102,9 @@ pnr:
 	done; \
 	cat $(foreach run,$(PNR_RUNS),$(call summary_of,$(run),final)) \
 	  > $(BUILD_DIR)/pnr_summary.txt 2>/dev/null; \
-	$(MAKE) --no-print-directory gls GLS_RUNS="$(PNR_RUNS)" \
-	  > $(BUILD_DIR)/gls.log 2>&1 || status=1; \
-	grep "^gls" $(BUILD_DIR)/gls.log >> $(BUILD_DIR)/pnr_summary.txt; \
+	$(MAKE) --no-print-directory gls-top > $(BUILD_DIR)/gls.log 2>&1 || status=1; \
+	$(MAKE) --no-print-directory gls >> $(BUILD_DIR)/gls.log 2>&1 || status=1; \
+	grep -E "^gls" $(BUILD_DIR)/gls.log >> $(BUILD_DIR)/pnr_summary.txt; \
 	echo "== $(BUILD_DIR)/pnr_summary.txt"; cat $(BUILD_DIR)/pnr_summary.txt; \
 	exit $$status
 
@@ -129,13 +129,16 @@ report-one:
 	  RUN_SCRIPT=$(CURDIR)/timing_report.tcl RUN_LOG_NAME_STEM=$(STAGE)_report run
 
 # -----------------------------------------------------------------------------
-# Gate-level simulation from unknown state
+# Gate-level simulation of routed units
 # -----------------------------------------------------------------------------
-# The synthesized and the routed netlist of each laid-out unit run the unit's
-# testbench in Icarus, with the platform's cell models and our macro models.
+# The tops cover every synthesized netlist (gls-top below). Two units also
+# run their own testbench on the routed netlist, after clock tree, resizing
+# and hold buffers: inv_ingress, the widest datapath, and inv_stats, whose
+# counter tiles take the most hold buffers.
 CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-GLS_RUNS   ?= $(PNR_RUNS)
+GLS_RUNS   ?= inv_ingress:inv_fce_nic.f:default inv_stats:inv_fce_nic.f:min
+GLS_NETLIST ?= 6_final.v
 
 .PHONY: gls gls-one
 gls:
@@ -149,8 +152,9 @@ gls-one:
 	bench=$(CURDIR)/gls/tb_gls_$${design#inv_}.sv; \
 	out=$(BUILD_DIR)/gls/$$design/$$point; mkdir -p $$out; \
 	test -f $$bench || { echo "gls $$design: no testbench"; exit 1; }; \
-	status=0; for netlist in 1_2_yosys.v 6_final.v; do \
+	status=0; for netlist in $(GLS_NETLIST); do \
 	  test -f $$results/$$netlist || { echo "gls $$design $$point $$netlist: missing"; status=1; continue; }; \
+	  rm -f $$out/$${netlist%.v}.vvp $$out/$${netlist%.v}.log; \
 	  iverilog -g2012 -o $$out/$${netlist%.v}.vvp -s tb_gls_$${design#inv_} \
 	    $(CELL_MODELS) $(wildcard $(CURDIR)/models/*.sv) \
 	    $$results/$$netlist $$bench > $$out/$${netlist%.v}.build.log 2>&1 || status=1; \
@@ -182,8 +186,10 @@ GLS_SMOKE_OPT  ?= -O0
 .PHONY: gls-top gls-top-reset gls-top-smoke
 gls-top:
 	$(MAKE) --no-print-directory synth SYNTH_RUNS="$(GLS_TOP_RUNS)"
-	$(MAKE) --no-print-directory gls-top-reset
-	$(MAKE) --no-print-directory gls-top-smoke
+	@status=0; \
+	$(MAKE) --no-print-directory gls-top-reset || status=1; \
+	$(MAKE) --no-print-directory gls-top-smoke || status=1; \
+	exit $$status
 
 gls-top-reset:
 	@mkdir -p $(GLS_TOP_DIR); status=0; \

@@ -74,6 +74,9 @@ def main():
                 status = 1
                 row.append("missing")
                 continue
+            if column == "drc" and not values[column].isdigit():
+                print(f"{path}: drc {values[column]}", file=sys.stderr)
+                status = 1
             row.append(values[column] if column == "drc" else number(column, values[column]))
         if args.minutes:
             log_dir = pathlib.Path(args.build) / "logs" / "asap7" / values["design"] / values["point"]

@@ -125,11 +125,14 @@ close $paths_file
 # -----------------------------------------------------------------------------
 # Summary
 # -----------------------------------------------------------------------------
+# The router writes its report even when it is clean, so a missing report
+# is a failure and not a zero.
 set drc "-"
 if {$stage == "final"} {
-  set drc 0
+  set drc missing
   set drc_file $reports/5_route_drc.rpt
   if {[file exists $drc_file]} {
+    set drc 0
     set handle [open $drc_file]
     foreach line [split [read $handle] "\n"] {
       if {[string match "violation type:*" [string trim $line]]} {
@@ -153,7 +156,33 @@ if {$stage == "final"} {
   append line [format "  unrouted_nets %d  drc %s" $unrouted $drc]
 }
 
+# -----------------------------------------------------------------------------
+# Sign-off
+# -----------------------------------------------------------------------------
+set misses {}
+if {$stage == "final"} {
+  foreach corner $corners {
+    foreach check $checks {
+      set worst [lindex [dict get $summary $corner $check] 0]
+      if {$worst < 0} {
+        lappend misses "${corner}_$check"
+      }
+    }
+  }
+  if {$unrouted > 0} {
+    lappend misses unrouted
+  }
+  if {$drc != 0} {
+    lappend misses drc
+  }
+  append line [format "  signoff %s" [expr {[llength $misses] ? "FAIL([join $misses ,])" : "PASS"}]]
+}
+
 set handle [open $reports/${stage}_summary.txt w]
 puts $handle $line
 close $handle
 puts $line
+
+if {[llength $misses] > 0} {
+  exit 1
+}
