@@ -17,28 +17,37 @@ ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 # Runs
 # -----------------------------------------------------------------------------
 # A run is design:file_list:point. Synthesis takes both variants at full
-# size, side by side. Layout takes the units below, one after the other,
-# each from its variant's file list. The ternary unit, the cuckoo engine and
-# the editor are past 40,000 cells, so their submodules are laid out alone.
+# size, side by side. Layout takes the runs below one after the other,
+# smallest first, each from its variant's file list. Every unit and top
+# past 40,000 cells is laid out through its submodules, and a part that
+# grows with the table sizes is laid out at the minimum point.
 SYNTH_RUNS ?= inv_fce_nic:inv_fce_nic.f:default \
               inv_fce_lookup:inv_fce_lookup.f:default
-PNR_RUNS   ?= inv_resolve:inv_fce_nic.f:default \
-              inv_age:inv_fce_nic.f:min \
+PNR_RUNS   ?= inv_nic_route:inv_fce_nic.f:default \
+              inv_exact_issue:inv_fce_nic.f:default \
+              inv_resolve:inv_fce_nic.f:default \
               inv_tcam_upd:inv_fce_nic.f:default \
+              inv_age:inv_fce_nic.f:min \
               inv_profile:inv_fce_nic.f:default \
+              inv_lookup_cmd:inv_fce_nic.f:default \
+              inv_cuckoo_fill:inv_fce_nic.f:default \
               inv_edit_disp:inv_fce_nic.f:default \
+              inv_pipe_port:inv_fce_lookup.f:default \
               inv_tcam_prio:inv_fce_nic.f:min \
+              inv_lookup_action:inv_fce_nic.f:min \
               inv_tcam_slice:inv_fce_nic.f:default \
               inv_edit_line:inv_fce_nic.f:default \
               inv_edit_ofifo:inv_fce_nic.f:default \
               inv_ingress:inv_fce_nic.f:default \
-              inv_key_arb:inv_fce_nic.f:default \
               inv_stats:inv_fce_nic.f:min \
+              inv_key_arb:inv_fce_nic.f:default \
+              inv_tcam_match:inv_fce_nic.f:min \
               inv_edit_excq:inv_fce_nic.f:default \
               inv_edit_rewrite:inv_fce_nic.f:default \
               inv_cuckoo_slots:inv_fce_nic.f:default \
               inv_exact:inv_fce_nic.f:min \
               inv_cuckoo_search:inv_fce_nic.f:default \
+              inv_cuckoo_seq:inv_fce_nic.f:default \
               inv_ctrl:inv_fce_nic.f:default \
               inv_edit_shift:inv_fce_nic.f:default \
               inv_excp:inv_fce_nic.f:default
