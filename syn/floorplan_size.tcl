@@ -45,8 +45,13 @@ set macros [lsort -dictionary -index 0 $macros]
 set pins [llength [$block getBTerms]]
 set pin_side [expr {1.1 * $pins * 0.1 / 4.0 - 2.0 * $::env(CORE_MARGIN)}]
 
+# The power grid has one strap pair on M5 and M6 every 5.4 um, and a core
+# narrower than two pitches cannot hold them, which stops a unit of a few
+# cells in the grid step.
+set grid_side [expr {2 * 5.4}]
+
 set utilization $::env(CORE_UTILIZATION)
-set side [expr {max(sqrt($design_area * 100.0 / $utilization), $pin_side)}]
+set side [expr {max(sqrt($design_area * 100.0 / $utilization), $pin_side, $grid_side)}]
 # same shelves as macro_place.tcl
 while {[catch {macro_shelves $macros 0.0 0.0 [expr {$side - $spare}] [expr {$side - $spare}] \
                  $channel $halo_x $halo_y}]} {
