@@ -966,6 +966,23 @@ Under full line-rate traffic on both ports a TCAM_WRITE completes within
 installed entries of its bank before its commit point, and each moved rule
 keeps matching in every cycle of the move.
 
+9.4 Insert latency
+------------------
+
+An EXACT_INSERT posts its completion within 500 cycles of the response to
+its doorbell write, whatever its status (OK, EXISTS or FULL), when no other
+command is queued or executing and keys take at most two of every three
+cycles. This covers the nic with both ports within line rate (section 2.3)
+and the lookup variant at RESERVE = 1, 2 or 3 (section 14.1), whatever keys
+are offered. The bound includes the kick search and every move of section
+9.3, and it holds for a bank that is already full.
+
+A host that rings one EXACT_INSERT at a time, with doorbell responses at
+least that bound apart, therefore never has more than two commands queued
+or executing (the one that may still run and the one just rung), and none
+of its doorbells is refused. This holds for an insert stream into a full
+bank, in which every insert completes FULL.
+
 10. Ordering and concurrency
 ============================
 
@@ -996,10 +1013,16 @@ Command and frame hit on one rule      the frame sees the old rule if its lookup
                                        the commit point and the new rule otherwise, never old
                                        priority with new action or the reverse
 Key under relocation by an insert      keeps hitting its rule in every cycle
-STATS_READ and a hit in one cycle      order free: the read includes the hit or not, and a
-                                       hit not included is counted afterwards
+STATS_READ and hits on its rule        hits that left the block well before the doorbell
+                                       response are included, hits looked up after the
+                                       completion is posted are not, and the order of the
+                                       others is free (section 11.1)
 STATS_READ with clear and a hit        the hit is either returned and cleared, or left in the
                                        counters after the clear, never lost or counted twice
+                                       (section 11.1)
+EXACT_INSERT stream into a full bank   every insert completes FULL within the bound of
+                                       section 9.4, so a stream at the pace given there
+                                       builds no backlog
 Aging scan and a hit on one rule       order free: the hit is seen by this visit or the next
 Aging scan and a delete of the rule    an expiry event may be queued before the delete's
                                        completion, never after it
@@ -1046,6 +1069,27 @@ keep at least three of every four operation cycles of a lane, and a host
 operation or visit at the head of a lane's queue starts within eight
 cycles. A rule hit in every cycle is counted without loss while STATS_READ
 and aging still progress.
+
+A hit leaves the block with its result (``res_valid_o``) in the lookup
+variant and with its frame completion (section 6.6) in the nic, and it is
+counted at most L = 64 cycles later. L covers the keys that the credit of
+section 14.1 lets wait for the counters and the frame operations queued in
+the nic (section 6.4). A STATS_READ reads the counters in one step between
+the response to its doorbell write and the posting of its completion, and
+returns every hit counted before that step. Its result therefore lies in
+the window below, and the order is free only inside it.
+
+1. Every hit that left the block at least L cycles before the response to
+   the doorbell write of the STATS_READ is included.
+2. No hit whose key is looked up after the completion of the STATS_READ is
+   posted is included.
+3. A hit between the two may be included or not. A hit that is not included
+   stays in the counters and is returned by a later read.
+
+A STATS_READ with clear = 1 clears exactly the hits it returns. Every hit of
+a rule is therefore returned by exactly one read with clear or stays in the
+counters, and a rule that has no hit inside the window of a read returns an
+exact value.
 
 Under any load on the ports and at any key rate, a STATS_READ posts its
 completion within 96 cycles of the response to its doorbell write when no
