@@ -106,7 +106,9 @@ paper and lowers the utilization until every macro fits with 2 um to
 spare. ``inv_age`` at the minimum point is placed at 37.6% this way. The
 same script widens the die of a unit whose ports need more edge than the
 utilization gives, at about one pin per 0.1 um of perimeter with 10% to
-spare (``inv_tcam_upd``, with 1,643 pins, gets a core at 23.9%).
+spare (``inv_tcam_upd``, with 1,643 pins, gets a core at 23.9%). A core is
+also never narrower than two pitches of the power straps (10.8 um), as the
+power grid step fails on a smaller one (``inv_nic_route`` has 15 cells).
 
 2.5 Hold repair
 ---------------
@@ -1022,22 +1024,18 @@ and 252 macros of the 403 and 257 that the tilers place (section 3),
 because it removes tiles whose outputs are never read (part of the lookup
 request delay line).
 
-The whole ``inv_fce_nic`` at the default point (``make -C syn synth
-SYNTH_RUNS=inv_fce_nic:inv_fce_nic.f:default``) did not finish. It
-reached technology mapping (the ABC pass, after
-elaboration, flattening and the generic optimizations) after 75 minutes,
-when the kernel stopped it for lack of memory at 3.7 GB, with the 23 GB of
-the machine shared by other jobs. This was its second attempt, and it was
-not run again. Its cell count, macro count and slack were therefore not
-measured, but its lookup half is covered by ``inv_lookup`` (section 5.1).
-The macro count from elaboration is 1,132 (section 3).
+Both variants were also synthesized whole at the default point, one at a
+time. ``inv_fce_lookup`` was run by ``make -C syn synth
+SYNTH_RUNS=inv_fce_lookup:inv_fce_lookup.f:default`` with two cores,
+beside layouts and test runs. Yosys took 42 minutes and 3.2 GB, and the
+run 46 minutes. ``inv_fce_nic`` was run by ``make -C syn synth
+SYNTH_RUNS=inv_fce_nic:inv_fce_nic.f:default NUM_CORES=4``, beside three
+layouts of less than 10,000 cells and the test runs of other branches.
+Yosys took 56 minutes and 4.3 GB, of which about 40 minutes were the
+ABC mapping, and the run took 62 minutes with a peak of 5.2 GB in the timing
+report. The results are given below.
 
-The whole ``inv_fce_lookup`` at the default point was synthesized by
-``make -C syn synth SYNTH_RUNS=inv_fce_lookup:inv_fce_lookup.f:default``
-with two cores, beside layouts and test runs. Yosys took 42 minutes and
-3.2 GB, and the run 46 minutes. The result is given below.
-
-.. list-table:: Synthesis of the lookup variant at the default point, slow corner
+.. list-table:: Synthesis of the variants at the default point, slow corner
    :header-rows: 1
 
    * - Design
@@ -1052,9 +1050,27 @@ with two cores, beside layouts and test runs. Yosys took 42 minutes and
      - 981
      - 1,515,649.3
      - +709.5
+   * - ``inv_fce_nic``
+     - default
+     - 1,113,401
+     - 1,124
+     - 1,541,053.9
+     - +437.3
 
-Synthesis keeps 981 of the 986 macros that the tilers place (section 3),
-for the reason given above.
+Synthesis keeps 981 of the 986 macros of ``inv_fce_lookup`` and 1,124 of
+the 1,132 of ``inv_fce_nic`` that the tilers place (section 3), for the
+reason given above. The worst path of ``inv_fce_nic`` runs from a write
+pointer bit of an output FIFO of the editor back to itself, through one
+inverter with a fanout of 39 that synthesis does not buffer (1.2 ns at a
+2.6 ns slew). Two earlier
+attempts at ``inv_fce_nic`` were stopped by the kernel for lack of memory
+in technology mapping, at 3.7 GB, while larger layouts shared the machine.
+
+Neither variant has been synthesized at the maximum point. The maximum
+point has four times the exact and ternary entries of the default point
+and 3,970 macros (section 3). Scaled from the default point, each variant
+would need about three hours and more than 10 GB, which did not fit beside
+the layouts of section 5.4, and the layouts were run first.
 
 5.4 Layout
 ----------
@@ -1256,55 +1272,31 @@ so far are listed below.
 6. Gate-level simulation
 ========================
 
-The testbenches in ``syn/gls/`` run in Icarus on the platform's RVT cell
-models and the macro models in ``syn/models/``, with no timing. Every flop
-and macro word starts unknown. Reset is held for four cycles with all
-inputs idle, and every control output (valid, ready, full, retire and
-counter pulses) must be known from the end of reset onward. A short unit
-test follows, with expected values written from the interface
-specification. Each testbench also passes on the RTL in Verilator.
+6.1 Tops
+--------
 
-.. list-table:: Gate-level runs
-   :header-rows: 1
-
-   * - Netlist
-     - Test
-     - Result
-   * - ``inv_ingress`` synthesized
-     - resync frame, UDP frame, tagged two-beat TCP frame, runt
-     - passed, 43 checks
-   * - ``inv_ingress`` globally routed (after clock tree and repair),
-       written from the database by ``write_verilog`` and run by hand
-       with the ``make gls`` command
-     - same
-     - passed, 43 checks
-   * - ``inv_stats`` synthesized, min point
-     - clear, hits from both sources, read, scan, read and clear
-     - passed, 72 checks
-
-``make gls`` runs the synthesized and the routed netlist of every layout
-run, and ``make pnr`` calls it after the layouts. The ``inv_ingress`` row
-was run again by ``make gls GLS_RUNS=inv_ingress:inv_fce_nic.f:default``
-on the current RTL and passed. The ``inv_stats`` row predates the current
-RAM tiler and has not been run again.
-
-Both tops are checked at the minimum point by ``make -C syn gls-top``,
-which synthesizes them and then runs two targets:
+The gate-level check of a release is made on both tops at the minimum
+point by ``make -C syn gls-top``, which ``make pnr`` runs once after its
+layouts. It synthesizes both tops and then runs two targets:
 
 - ``gls-top-reset`` runs ``syn/gls/tb_gls_fce_nic.sv`` and
   ``syn/gls/tb_gls_fce_lookup.sv`` on each synthesized netlist in Icarus,
-  with every flop and macro word unknown. ``rst_ni`` is held low for four
-  cycles with every input idle, and every control output (the valid and
-  ready signals of every stream and of AXI4-Lite, and ``irq_o``) must be
-  known in each of those cycles and in the 200 idle cycles after reset. The
-  identification register is then read over AXI4-Lite and compared.
-  These two testbenches have been run on the netlists only.
+  with the platform's RVT cell models and the macro models of
+  ``syn/models/``, with no timing and every flop and macro word unknown.
+  ``rst_ni`` is held low for four cycles with every input idle, and every
+  control output (the valid and ready signals of every stream and of
+  AXI4-Lite, and ``irq_o``) must be known in each of those cycles and in
+  the 200 idle cycles after reset. The identification register is then
+  read over AXI4-Lite and compared. These two testbenches have been run on
+  the netlists only.
 - ``gls-top-smoke`` flattens the ``inv_fce_nic`` netlist to the Liberty
   functions of its cells with Yosys (``syn/gls/gate_sim.tcl``), keeps the
   macros as black boxes filled by ``syn/models/``, and runs the top-level
   ``smoke`` test in Verilator. The file list ``syn/gls/fce_nic_gate.f``
   takes the testbench of ``dv/tb/fce_nic`` unchanged, and the shell
   ``syn/gls/inv_fce_nic.sv`` stands in for the RTL top under its own name.
+
+The results are given below.
 
 .. list-table:: Gate-level runs of the tops, minimum point
    :header-rows: 1
@@ -1323,14 +1315,14 @@ which synthesizes them and then runs two targets:
      - passed, 1,513 checks
 
 The three runs were made by ``make -C syn gls-top`` on the netlists of
-section 5.3, which took 58 minutes in all with both syntheses. In an
-earlier run of the same steps the reset runs took 5 min 17 s for
-``inv_fce_nic`` and 2 min 10 s for ``inv_fce_lookup``, and the smoke run 27
-minutes: 6 minutes to flatten the netlist (6.4 GB), 9 minutes for
-Verilator to convert it (5.9 GB), 9 minutes to compile the C++ at -O0 and
-40 s to simulate 6,521 cycles. Its frame counts, cycle stamps and
-checks are those of the same test on the RTL. The RTL assertions are not
-part of a netlist, so only the testbench's own checks apply. The reset
+section 5.3, which took 58 minutes in all with both syntheses. The RTL has
+not changed since. In an earlier run of the same steps the reset runs took
+5 min 17 s for ``inv_fce_nic`` and 2 min 10 s for ``inv_fce_lookup``, and
+the smoke run 27 minutes: 6 minutes to flatten the netlist (6.4 GB), 9
+minutes for Verilator to convert it (5.9 GB), 9 minutes to compile the C++
+at -O0 and 40 s to simulate 6,521 cycles. Its frame counts, cycle stamps
+and checks are those of the same test on the RTL. The RTL assertions are
+not part of a netlist, so only the testbench's own checks apply. The reset
 check was shown to fail on a copy of the lookup netlist whose ``irq_o``
 flop had lost its reset and held its own output (213 errors). It cannot
 catch a control flop without reset whose input is known one cycle after
@@ -1340,6 +1332,44 @@ reset starts.
 each takes about 6 GB on the nic netlist. Verilator runs without
 ``--build`` and has exited before the C++ compile starts
 (``GLS_SMOKE_JOBS`` and ``GLS_SMOKE_OPT`` in ``syn/Makefile``).
+
+6.2 Routed units
+----------------
+
+The tops are checked on their synthesized netlists, so clock tree
+synthesis, resizing and hold buffering are not part of them. Two units
+therefore also run a testbench of their own on the routed netlist of
+their layout (``6_final.v``), by ``make -C syn gls``, which ``make pnr``
+runs after ``gls-top``. ``inv_ingress`` is the widest datapath without
+macros, and ``inv_stats`` has the most hold buffers in front of RAM tiles.
+No other unit has a gate-level testbench, because its synthesized logic
+is already run inside the tops.
+
+The testbenches in ``syn/gls/`` start from the same unknown state. Reset is
+held for four cycles with all inputs idle, and every control output
+(valid, ready, full, retire and counter pulses) must be known from the end
+of reset onward. A short unit test follows, with expected values written
+from the interface specification. Each testbench also passes on the RTL in
+Verilator. The results are given below.
+
+.. list-table:: Gate-level runs of routed units
+   :header-rows: 1
+
+   * - Netlist
+     - Test
+     - Result
+   * - ``inv_ingress`` routed
+     - resync frame, UDP frame, tagged two-beat TCP frame, runt
+     - passed, 43 checks
+   * - ``inv_stats`` routed, min point
+     - clear, hits from both sources, read, scan, read and clear
+     - not run yet, as its layout has not finished (section 5.4)
+
+The ``inv_ingress`` row was measured by ``make -C syn gls
+GLS_RUNS=inv_ingress:inv_fce_nic.f:default`` on the signed-off layout of
+section 5.4, whose RTL has not changed since. Its synthesized netlist
+passed as well, as did that of ``inv_stats`` on the RAM tiler before the
+current one.
 
 7. Known issues
 ===============
