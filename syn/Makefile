@@ -30,7 +30,7 @@ PNR_RUNS   ?= inv_nic_route:inv_fce_nic.f:default \
               inv_age:inv_fce_nic.f:min \
               inv_profile:inv_fce_nic.f:default \
               inv_lookup_cmd:inv_fce_nic.f:default \
-              inv_cuckoo_fill:inv_fce_nic.f:default \
+              inv_cuckoo_fill:inv_fce_nic.f:min \
               inv_edit_disp:inv_fce_nic.f:default \
               inv_pipe_port:inv_fce_lookup.f:default \
               inv_tcam_prio:inv_fce_nic.f:min \
