@@ -97,7 +97,10 @@ reset of a top.
 The core is sized for 40% utilization including the macros, and placement
 density is 0.60. Macros are placed by ``syn/macro_place.tcl`` in rows from
 the lower left corner of the core, with a halo of 2 um and a 10 um routing
-channel at the pin edge of each macro.
+channel at the pin edge of each macro and between rows. Without the channel
+between rows, the power grid step could not reach the standard cell rows
+in a pin channel between two short macros that sit above a tall one
+(``inv_lookup_action``).
 
 A unit made up mostly of macros does not fit its rows into a core at 40%,
 because the channels take about as much width as the macros. Before the
@@ -1361,15 +1364,19 @@ Verilator. The results are given below.
    * - ``inv_ingress`` routed
      - resync frame, UDP frame, tagged two-beat TCP frame, runt
      - passed, 43 checks
-   * - ``inv_stats`` routed, min point
+   * - ``inv_stats`` synthesized, min point
      - clear, hits from both sources, read, scan, read and clear
-     - not run yet, as its layout has not finished (section 5.4)
+     - passed, 72 checks
+   * - ``inv_stats`` routed, min point
+     - same
+     - not run, as its layout has not finished (section 5.4)
 
 The ``inv_ingress`` row was measured by ``make -C syn gls
 GLS_RUNS=inv_ingress:inv_fce_nic.f:default`` on the signed-off layout of
-section 5.4, whose RTL has not changed since. Its synthesized netlist
-passed as well, as did that of ``inv_stats`` on the RAM tiler before the
-current one.
+section 5.4, whose RTL has not changed since, and its synthesized netlist
+passed as well. ``GLS_NETLIST=1_2_yosys.v`` runs the synthesized netlist
+instead, which is how the synthesized ``inv_stats`` row was measured on the
+current RTL and RAM tiler, from the synthesis of its layout run.
 
 7. Known issues
 ===============

@@ -39,9 +39,9 @@ PNR_RUNS   ?= inv_nic_route:inv_fce_nic.f:default \
               inv_edit_line:inv_fce_nic.f:default \
               inv_edit_ofifo:inv_fce_nic.f:default \
               inv_ingress:inv_fce_nic.f:default \
-              inv_stats:inv_fce_nic.f:min \
               inv_key_arb:inv_fce_nic.f:default \
               inv_tcam_match:inv_fce_nic.f:min \
+              inv_stats:inv_fce_nic.f:min \
               inv_edit_excq:inv_fce_nic.f:default \
               inv_edit_rewrite:inv_fce_nic.f:default \
               inv_cuckoo_slots:inv_fce_nic.f:default \
