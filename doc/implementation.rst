@@ -1027,6 +1027,13 @@ and 252 macros of the 403 and 257 that the tilers place (section 3),
 because it removes tiles whose outputs are never read (part of the lookup
 request delay line).
 
+The logic of both tops has since moved into ``inv_nic_route`` and
+``inv_pipe_port``. On that RTL, ``make -C syn gls-top`` gave 241,388 cells,
+252 macros and +742.2 ps for ``inv_fce_lookup`` at the minimum point, with
+Yosys taking 25 minutes and 1.0 GB on the loaded machine of section 5.4.
+The synthesis of ``inv_fce_nic`` in the same run had not finished at the
+time of writing.
+
 Both variants were also synthesized whole at the default point, one at a
 time. ``inv_fce_lookup`` was run by ``make -C syn synth
 SYNTH_RUNS=inv_fce_lookup:inv_fce_lookup.f:default`` with two cores,
@@ -1078,14 +1085,25 @@ the layouts of section 5.4, and the layouts were run first.
 5.4 Layout
 ----------
 
-Each run below was taken by ``make -C syn pnr PNR_RUNS=run`` with
-``NUM_CORES=4``, on a copy of the RTL, with two runs at a time sharing the
-8-core machine with other jobs. Its row was read from ``final_summary.txt``
-by ``syn/report_table.py final --minutes``. Slack is measured on the routed
-design with propagated clocks and parasitics extracted from the routing, at
-both corners. Unrouted nets are counted in the database, and DRC is the
-number of violations in the router's final report. The run time is the sum
-of the step times in the run's logs, from synthesis to the final report.
+Every run is taken by ``make -C syn pnr-one RUN=run``, the step that
+``make pnr`` repeats for each run of ``PNR_RUNS`` (section 4.3). Its row is
+read from ``final_summary.txt`` by ``syn/report_table.py final --minutes``.
+Slack is measured on the routed design with propagated clocks and
+parasitics extracted from the routing, at both corners. Unrouted nets are
+counted in the database, and DRC is the number of violations in the
+router's final report. A run that has negative slack at either corner, an
+unrouted net, a violation or no router report fails ``pnr-one``, and with
+it ``make pnr``. The run time is the sum of the step times in the run's
+logs, from synthesis to the final report. The peak memory is the largest
+resident size of any step, as reported by ``/usr/bin/time -v``.
+
+The rows with a peak memory were run with ``NUM_CORES=2`` on the current
+RTL, pinned to six of the eight cores and two to four at a time, beside
+the whole syntheses of section 5.3, the gate-level runs of section 6 and
+the simulations and proofs of other work. The load average was about 20,
+so their run times are those of a loaded machine. The other rows were taken earlier
+with ``NUM_CORES=4``, two at a time, and their peak memory was not
+recorded. The results are given below.
 
 .. list-table:: Layout results at 450 MHz
    :header-rows: 1
@@ -1101,6 +1119,31 @@ of the step times in the run's logs, from synthesis to the final report.
      - Unrouted nets
      - DRC
      - Run time (min)
+     - Peak memory (GB)
+   * - ``inv_nic_route``
+     - default
+     - 15
+     - 0
+     - +779.8
+     - +111.1
+     - +836.7
+     - +82.1
+     - 0
+     - 0
+     - 4
+     - 0.9
+   * - ``inv_exact_issue``
+     - default
+     - 1,297
+     - 0
+     - +459.8
+     - +115.9
+     - +678.5
+     - +80.0
+     - 0
+     - 0
+     - 5
+     - 1.1
    * - ``inv_resolve``
      - default
      - 1,323
@@ -1112,61 +1155,7 @@ of the step times in the run's logs, from synthesis to the final report.
      - 0
      - 0
      - 21
-   * - ``inv_age``
-     - min
-     - 2,884
-     - 9
-     - +851.0
-     - +45.4
-     - +1,256.8
-     - -0.4
-     - 0
-     - 0
-     - 64
-   * - ``inv_ingress``
-     - default
-     - 12,436
-     - 0
-     - +1,020.9
-     - +31.8
-     - +1,337.0
-     - +39.5
-     - 0
-     - 0
-     - 71
-   * - ``inv_key_arb``
-     - default
-     - 5,936
-     - 0
-     - +751.1
-     - +17.5
-     - +1,153.8
-     - +51.7
-     - 0
-     - 0
-     - 37
-   * - ``inv_profile``
-     - default
-     - 6,088
-     - 0
-     - +1,137.4
-     - +15.9
-     - +1,361.2
-     - +41.6
-     - 0
-     - 0
-     - 57
-   * - ``inv_tcam_prio``
-     - min
-     - 8,700
-     - 0
-     - +596.1
-     - +33.8
-     - +1,128.7
-     - +30.6
-     - 0
-     - 0
-     - 38
+     - -
    * - ``inv_tcam_upd``
      - default
      - 4,108
@@ -1178,38 +1167,172 @@ of the step times in the run's logs, from synthesis to the final report.
      - 0
      - 0
      - 22
+     - -
+   * - ``inv_age``
+     - min
+     - 2,992
+     - 9
+     - +845.4
+     - +57.5
+     - +1,256.5
+     - +8.0
+     - 0
+     - 0
+     - 48
+     - 3.3
+   * - ``inv_profile``
+     - default
+     - 6,088
+     - 0
+     - +1,137.4
+     - +15.9
+     - +1,361.2
+     - +41.6
+     - 0
+     - 0
+     - 57
+     - -
+   * - ``inv_lookup_cmd``
+     - default
+     - 7,447
+     - 0
+     - +535.6
+     - +18.3
+     - +730.9
+     - +38.8
+     - 0
+     - 0
+     - 50
+     - 4.6
+   * - ``inv_edit_disp``
+     - default
+     - 11,190
+     - 12
+     - +401.3
+     - +48.4
+     - +667.9
+     - +5.5
+     - 0
+     - 0
+     - 73
+     - 3.5
+   * - ``inv_pipe_port``
+     - default
+     - 8,112
+     - 0
+     - +459.7
+     - +34.6
+     - +693.1
+     - +26.5
+     - 0
+     - 0
+     - 48
+     - 3.3
+   * - ``inv_tcam_prio``
+     - min
+     - 8,700
+     - 0
+     - +596.1
+     - +33.8
+     - +1,128.7
+     - +30.6
+     - 0
+     - 0
+     - 38
+     - -
+   * - ``inv_tcam_slice``
+     - default
+     - 13,461
+     - 16
+     - +552.7
+     - +49.0
+     - +1,039.6
+     - +33.7
+     - 0
+     - 0
+     - 113
+     - 5.4
+   * - ``inv_edit_line``
+     - default
+     - 14,430
+     - 12
+     - +216.5
+     - +49.7
+     - +908.3
+     - +21.3
+     - 0
+     - 0
+     - 75
+     - 4.4
+   * - ``inv_ingress``
+     - default
+     - 12,436
+     - 0
+     - +1,020.9
+     - +31.8
+     - +1,337.0
+     - +39.5
+     - 0
+     - 0
+     - 71
+     - -
+   * - ``inv_key_arb``
+     - default
+     - 5,936
+     - 0
+     - +751.1
+     - +17.5
+     - +1,153.8
+     - +51.7
+     - 0
+     - 0
+     - 37
+     - -
 
-``inv_age`` at the minimum point misses hold at the fast corner by 0.4 ps
-on one path, from the row register ``p3_row_q[19]`` through one AND gate
-to the write data of a RAM tile. Its hold was repaired with no margin, as
-was that of ``inv_resolve``, ``inv_profile`` and ``inv_key_arb``. The runs
-started after it use the margin and the buffer cap of section 2.5.
+``inv_age`` at the minimum point now meets hold at the fast corner with
+8.0 ps to spare. Its previous run missed it by 0.4 ps on one path, from
+the row register ``p3_row_q[19]`` through one AND gate to the write data
+of a RAM tile, because hold was then repaired with no margin. The runs of
+``inv_resolve``, ``inv_profile`` and ``inv_key_arb`` were also made with no
+margin, and every later run uses the margin and the buffer cap of
+section 2.5. ``inv_nic_route`` got past the power grid step only after
+the minimum core size of section 2.4 was added.
 
-The other runs of the layout plan have not finished, for the reasons below.
+``inv_lookup_action`` has missed twice and is listed with its best figure
+in the attempts below. The other runs of the layout plan have not
+finished, for the reasons below.
 
 .. list-table:: Layout runs not finished
    :header-rows: 1
 
    * - Unit
      - Point
-     - Stage reached
+     - State
      - Reason
-   * - ``inv_edit_disp``
-     - default
-     - not started again after its first attempt
-     - time (its first attempt stopped in clock tree synthesis, see below)
-   * - ``inv_excp``, ``inv_tcam_slice``, ``inv_edit_line``,
-       ``inv_edit_ofifo``, ``inv_stats``, ``inv_edit_excq``,
-       ``inv_edit_rewrite``, ``inv_cuckoo_slots``, ``inv_exact``,
-       ``inv_cuckoo_search``, ``inv_ctrl``, ``inv_edit_shift``
-     - default, min for ``inv_stats`` and ``inv_exact``
-     - not started
+   * - ``inv_edit_ofifo``, ``inv_stats``, ``inv_tcam_match``
+     - default, min for ``inv_stats`` and ``inv_tcam_match``
+     - running
      - time
+   * - ``inv_edit_excq``, ``inv_edit_rewrite``, ``inv_cuckoo_slots``,
+       ``inv_exact``, ``inv_cuckoo_search``
+     - default, min for ``inv_exact``
+     - queued
+     - time
+   * - ``inv_cuckoo_fill``, ``inv_cuckoo_seq``
+     - min, default for ``inv_cuckoo_seq``
+     - not finished
+     - time
+   * - ``inv_ctrl``, ``inv_edit_shift``, ``inv_excp``
+     - default
+     - not started
+     - 38,600 to 40,400 cells at synthesis. At the memory and run time per
+       cell of the runs above, each needs about 14 GB and more than four
+       hours, and could not share the machine with the whole syntheses
 
 A unit is taken at a point at most twice, and a unit that has missed twice
 is listed with its best figure. A run stopped by the kernel for lack of
-memory or by a fault of the flow scripts counts as an attempt. The attempts
-so far are listed below.
+memory or by a fault of the flow scripts counts as an attempt. The
+attempts are listed below.
 
 .. list-table:: Layout attempts
    :header-rows: 1
@@ -1237,11 +1360,19 @@ so far are listed below.
    * - ``inv_age``
      - min
      - 2
-     - finished, BC hold -0.4 ps (table above), which is its best figure
+     - finished, BC hold -0.4 ps, repaired with no margin
+   * - ``inv_age``
+     - min
+     - 3
+     - signed off with the hold margin of section 2.5 (table above)
    * - ``inv_stats``
      - min
      - 1
      - stopped at macro placement, for the same reason as ``inv_age``
+   * - ``inv_stats``
+     - min
+     - 2
+     - running at the time of writing
    * - ``inv_ingress``
      - default
      - 1
@@ -1251,7 +1382,7 @@ so far are listed below.
    * - ``inv_ingress``
      - default
      - 2
-     - finished and signed off (table above)
+     - signed off (table above)
    * - ``inv_tcam_upd``
      - default
      - 1
@@ -1260,18 +1391,61 @@ so far are listed below.
    * - ``inv_tcam_upd``
      - default
      - 2
-     - finished and signed off (table above)
+     - signed off (table above)
    * - ``inv_edit_disp``
      - default
      - 1
      - stopped in clock tree synthesis, when hold repair reached the
        resizer's default cap after 2,059 buffers in front of its 12
        register-file tiles, which led to section 2.5
-   * - ``inv_resolve``, ``inv_profile``, ``inv_key_arb``, ``inv_tcam_prio``
-     - default, min for ``inv_tcam_prio``
+   * - ``inv_edit_disp``
+     - default
+     - 2
+     - signed off (table above)
+   * - ``inv_edit_line``
+     - default
      - 1
-     - finished (table above)
-
+     - stopped by the kernel for lack of memory in global routing, while
+       it was paused to leave memory to the whole synthesis of
+       ``inv_fce_nic``
+   * - ``inv_edit_line``
+     - default
+     - 2
+     - resumed from global routing and signed off (table above)
+   * - ``inv_nic_route``
+     - default
+     - 1
+     - stopped in the power grid step, because its core of 1.08 um was
+       narrower than the M6 straps, which led to the minimum core size of
+       section 2.4
+   * - ``inv_nic_route``
+     - default
+     - 2
+     - signed off (table above)
+   * - ``inv_exact_issue``, ``inv_lookup_cmd``, ``inv_pipe_port``,
+       ``inv_tcam_slice``
+     - default
+     - 1
+     - signed off (table above)
+   * - ``inv_lookup_action``
+     - min
+     - 1
+     - stopped in the power grid step, because the grid could not reach
+       the rows in a pin channel between two register-file tiles above an
+       action RAM tile, which led to the row spacing of section 2.4
+   * - ``inv_lookup_action``
+     - min
+     - 2
+     - stopped in clock tree synthesis at the buffer cap of section 2.5.
+       After the clock tree, 2,810 endpoints missed hold at BC by up to
+       489.6 ps, and 14,180 hold buffers brought the worst to -64.0 ps,
+       its best figure. The size of the miss points to skew between the
+       clock tree of the 16 RAM tiles and that of the 1,745 flops. The
+       cause has not been analysed further
+   * - ``inv_edit_ofifo``, ``inv_tcam_match``
+     - default, min for ``inv_tcam_match``
+     - 1
+     - running at the time of writing
 6. Gate-level simulation
 ========================
 
@@ -1318,8 +1492,11 @@ The results are given below.
      - passed, 1,513 checks
 
 The three runs were made by ``make -C syn gls-top`` on the netlists of
-section 5.3, which took 58 minutes in all with both syntheses. The RTL has
-not changed since. In an earlier run of the same steps the reset runs took
+section 5.3, which took 58 minutes in all with both syntheses, before the
+logic of the tops moved into ``inv_nic_route`` and ``inv_pipe_port``.
+The same target on the current RTL was still running at the time of
+writing. Its first start was stopped in synthesis to leave memory to the
+layouts. In an earlier run of the same steps the reset runs took
 5 min 17 s for ``inv_fce_nic`` and 2 min 10 s for ``inv_fce_lookup``, and
 the smoke run 27 minutes: 6 minutes to flatten the netlist (6.4 GB), 9
 minutes for Verilator to convert it (5.9 GB), 9 minutes to compile the C++
@@ -1344,7 +1521,8 @@ synthesis, resizing and hold buffering are not part of them. Two units
 therefore also run a testbench of their own on the routed netlist of
 their layout (``6_final.v``), by ``make -C syn gls``, which ``make pnr``
 runs after ``gls-top``. ``inv_ingress`` is the widest datapath without
-macros, and ``inv_stats`` has the most hold buffers in front of RAM tiles.
+macros, and the 72 counter tiles of ``inv_stats`` at the minimum point all
+sit behind hold buffers.
 No other unit has a gate-level testbench, because its synthesized logic
 is already run inside the tops.
 
@@ -1388,23 +1566,29 @@ The items below are open.
 
    * - Item
      - Reason
-   * - Whole ``inv_fce_nic`` at the default point
-     - the run ran out of memory in technology mapping at its second
-       attempt (section 5.3)
+   * - Both variants at the maximum point
+     - not synthesized, as each would need about three hours and more
+       than 10 GB beside the layouts (section 5.3)
    * - Layout of every run of the plan
-     - signed off for ``inv_resolve``, ``inv_profile``, ``inv_ingress``,
-       ``inv_key_arb``, ``inv_tcam_upd`` and ``inv_tcam_prio`` (minimum
-       point) only. ``inv_age`` misses hold
-       by 0.4 ps at the fast corner, and the other runs are not finished
+     - Signed off: ``inv_nic_route``, ``inv_exact_issue``,
+       ``inv_resolve``, ``inv_tcam_upd``, ``inv_age`` (minimum point),
+       ``inv_profile``, ``inv_lookup_cmd``, ``inv_edit_disp``,
+       ``inv_pipe_port``, ``inv_tcam_prio`` (minimum point),
+       ``inv_tcam_slice``, ``inv_edit_line``, ``inv_ingress`` and
+       ``inv_key_arb``. ``inv_lookup_action`` (minimum point) stopped
+       twice, the second time in clock tree synthesis with hold missed by
+       64.0 ps at BC. The other runs are running, queued or not started
        (section 5.4)
-   * - Logic outside the layout parts
-     - the command sequencer of ``inv_cuckoo``, the AND of the slice vectors
-       and the registers of ``inv_tcam`` and ``inv_tcam_path``, and the
-       action RAM and request delay line of ``inv_lookup`` are in no layout
-       run (section 4)
-   * - ``inv_tcam_prio`` at the default point
-     - 61,313 cells, so it is laid out at the minimum point only
-   * - Gate-level check of ``make pnr``
-     - only ``inv_ingress`` and ``inv_stats`` have a unit testbench in
-       ``syn/gls/``, so ``make pnr`` fails its gate-level step on every
-       other run
+   * - ``inv_age`` at the default point
+     - two attempts failed in detailed routing (section 5.4), so the unit
+       is laid out at the minimum point only
+   * - ``inv_tcam_prio``, ``inv_tcam_match``, ``inv_lookup_action`` and
+       ``inv_cuckoo_fill`` at the default point
+     - laid out at the minimum point only, as they grow with the table
+       sizes (section 4)
+   * - Reset synchronizer of the tops
+     - in no layout run (section 4)
+   * - Gate-level runs on the current RTL
+     - ``gls-top`` has not yet passed on the RTL that moved the logic of
+       the tops into ``inv_nic_route`` and ``inv_pipe_port``, and the
+       routed ``inv_stats`` netlist has not been run (section 6)
