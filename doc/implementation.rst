@@ -1446,6 +1446,7 @@ attempts are listed below.
      - default, min for ``inv_tcam_match``
      - 1
      - running at the time of writing
+
 6. Gate-level simulation
 ========================
 
