@@ -1439,9 +1439,12 @@ attempts are listed below.
      - stopped in clock tree synthesis at the buffer cap of section 2.5.
        After the clock tree, 2,810 endpoints missed hold at BC by up to
        489.6 ps, and 14,180 hold buffers brought the worst to -64.0 ps,
-       its best figure. The size of the miss points to skew between the
-       clock tree of the 16 RAM tiles and that of the 1,745 flops. The
-       cause has not been analysed further
+       its best figure. The worst endpoints are registers loaded straight
+       from input ports (``slot_q``, ``win_q``), and the action RAM takes
+       its write data straight from ``cmd_action_i`` on every tile. The
+       minimum input delay is counted from the ideal clock, while these
+       pins are clocked behind the tree of a core 260 um wide, which
+       points to the port budget of section 2.2 and not to the logic
    * - ``inv_edit_ofifo``, ``inv_tcam_match``
      - default, min for ``inv_tcam_match``
      - 1
