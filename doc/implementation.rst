@@ -1031,8 +1031,8 @@ The logic of both tops has since moved into ``inv_nic_route`` and
 ``inv_pipe_port``. On that RTL, ``make -C syn gls-top`` gave 241,388 cells,
 252 macros and +742.2 ps for ``inv_fce_lookup`` at the minimum point, with
 Yosys taking 25 minutes and 1.0 GB on the loaded machine of section 5.4.
-The synthesis of ``inv_fce_nic`` in the same run had not finished at the
-time of writing.
+``inv_fce_nic`` gave 500,270 cells, 402 macros and +516.2 ps, with Yosys
+taking 40 minutes and 2.4 GB.
 
 Both variants were also synthesized whole at the default point, one at a
 time. ``inv_fce_lookup`` was run by ``make -C syn synth
@@ -1498,9 +1498,13 @@ The results are given below.
 The three runs were made by ``make -C syn gls-top`` on the netlists of
 section 5.3, which took 58 minutes in all with both syntheses, before the
 logic of the tops moved into ``inv_nic_route`` and ``inv_pipe_port``.
-The same target on the current RTL was still running at the time of
-writing. Its first start was stopped in synthesis to leave memory to the
-layouts. In an earlier run of the same steps the reset runs took
+The same target on the current RTL has not passed yet. Its first start
+was stopped in synthesis to leave memory to the layouts. In the second,
+both tops were synthesized (section 5.3), but the Icarus compile of the
+``inv_fce_nic`` netlist was stopped by the kernel for lack of memory at
+4.0 GB, with the layouts and other jobs sharing the machine, so its reset
+run gave no result. The lookup reset run and the smoke run of that start
+were still going at the time of writing. In an earlier run of the same steps the reset runs took
 5 min 17 s for ``inv_fce_nic`` and 2 min 10 s for ``inv_fce_lookup``, and
 the smoke run 27 minutes: 6 minutes to flatten the netlist (6.4 GB), 9
 minutes for Verilator to convert it (5.9 GB), 9 minutes to compile the C++
