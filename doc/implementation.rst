@@ -1500,11 +1500,13 @@ section 5.3, which took 58 minutes in all with both syntheses, before the
 logic of the tops moved into ``inv_nic_route`` and ``inv_pipe_port``.
 The same target on the current RTL has not passed yet. Its first start
 was stopped in synthesis to leave memory to the layouts. In the second,
-both tops were synthesized (section 5.3), but the Icarus compile of the
-``inv_fce_nic`` netlist was stopped by the kernel for lack of memory at
-4.0 GB, with the layouts and other jobs sharing the machine, so its reset
-run gave no result. The lookup reset run and the smoke run of that start
-were still going at the time of writing. In an earlier run of the same steps the reset runs took
+both tops were synthesized (section 5.3) and the ``inv_fce_lookup``
+netlist passed its reset run (217 checks). The kernel stopped the Icarus
+compile of the ``inv_fce_nic`` netlist at 4.0 GB and the Yosys flattening
+of its smoke run at 4.5 GB, for lack of memory with the layouts and other
+jobs sharing the machine, so neither gave a result. That start took 52
+minutes. ``gls-top-reset`` and ``gls-top-smoke`` were started again on the
+same netlists and had not finished at the time of writing. In an earlier run of the same steps the reset runs took
 5 min 17 s for ``inv_fce_nic`` and 2 min 10 s for ``inv_fce_lookup``, and
 the smoke run 27 minutes: 6 minutes to flatten the netlist (6.4 GB), 9
 minutes for Verilator to convert it (5.9 GB), 9 minutes to compile the C++
@@ -1597,6 +1599,8 @@ The items below are open.
    * - Reset synchronizer of the tops
      - in no layout run (section 4)
    * - Gate-level runs on the current RTL
-     - ``gls-top`` has not yet passed on the RTL that moved the logic of
-       the tops into ``inv_nic_route`` and ``inv_pipe_port``, and the
-       routed ``inv_stats`` netlist has not been run (section 6)
+     - On the RTL that moved the logic of the tops into
+       ``inv_nic_route`` and ``inv_pipe_port``, only the reset run of
+       ``inv_fce_lookup`` has passed. The reset and smoke runs of
+       ``inv_fce_nic`` were stopped by the kernel for lack of memory, and
+       the routed ``inv_stats`` netlist has not been run (section 6)
