@@ -97,7 +97,10 @@ reset of a top.
 The core is sized for 40% utilization including the macros, and placement
 density is 0.60. Macros are placed by ``syn/macro_place.tcl`` in rows from
 the lower left corner of the core, with a halo of 2 um and a 10 um routing
-channel at the pin edge of each macro.
+channel at the pin edge of each macro and between rows. Without the channel
+between rows, the power grid step could not reach the standard cell rows
+in a pin channel between two short macros that sit above a tall one
+(``inv_lookup_action``).
 
 A unit made up mostly of macros does not fit its rows into a core at 40%,
 because the channels take about as much width as the macros. Before the
@@ -106,7 +109,9 @@ paper and lowers the utilization until every macro fits with 2 um to
 spare. ``inv_age`` at the minimum point is placed at 37.6% this way. The
 same script widens the die of a unit whose ports need more edge than the
 utilization gives, at about one pin per 0.1 um of perimeter with 10% to
-spare (``inv_tcam_upd``, with 1,643 pins, gets a core at 23.9%).
+spare (``inv_tcam_upd``, with 1,643 pins, gets a core at 23.9%). A core is
+also never narrower than two pitches of the power straps (10.8 um), as the
+power grid step fails on a smaller one (``inv_nic_route`` has 15 cells).
 
 2.5 Hold repair
 ---------------
@@ -1022,22 +1027,25 @@ and 252 macros of the 403 and 257 that the tilers place (section 3),
 because it removes tiles whose outputs are never read (part of the lookup
 request delay line).
 
-The whole ``inv_fce_nic`` at the default point (``make -C syn synth
-SYNTH_RUNS=inv_fce_nic:inv_fce_nic.f:default``) did not finish. It
-reached technology mapping (the ABC pass, after
-elaboration, flattening and the generic optimizations) after 75 minutes,
-when the kernel stopped it for lack of memory at 3.7 GB, with the 23 GB of
-the machine shared by other jobs. This was its second attempt, and it was
-not run again. Its cell count, macro count and slack were therefore not
-measured, but its lookup half is covered by ``inv_lookup`` (section 5.1).
-The macro count from elaboration is 1,132 (section 3).
+The logic of both tops has since moved into ``inv_nic_route`` and
+``inv_pipe_port``. On that RTL, ``make -C syn gls-top`` gave 241,388 cells,
+252 macros and +742.2 ps for ``inv_fce_lookup`` at the minimum point, with
+Yosys taking 25 minutes and 1.0 GB on the loaded machine of section 5.4.
+``inv_fce_nic`` gave 500,270 cells, 402 macros and +516.2 ps, with Yosys
+taking 40 minutes and 2.4 GB.
 
-The whole ``inv_fce_lookup`` at the default point was synthesized by
-``make -C syn synth SYNTH_RUNS=inv_fce_lookup:inv_fce_lookup.f:default``
-with two cores, beside layouts and test runs. Yosys took 42 minutes and
-3.2 GB, and the run 46 minutes. The result is given below.
+Both variants were also synthesized whole at the default point, one at a
+time. ``inv_fce_lookup`` was run by ``make -C syn synth
+SYNTH_RUNS=inv_fce_lookup:inv_fce_lookup.f:default`` with two cores,
+beside layouts and test runs. Yosys took 42 minutes and 3.2 GB, and the
+run 46 minutes. ``inv_fce_nic`` was run by ``make -C syn synth
+SYNTH_RUNS=inv_fce_nic:inv_fce_nic.f:default NUM_CORES=4``, beside three
+layouts of less than 10,000 cells and the test runs of other branches.
+Yosys took 56 minutes and 4.3 GB, of which about 40 minutes were the
+ABC mapping, and the run took 62 minutes with a peak of 5.2 GB in the timing
+report. The results are given below.
 
-.. list-table:: Synthesis of the lookup variant at the default point, slow corner
+.. list-table:: Synthesis of the variants at the default point, slow corner
    :header-rows: 1
 
    * - Design
@@ -1052,21 +1060,50 @@ with two cores, beside layouts and test runs. Yosys took 42 minutes and
      - 981
      - 1,515,649.3
      - +709.5
+   * - ``inv_fce_nic``
+     - default
+     - 1,113,401
+     - 1,124
+     - 1,541,053.9
+     - +437.3
 
-Synthesis keeps 981 of the 986 macros that the tilers place (section 3),
-for the reason given above.
+Synthesis keeps 981 of the 986 macros of ``inv_fce_lookup`` and 1,124 of
+the 1,132 of ``inv_fce_nic`` that the tilers place (section 3), for the
+reason given above. The worst path of ``inv_fce_nic`` runs from a write
+pointer bit of an output FIFO of the editor back to itself, through one
+inverter with a fanout of 39 that synthesis does not buffer (1.2 ns at a
+2.6 ns slew). Two earlier
+attempts at ``inv_fce_nic`` were stopped by the kernel for lack of memory
+in technology mapping, at 3.7 GB, while larger layouts shared the machine.
+
+Neither variant has been synthesized at the maximum point. The maximum
+point has four times the exact and ternary entries of the default point
+and 3,970 macros (section 3). Scaled from the default point, each variant
+would need about three hours and more than 10 GB, which did not fit beside
+the layouts of section 5.4, and the layouts were run first.
 
 5.4 Layout
 ----------
 
-Each run below was taken by ``make -C syn pnr PNR_RUNS=run`` with
-``NUM_CORES=4``, on a copy of the RTL, with two runs at a time sharing the
-8-core machine with other jobs. Its row was read from ``final_summary.txt``
-by ``syn/report_table.py final --minutes``. Slack is measured on the routed
-design with propagated clocks and parasitics extracted from the routing, at
-both corners. Unrouted nets are counted in the database, and DRC is the
-number of violations in the router's final report. The run time is the sum
-of the step times in the run's logs, from synthesis to the final report.
+Every run is taken by ``make -C syn pnr-one RUN=run``, the step that
+``make pnr`` repeats for each run of ``PNR_RUNS`` (section 4.3). Its row is
+read from ``final_summary.txt`` by ``syn/report_table.py final --minutes``.
+Slack is measured on the routed design with propagated clocks and
+parasitics extracted from the routing, at both corners. Unrouted nets are
+counted in the database, and DRC is the number of violations in the
+router's final report. A run that has negative slack at either corner, an
+unrouted net, a violation or no router report fails ``pnr-one``, and with
+it ``make pnr``. The run time is the sum of the step times in the run's
+logs, from synthesis to the final report. The peak memory is the largest
+resident size of any step, as reported by ``/usr/bin/time -v``.
+
+The rows with a peak memory were run with ``NUM_CORES=2`` on the current
+RTL, pinned to six of the eight cores and two to four at a time, beside
+the whole syntheses of section 5.3, the gate-level runs of section 6 and
+the simulations and proofs of other work. The load average was about 20,
+so their run times are those of a loaded machine. The other rows were taken earlier
+with ``NUM_CORES=4``, two at a time, and their peak memory was not
+recorded. The results are given below.
 
 .. list-table:: Layout results at 450 MHz
    :header-rows: 1
@@ -1082,6 +1119,31 @@ of the step times in the run's logs, from synthesis to the final report.
      - Unrouted nets
      - DRC
      - Run time (min)
+     - Peak memory (GB)
+   * - ``inv_nic_route``
+     - default
+     - 15
+     - 0
+     - +779.8
+     - +111.1
+     - +836.7
+     - +82.1
+     - 0
+     - 0
+     - 4
+     - 0.9
+   * - ``inv_exact_issue``
+     - default
+     - 1,297
+     - 0
+     - +459.8
+     - +115.9
+     - +678.5
+     - +80.0
+     - 0
+     - 0
+     - 5
+     - 1.1
    * - ``inv_resolve``
      - default
      - 1,323
@@ -1093,61 +1155,7 @@ of the step times in the run's logs, from synthesis to the final report.
      - 0
      - 0
      - 21
-   * - ``inv_age``
-     - min
-     - 2,884
-     - 9
-     - +851.0
-     - +45.4
-     - +1,256.8
-     - -0.4
-     - 0
-     - 0
-     - 64
-   * - ``inv_ingress``
-     - default
-     - 12,436
-     - 0
-     - +1,020.9
-     - +31.8
-     - +1,337.0
-     - +39.5
-     - 0
-     - 0
-     - 71
-   * - ``inv_key_arb``
-     - default
-     - 5,936
-     - 0
-     - +751.1
-     - +17.5
-     - +1,153.8
-     - +51.7
-     - 0
-     - 0
-     - 37
-   * - ``inv_profile``
-     - default
-     - 6,088
-     - 0
-     - +1,137.4
-     - +15.9
-     - +1,361.2
-     - +41.6
-     - 0
-     - 0
-     - 57
-   * - ``inv_tcam_prio``
-     - min
-     - 8,700
-     - 0
-     - +596.1
-     - +33.8
-     - +1,128.7
-     - +30.6
-     - 0
-     - 0
-     - 38
+     - -
    * - ``inv_tcam_upd``
      - default
      - 4,108
@@ -1159,38 +1167,172 @@ of the step times in the run's logs, from synthesis to the final report.
      - 0
      - 0
      - 22
+     - -
+   * - ``inv_age``
+     - min
+     - 2,992
+     - 9
+     - +845.4
+     - +57.5
+     - +1,256.5
+     - +8.0
+     - 0
+     - 0
+     - 48
+     - 3.3
+   * - ``inv_profile``
+     - default
+     - 6,088
+     - 0
+     - +1,137.4
+     - +15.9
+     - +1,361.2
+     - +41.6
+     - 0
+     - 0
+     - 57
+     - -
+   * - ``inv_lookup_cmd``
+     - default
+     - 7,447
+     - 0
+     - +535.6
+     - +18.3
+     - +730.9
+     - +38.8
+     - 0
+     - 0
+     - 50
+     - 4.6
+   * - ``inv_edit_disp``
+     - default
+     - 11,190
+     - 12
+     - +401.3
+     - +48.4
+     - +667.9
+     - +5.5
+     - 0
+     - 0
+     - 73
+     - 3.5
+   * - ``inv_pipe_port``
+     - default
+     - 8,112
+     - 0
+     - +459.7
+     - +34.6
+     - +693.1
+     - +26.5
+     - 0
+     - 0
+     - 48
+     - 3.3
+   * - ``inv_tcam_prio``
+     - min
+     - 8,700
+     - 0
+     - +596.1
+     - +33.8
+     - +1,128.7
+     - +30.6
+     - 0
+     - 0
+     - 38
+     - -
+   * - ``inv_tcam_slice``
+     - default
+     - 13,461
+     - 16
+     - +552.7
+     - +49.0
+     - +1,039.6
+     - +33.7
+     - 0
+     - 0
+     - 113
+     - 5.4
+   * - ``inv_edit_line``
+     - default
+     - 14,430
+     - 12
+     - +216.5
+     - +49.7
+     - +908.3
+     - +21.3
+     - 0
+     - 0
+     - 75
+     - 4.4
+   * - ``inv_ingress``
+     - default
+     - 12,436
+     - 0
+     - +1,020.9
+     - +31.8
+     - +1,337.0
+     - +39.5
+     - 0
+     - 0
+     - 71
+     - -
+   * - ``inv_key_arb``
+     - default
+     - 5,936
+     - 0
+     - +751.1
+     - +17.5
+     - +1,153.8
+     - +51.7
+     - 0
+     - 0
+     - 37
+     - -
 
-``inv_age`` at the minimum point misses hold at the fast corner by 0.4 ps
-on one path, from the row register ``p3_row_q[19]`` through one AND gate
-to the write data of a RAM tile. Its hold was repaired with no margin, as
-was that of ``inv_resolve``, ``inv_profile`` and ``inv_key_arb``. The runs
-started after it use the margin and the buffer cap of section 2.5.
+``inv_age`` at the minimum point now meets hold at the fast corner with
+8.0 ps to spare. Its previous run missed it by 0.4 ps on one path, from
+the row register ``p3_row_q[19]`` through one AND gate to the write data
+of a RAM tile, because hold was then repaired with no margin. The runs of
+``inv_resolve``, ``inv_profile`` and ``inv_key_arb`` were also made with no
+margin, and every later run uses the margin and the buffer cap of
+section 2.5. ``inv_nic_route`` got past the power grid step only after
+the minimum core size of section 2.4 was added.
 
-The other runs of the layout plan have not finished, for the reasons below.
+``inv_lookup_action`` has missed twice and is listed with its best figure
+in the attempts below. The other runs of the layout plan have not
+finished, for the reasons below.
 
 .. list-table:: Layout runs not finished
    :header-rows: 1
 
    * - Unit
      - Point
-     - Stage reached
+     - State
      - Reason
-   * - ``inv_edit_disp``
-     - default
-     - not started again after its first attempt
-     - time (its first attempt stopped in clock tree synthesis, see below)
-   * - ``inv_excp``, ``inv_tcam_slice``, ``inv_edit_line``,
-       ``inv_edit_ofifo``, ``inv_stats``, ``inv_edit_excq``,
-       ``inv_edit_rewrite``, ``inv_cuckoo_slots``, ``inv_exact``,
-       ``inv_cuckoo_search``, ``inv_ctrl``, ``inv_edit_shift``
-     - default, min for ``inv_stats`` and ``inv_exact``
-     - not started
+   * - ``inv_edit_ofifo``, ``inv_stats``, ``inv_tcam_match``
+     - default, min for ``inv_stats`` and ``inv_tcam_match``
+     - running
      - time
+   * - ``inv_edit_excq``, ``inv_edit_rewrite``, ``inv_cuckoo_slots``,
+       ``inv_exact``, ``inv_cuckoo_search``
+     - default, min for ``inv_exact``
+     - queued
+     - time
+   * - ``inv_cuckoo_fill``, ``inv_cuckoo_seq``
+     - min, default for ``inv_cuckoo_seq``
+     - not finished
+     - time
+   * - ``inv_ctrl``, ``inv_edit_shift``, ``inv_excp``
+     - default
+     - not started
+     - 38,600 to 40,400 cells at synthesis. At the memory and run time per
+       cell of the runs above, each needs about 14 GB and more than four
+       hours, and could not share the machine with the whole syntheses
 
 A unit is taken at a point at most twice, and a unit that has missed twice
 is listed with its best figure. A run stopped by the kernel for lack of
-memory or by a fault of the flow scripts counts as an attempt. The attempts
-so far are listed below.
+memory or by a fault of the flow scripts counts as an attempt. The
+attempts are listed below.
 
 .. list-table:: Layout attempts
    :header-rows: 1
@@ -1218,11 +1360,19 @@ so far are listed below.
    * - ``inv_age``
      - min
      - 2
-     - finished, BC hold -0.4 ps (table above), which is its best figure
+     - finished, BC hold -0.4 ps, repaired with no margin
+   * - ``inv_age``
+     - min
+     - 3
+     - signed off with the hold margin of section 2.5 (table above)
    * - ``inv_stats``
      - min
      - 1
      - stopped at macro placement, for the same reason as ``inv_age``
+   * - ``inv_stats``
+     - min
+     - 2
+     - running at the time of writing
    * - ``inv_ingress``
      - default
      - 1
@@ -1232,7 +1382,7 @@ so far are listed below.
    * - ``inv_ingress``
      - default
      - 2
-     - finished and signed off (table above)
+     - signed off (table above)
    * - ``inv_tcam_upd``
      - default
      - 1
@@ -1241,70 +1391,93 @@ so far are listed below.
    * - ``inv_tcam_upd``
      - default
      - 2
-     - finished and signed off (table above)
+     - signed off (table above)
    * - ``inv_edit_disp``
      - default
      - 1
      - stopped in clock tree synthesis, when hold repair reached the
        resizer's default cap after 2,059 buffers in front of its 12
        register-file tiles, which led to section 2.5
-   * - ``inv_resolve``, ``inv_profile``, ``inv_key_arb``, ``inv_tcam_prio``
-     - default, min for ``inv_tcam_prio``
+   * - ``inv_edit_disp``
+     - default
+     - 2
+     - signed off (table above)
+   * - ``inv_edit_line``
+     - default
      - 1
-     - finished (table above)
+     - stopped by the kernel for lack of memory in global routing, while
+       it was paused to leave memory to the whole synthesis of
+       ``inv_fce_nic``
+   * - ``inv_edit_line``
+     - default
+     - 2
+     - resumed from global routing and signed off (table above)
+   * - ``inv_nic_route``
+     - default
+     - 1
+     - stopped in the power grid step, because its core of 1.08 um was
+       narrower than the M6 straps, which led to the minimum core size of
+       section 2.4
+   * - ``inv_nic_route``
+     - default
+     - 2
+     - signed off (table above)
+   * - ``inv_exact_issue``, ``inv_lookup_cmd``, ``inv_pipe_port``,
+       ``inv_tcam_slice``
+     - default
+     - 1
+     - signed off (table above)
+   * - ``inv_lookup_action``
+     - min
+     - 1
+     - stopped in the power grid step, because the grid could not reach
+       the rows in a pin channel between two register-file tiles above an
+       action RAM tile, which led to the row spacing of section 2.4
+   * - ``inv_lookup_action``
+     - min
+     - 2
+     - stopped in clock tree synthesis at the buffer cap of section 2.5.
+       After the clock tree, 2,810 endpoints missed hold at BC by up to
+       489.6 ps, and 14,180 hold buffers brought the worst to -64.0 ps,
+       its best figure. The worst endpoints are registers loaded straight
+       from input ports (``slot_q``, ``win_q``), and the action RAM takes
+       its write data straight from ``cmd_action_i`` on every tile. The
+       minimum input delay is counted from the ideal clock, while these
+       pins are clocked behind the tree of a core 260 um wide, which
+       points to the port budget of section 2.2 and not to the logic
+   * - ``inv_edit_ofifo``, ``inv_tcam_match``
+     - default, min for ``inv_tcam_match``
+     - 1
+     - running at the time of writing
 
 6. Gate-level simulation
 ========================
 
-The testbenches in ``syn/gls/`` run in Icarus on the platform's RVT cell
-models and the macro models in ``syn/models/``, with no timing. Every flop
-and macro word starts unknown. Reset is held for four cycles with all
-inputs idle, and every control output (valid, ready, full, retire and
-counter pulses) must be known from the end of reset onward. A short unit
-test follows, with expected values written from the interface
-specification. Each testbench also passes on the RTL in Verilator.
+6.1 Tops
+--------
 
-.. list-table:: Gate-level runs
-   :header-rows: 1
-
-   * - Netlist
-     - Test
-     - Result
-   * - ``inv_ingress`` synthesized
-     - resync frame, UDP frame, tagged two-beat TCP frame, runt
-     - passed, 43 checks
-   * - ``inv_ingress`` globally routed (after clock tree and repair),
-       written from the database by ``write_verilog`` and run by hand
-       with the ``make gls`` command
-     - same
-     - passed, 43 checks
-   * - ``inv_stats`` synthesized, min point
-     - clear, hits from both sources, read, scan, read and clear
-     - passed, 72 checks
-
-``make gls`` runs the synthesized and the routed netlist of every layout
-run, and ``make pnr`` calls it after the layouts. The ``inv_ingress`` row
-was run again by ``make gls GLS_RUNS=inv_ingress:inv_fce_nic.f:default``
-on the current RTL and passed. The ``inv_stats`` row predates the current
-RAM tiler and has not been run again.
-
-Both tops are checked at the minimum point by ``make -C syn gls-top``,
-which synthesizes them and then runs two targets:
+The gate-level check of a release is made on both tops at the minimum
+point by ``make -C syn gls-top``, which ``make pnr`` runs once after its
+layouts. It synthesizes both tops and then runs two targets:
 
 - ``gls-top-reset`` runs ``syn/gls/tb_gls_fce_nic.sv`` and
   ``syn/gls/tb_gls_fce_lookup.sv`` on each synthesized netlist in Icarus,
-  with every flop and macro word unknown. ``rst_ni`` is held low for four
-  cycles with every input idle, and every control output (the valid and
-  ready signals of every stream and of AXI4-Lite, and ``irq_o``) must be
-  known in each of those cycles and in the 200 idle cycles after reset. The
-  identification register is then read over AXI4-Lite and compared.
-  These two testbenches have been run on the netlists only.
+  with the platform's RVT cell models and the macro models of
+  ``syn/models/``, with no timing and every flop and macro word unknown.
+  ``rst_ni`` is held low for four cycles with every input idle, and every
+  control output (the valid and ready signals of every stream and of
+  AXI4-Lite, and ``irq_o``) must be known in each of those cycles and in
+  the 200 idle cycles after reset. The identification register is then
+  read over AXI4-Lite and compared. These two testbenches have been run on
+  the netlists only.
 - ``gls-top-smoke`` flattens the ``inv_fce_nic`` netlist to the Liberty
   functions of its cells with Yosys (``syn/gls/gate_sim.tcl``), keeps the
   macros as black boxes filled by ``syn/models/``, and runs the top-level
   ``smoke`` test in Verilator. The file list ``syn/gls/fce_nic_gate.f``
   takes the testbench of ``dv/tb/fce_nic`` unchanged, and the shell
   ``syn/gls/inv_fce_nic.sv`` stands in for the RTL top under its own name.
+
+The results are given below.
 
 .. list-table:: Gate-level runs of the tops, minimum point
    :header-rows: 1
@@ -1323,14 +1496,23 @@ which synthesizes them and then runs two targets:
      - passed, 1,513 checks
 
 The three runs were made by ``make -C syn gls-top`` on the netlists of
-section 5.3, which took 58 minutes in all with both syntheses. In an
-earlier run of the same steps the reset runs took 5 min 17 s for
-``inv_fce_nic`` and 2 min 10 s for ``inv_fce_lookup``, and the smoke run 27
-minutes: 6 minutes to flatten the netlist (6.4 GB), 9 minutes for
-Verilator to convert it (5.9 GB), 9 minutes to compile the C++ at -O0 and
-40 s to simulate 6,521 cycles. Its frame counts, cycle stamps and
-checks are those of the same test on the RTL. The RTL assertions are not
-part of a netlist, so only the testbench's own checks apply. The reset
+section 5.3, which took 58 minutes in all with both syntheses, before the
+logic of the tops moved into ``inv_nic_route`` and ``inv_pipe_port``.
+The same target on the current RTL has not passed yet. Its first start
+was stopped in synthesis to leave memory to the layouts. In the second,
+both tops were synthesized (section 5.3) and the ``inv_fce_lookup``
+netlist passed its reset run (217 checks). The kernel stopped the Icarus
+compile of the ``inv_fce_nic`` netlist at 4.0 GB and the Yosys flattening
+of its smoke run at 4.5 GB, for lack of memory with the layouts and other
+jobs sharing the machine, so neither gave a result. That start took 52
+minutes. ``gls-top-reset`` and ``gls-top-smoke`` were started again on the
+same netlists and had not finished at the time of writing. In an earlier run of the same steps the reset runs took
+5 min 17 s for ``inv_fce_nic`` and 2 min 10 s for ``inv_fce_lookup``, and
+the smoke run 27 minutes: 6 minutes to flatten the netlist (6.4 GB), 9
+minutes for Verilator to convert it (5.9 GB), 9 minutes to compile the C++
+at -O0 and 40 s to simulate 6,521 cycles. Its frame counts, cycle stamps
+and checks are those of the same test on the RTL. The RTL assertions are
+not part of a netlist, so only the testbench's own checks apply. The reset
 check was shown to fail on a copy of the lookup netlist whose ``irq_o``
 flop had lost its reset and held its own output (213 errors). It cannot
 catch a control flop without reset whose input is known one cycle after
@@ -1340,6 +1522,49 @@ reset starts.
 each takes about 6 GB on the nic netlist. Verilator runs without
 ``--build`` and has exited before the C++ compile starts
 (``GLS_SMOKE_JOBS`` and ``GLS_SMOKE_OPT`` in ``syn/Makefile``).
+
+6.2 Routed units
+----------------
+
+The tops are checked on their synthesized netlists, so clock tree
+synthesis, resizing and hold buffering are not part of them. Two units
+therefore also run a testbench of their own on the routed netlist of
+their layout (``6_final.v``), by ``make -C syn gls``, which ``make pnr``
+runs after ``gls-top``. ``inv_ingress`` is the widest datapath without
+macros, and the 72 counter tiles of ``inv_stats`` at the minimum point all
+sit behind hold buffers.
+No other unit has a gate-level testbench, because its synthesized logic
+is already run inside the tops.
+
+The testbenches in ``syn/gls/`` start from the same unknown state. Reset is
+held for four cycles with all inputs idle, and every control output
+(valid, ready, full, retire and counter pulses) must be known from the end
+of reset onward. A short unit test follows, with expected values written
+from the interface specification. Each testbench also passes on the RTL in
+Verilator. The results are given below.
+
+.. list-table:: Gate-level runs of routed units
+   :header-rows: 1
+
+   * - Netlist
+     - Test
+     - Result
+   * - ``inv_ingress`` routed
+     - resync frame, UDP frame, tagged two-beat TCP frame, runt
+     - passed, 43 checks
+   * - ``inv_stats`` synthesized, min point
+     - clear, hits from both sources, read, scan, read and clear
+     - passed, 72 checks
+   * - ``inv_stats`` routed, min point
+     - same
+     - not run, as its layout has not finished (section 5.4)
+
+The ``inv_ingress`` row was measured by ``make -C syn gls
+GLS_RUNS=inv_ingress:inv_fce_nic.f:default`` on the signed-off layout of
+section 5.4, whose RTL has not changed since, and its synthesized netlist
+passed as well. ``GLS_NETLIST=1_2_yosys.v`` runs the synthesized netlist
+instead, which is how the synthesized ``inv_stats`` row was measured on the
+current RTL and RAM tiler, from the synthesis of its layout run.
 
 7. Known issues
 ===============
@@ -1351,23 +1576,31 @@ The items below are open.
 
    * - Item
      - Reason
-   * - Whole ``inv_fce_nic`` at the default point
-     - the run ran out of memory in technology mapping at its second
-       attempt (section 5.3)
+   * - Both variants at the maximum point
+     - not synthesized, as each would need about three hours and more
+       than 10 GB beside the layouts (section 5.3)
    * - Layout of every run of the plan
-     - signed off for ``inv_resolve``, ``inv_profile``, ``inv_ingress``,
-       ``inv_key_arb``, ``inv_tcam_upd`` and ``inv_tcam_prio`` (minimum
-       point) only. ``inv_age`` misses hold
-       by 0.4 ps at the fast corner, and the other runs are not finished
+     - Signed off: ``inv_nic_route``, ``inv_exact_issue``,
+       ``inv_resolve``, ``inv_tcam_upd``, ``inv_age`` (minimum point),
+       ``inv_profile``, ``inv_lookup_cmd``, ``inv_edit_disp``,
+       ``inv_pipe_port``, ``inv_tcam_prio`` (minimum point),
+       ``inv_tcam_slice``, ``inv_edit_line``, ``inv_ingress`` and
+       ``inv_key_arb``. ``inv_lookup_action`` (minimum point) stopped
+       twice, the second time in clock tree synthesis with hold missed by
+       64.0 ps at BC. The other runs are running, queued or not started
        (section 5.4)
-   * - Logic outside the layout parts
-     - the command sequencer of ``inv_cuckoo``, the AND of the slice vectors
-       and the registers of ``inv_tcam`` and ``inv_tcam_path``, and the
-       action RAM and request delay line of ``inv_lookup`` are in no layout
-       run (section 4)
-   * - ``inv_tcam_prio`` at the default point
-     - 61,313 cells, so it is laid out at the minimum point only
-   * - Gate-level check of ``make pnr``
-     - only ``inv_ingress`` and ``inv_stats`` have a unit testbench in
-       ``syn/gls/``, so ``make pnr`` fails its gate-level step on every
-       other run
+   * - ``inv_age`` at the default point
+     - two attempts failed in detailed routing (section 5.4), so the unit
+       is laid out at the minimum point only
+   * - ``inv_tcam_prio``, ``inv_tcam_match``, ``inv_lookup_action`` and
+       ``inv_cuckoo_fill`` at the default point
+     - laid out at the minimum point only, as they grow with the table
+       sizes (section 4)
+   * - Reset synchronizer of the tops
+     - in no layout run (section 4)
+   * - Gate-level runs on the current RTL
+     - On the RTL that moved the logic of the tops into
+       ``inv_nic_route`` and ``inv_pipe_port``, only the reset run of
+       ``inv_fce_lookup`` has passed. The reset and smoke runs of
+       ``inv_fce_nic`` were stopped by the kernel for lack of memory, and
+       the routed ``inv_stats`` netlist has not been run (section 6)

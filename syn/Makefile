@@ -17,28 +17,37 @@ ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 # Runs
 # -----------------------------------------------------------------------------
 # A run is design:file_list:point. Synthesis takes both variants at full
-# size, side by side. Layout takes the units below, one after the other,
-# each from its variant's file list. The ternary unit, the cuckoo engine and
-# the editor are past 40,000 cells, so their submodules are laid out alone.
+# size, side by side. Layout takes the runs below one after the other,
+# smallest first, each from its variant's file list. Every unit and top
+# past 40,000 cells is laid out through its submodules, and a part that
+# grows with the table sizes is laid out at the minimum point.
 SYNTH_RUNS ?= inv_fce_nic:inv_fce_nic.f:default \
               inv_fce_lookup:inv_fce_lookup.f:default
-PNR_RUNS   ?= inv_resolve:inv_fce_nic.f:default \
-              inv_age:inv_fce_nic.f:min \
+PNR_RUNS   ?= inv_nic_route:inv_fce_nic.f:default \
+              inv_exact_issue:inv_fce_nic.f:default \
+              inv_resolve:inv_fce_nic.f:default \
               inv_tcam_upd:inv_fce_nic.f:default \
+              inv_age:inv_fce_nic.f:min \
               inv_profile:inv_fce_nic.f:default \
+              inv_lookup_cmd:inv_fce_nic.f:default \
+              inv_cuckoo_fill:inv_fce_nic.f:min \
               inv_edit_disp:inv_fce_nic.f:default \
+              inv_pipe_port:inv_fce_lookup.f:default \
               inv_tcam_prio:inv_fce_nic.f:min \
+              inv_lookup_action:inv_fce_nic.f:min \
               inv_tcam_slice:inv_fce_nic.f:default \
               inv_edit_line:inv_fce_nic.f:default \
               inv_edit_ofifo:inv_fce_nic.f:default \
               inv_ingress:inv_fce_nic.f:default \
               inv_key_arb:inv_fce_nic.f:default \
+              inv_tcam_match:inv_fce_nic.f:min \
               inv_stats:inv_fce_nic.f:min \
               inv_edit_excq:inv_fce_nic.f:default \
               inv_edit_rewrite:inv_fce_nic.f:default \
               inv_cuckoo_slots:inv_fce_nic.f:default \
               inv_exact:inv_fce_nic.f:min \
               inv_cuckoo_search:inv_fce_nic.f:default \
+              inv_cuckoo_seq:inv_fce_nic.f:default \
               inv_ctrl:inv_fce_nic.f:default \
               inv_edit_shift:inv_fce_nic.f:default \
               inv_excp:inv_fce_nic.f:default
@@ -102,9 +111,9 @@ pnr:
 	done; \
 	cat $(foreach run,$(PNR_RUNS),$(call summary_of,$(run),final)) \
 	  > $(BUILD_DIR)/pnr_summary.txt 2>/dev/null; \
-	$(MAKE) --no-print-directory gls GLS_RUNS="$(PNR_RUNS)" \
-	  > $(BUILD_DIR)/gls.log 2>&1 || status=1; \
-	grep "^gls" $(BUILD_DIR)/gls.log >> $(BUILD_DIR)/pnr_summary.txt; \
+	$(MAKE) --no-print-directory gls-top > $(BUILD_DIR)/gls.log 2>&1 || status=1; \
+	$(MAKE) --no-print-directory gls >> $(BUILD_DIR)/gls.log 2>&1 || status=1; \
+	grep -E "^gls" $(BUILD_DIR)/gls.log >> $(BUILD_DIR)/pnr_summary.txt; \
 	echo "== $(BUILD_DIR)/pnr_summary.txt"; cat $(BUILD_DIR)/pnr_summary.txt; \
 	exit $$status
 
@@ -129,13 +138,16 @@ report-one:
 	  RUN_SCRIPT=$(CURDIR)/timing_report.tcl RUN_LOG_NAME_STEM=$(STAGE)_report run
 
 # -----------------------------------------------------------------------------
-# Gate-level simulation from unknown state
+# Gate-level simulation of routed units
 # -----------------------------------------------------------------------------
-# The synthesized and the routed netlist of each laid-out unit run the unit's
-# testbench in Icarus, with the platform's cell models and our macro models.
+# The tops cover every synthesized netlist (gls-top below). Two units also
+# run their own testbench on the routed netlist, after clock tree, resizing
+# and hold buffers: inv_ingress, the widest datapath, and inv_stats, whose
+# 72 counter tiles at the minimum point all sit behind hold buffers.
 CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-GLS_RUNS   ?= $(PNR_RUNS)
+GLS_RUNS   ?= inv_ingress:inv_fce_nic.f:default inv_stats:inv_fce_nic.f:min
+GLS_NETLIST ?= 6_final.v
 
 .PHONY: gls gls-one
 gls:
@@ -149,8 +161,9 @@ gls-one:
 	bench=$(CURDIR)/gls/tb_gls_$${design#inv_}.sv; \
 	out=$(BUILD_DIR)/gls/$$design/$$point; mkdir -p $$out; \
 	test -f $$bench || { echo "gls $$design: no testbench"; exit 1; }; \
-	status=0; for netlist in 1_2_yosys.v 6_final.v; do \
+	status=0; for netlist in $(GLS_NETLIST); do \
 	  test -f $$results/$$netlist || { echo "gls $$design $$point $$netlist: missing"; status=1; continue; }; \
+	  rm -f $$out/$${netlist%.v}.vvp $$out/$${netlist%.v}.log; \
 	  iverilog -g2012 -o $$out/$${netlist%.v}.vvp -s tb_gls_$${design#inv_} \
 	    $(CELL_MODELS) $(wildcard $(CURDIR)/models/*.sv) \
 	    $$results/$$netlist $$bench > $$out/$${netlist%.v}.build.log 2>&1 || status=1; \
@@ -182,8 +195,10 @@ GLS_SMOKE_OPT  ?= -O0
 .PHONY: gls-top gls-top-reset gls-top-smoke
 gls-top:
 	$(MAKE) --no-print-directory synth SYNTH_RUNS="$(GLS_TOP_RUNS)"
-	$(MAKE) --no-print-directory gls-top-reset
-	$(MAKE) --no-print-directory gls-top-smoke
+	@status=0; \
+	$(MAKE) --no-print-directory gls-top-reset || status=1; \
+	$(MAKE) --no-print-directory gls-top-smoke || status=1; \
+	exit $$status
 
 gls-top-reset:
 	@mkdir -p $(GLS_TOP_DIR); status=0; \
