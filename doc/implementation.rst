@@ -392,11 +392,19 @@ assertions. The parts are listed below with their size at synthesis
    * - ``inv_cuckoo``
      - ``inv_cuckoo_search``
      - default
-     - 28,041
+     - 30,535
    * -
      - ``inv_cuckoo_slots``
      - default
      - 18,364
+   * -
+     - ``inv_cuckoo_seq``
+     - default
+     - 25,145
+   * -
+     - ``inv_cuckoo_fill``
+     - min
+     - 234,146 at the maximum point, 67,324 at the default point
    * - ``inv_lookup``
      - ``inv_lookup_cmd``
      - default
@@ -458,11 +466,14 @@ at the default point, and is laid out at the minimum point for that reason.
 valid (7 cells), but it is the only logic of the nic top besides the reset
 synchronizer, so it has a run of its own.
 
-Two pieces of logic are still in no run. The command sequencer of
-``inv_cuckoo`` is part of that module itself, about 34,000 of its 79,970
-cells, and has no submodule boundary to cut at yet. The reset synchronizer
-(``inv_rst_sync``, two flops) is the only logic of each top, and every unit
-laid out alone receives an already synchronized reset (section 2.3).
+The command sequencer of ``inv_cuckoo`` is the module ``inv_cuckoo_seq``
+(25,145 cells at the default point), so ``inv_cuckoo`` holds only the
+connections of its four parts. The full flags of the kick search,
+``inv_cuckoo_fill``, hold one flag per bucket of every bank and have 67,324
+cells at the default point, so they are laid out at the minimum point. The
+reset synchronizer (``inv_rst_sync``, two flops) is the only logic of each
+top in no run, and every unit laid out alone receives an already
+synchronized reset (section 2.3).
 
 ``inv_excp`` is laid out whole, although its synthesis at the default
 point gives 40,408 cells, 1% past the limit.
@@ -490,7 +501,7 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_nic_route``
      - nic
      - ``inv_nic_route:inv_fce_nic.f:default``
-     - not yet run
+     - signed off
    * - ``inv_fce_lookup``
      - lookup
      - none, its units and the part below (reset synchronizer excepted)
@@ -498,7 +509,7 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_pipe_port``
      - lookup
      - ``inv_pipe_port:inv_fce_lookup.f:default``
-     - not yet run
+     - signed off
    * - ``inv_rst_sync``
      - both
      - none (section 4.1)
@@ -522,15 +533,15 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_lookup_cmd``
      - both
      - ``inv_lookup_cmd:inv_fce_nic.f:default``
-     - not yet run
+     - signed off
    * - ``inv_drain``
      - both
      - ``inv_lookup_cmd:inv_fce_nic.f:default``
-     - not yet run
+     - signed off
    * - ``inv_lookup_action``
      - both
      - ``inv_lookup_action:inv_fce_nic.f:min``
-     - not yet run
+     - missed after two attempts, BC hold -64.0 ps in clock tree synthesis
    * - ``inv_resolve``
      - both
      - ``inv_resolve:inv_fce_nic.f:default``
@@ -542,7 +553,7 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_exact_issue``
      - both
      - ``inv_exact_issue:inv_fce_nic.f:default``
-     - not yet run
+     - signed off
    * - ``inv_profile``
      - both
      - ``inv_profile:inv_fce_nic.f:default``
@@ -553,8 +564,16 @@ instantiates them. The packages hold no logic of their own.
      - not yet run
    * - ``inv_cuckoo``
      - both
-     - none, its command sequencer is in no run (section 4.1)
-     - not laid out
+     - none, parts only
+     - as its parts
+   * - ``inv_cuckoo_seq``
+     - both
+     - ``inv_cuckoo_seq:inv_fce_nic.f:default``
+     - not finished
+   * - ``inv_cuckoo_fill``
+     - both
+     - ``inv_cuckoo_fill:inv_fce_nic.f:min``
+     - not finished
    * - ``inv_cuckoo_search``
      - both
      - ``inv_cuckoo_search:inv_fce_nic.f:default``
@@ -574,11 +593,11 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_tcam_match``
      - both
      - ``inv_tcam_match:inv_fce_nic.f:min``
-     - not yet run
+     - not finished
    * - ``inv_tcam_slice``
      - both
      - ``inv_tcam_slice:inv_fce_nic.f:default``
-     - not yet run
+     - signed off
    * - ``inv_tcam_prio``
      - both
      - ``inv_tcam_prio:inv_fce_nic.f:min``
@@ -598,11 +617,11 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_edit_line``
      - nic
      - ``inv_edit_line:inv_fce_nic.f:default``
-     - not yet run
+     - signed off
    * - ``inv_edit_disp``
      - nic
      - ``inv_edit_disp:inv_fce_nic.f:default``
-     - not yet run (first attempt stopped in clock tree synthesis)
+     - signed off
    * - ``inv_edit_excq``
      - nic
      - ``inv_edit_excq:inv_fce_nic.f:default``
@@ -618,7 +637,7 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_edit_ofifo``
      - nic
      - ``inv_edit_ofifo:inv_fce_nic.f:default``
-     - not yet run
+     - not finished
    * - ``inv_excp``
      - nic
      - ``inv_excp:inv_fce_nic.f:default``
@@ -626,15 +645,15 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_stats``
      - both
      - ``inv_stats:inv_fce_nic.f:min``
-     - not yet run
+     - not finished
    * - ``inv_stats_lane``
      - both
      - ``inv_stats:inv_fce_nic.f:min``
-     - not yet run
+     - not finished
    * - ``inv_age``
      - both
      - ``inv_age:inv_fce_nic.f:min``
-     - missed, BC hold -0.4 ps
+     - signed off
    * - ``inv_ctrl``
      - both
      - ``inv_ctrl:inv_fce_nic.f:default``
@@ -695,8 +714,8 @@ takes the runs one after the other, for example
 
 The default list in ``syn/Makefile`` holds every run of section 5.4, whole
 units and parts, at the point given here and smallest first. ``make pnr``
-also runs the gate-level check of section 6 on every run, and fails where
-a unit has no gate-level testbench. ``syn/report_table.py final`` turns the
+then runs ``gls-top`` once and the routed-netlist testbenches of section
+6.2, and fails if any run misses sign-off or any gate-level run fails. ``syn/report_table.py final`` turns the
 run summaries into the rows of the layout table, ``syn/report_table.py grt``
 gives the interim rows of a run still in detailed routing, and
 ``syn/report_table.py synth`` gives those of section 5.1.
