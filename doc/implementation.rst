@@ -404,7 +404,7 @@ assertions. The parts are listed below with their size at synthesis
    * -
      - ``inv_cuckoo_fill``
      - min
-     - 234,146 at the maximum point, 67,324 at the default point
+     - 5,727 (67,324 at the default point)
    * - ``inv_lookup``
      - ``inv_lookup_cmd``
      - default
