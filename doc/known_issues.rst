@@ -27,39 +27,53 @@ fully measured. Measured figures name the make target that measured them.
    * - 450 MHz at the slow corner, every unit
      - ``make synth`` gives positive setup slack for every unit synthesized
        at the default point, ``inv_exact_path`` (+817.0 ps),
-       ``inv_tcam_path`` (+1,194.4 ps) and ``inv_lookup`` (+697.8 ps)
-       included, and for both tops at the minimum point (+504.1 ps and
-       +731.8 ps). ``inv_stats`` went from -698.0 ps to +701.4 ps once each
-       counter-RAM tile row got its own write enable and address. Slack
+       ``inv_tcam_path`` (+1,194.4 ps), ``inv_lookup`` (+697.8 ps) and the
+       pipelined ``inv_cuckoo`` (153,999 cells, +617.7 ps) included, and for
+       both tops at the minimum point (+516.2 ps and +742.2 ps). The full
+       flags of the kick search keep +122.3 ps at the maximum point. Slack
        after layout is known only for the runs in the next rows.
        doc/implementation.rst holds the tables.
    * - Full-size synthesis (``make synth``)
-     - The whole nic variant at the default point ran out of memory in
-       technology mapping at both attempts, so its cell count, macro count
-       and slack were not measured. Its lookup half, ``inv_lookup`` at the
-       default point (808,813 cells, 813 macros), meets 450 MHz, and so does
-       the whole lookup variant at the default point (863,072 cells, 981
-       macros, +709.5 ps).
+     - Both variants meet 450 MHz at the default point: nic 1,113,401
+       cells, 1,124 macros, +437.3 ps (61 minutes, 5.2 GB peak); lookup
+       863,072 cells, 981 macros, +709.5 ps. Neither variant has been
+       synthesized at the maximum point, which would need about three hours
+       and more than 10 GB each and could not run beside the layouts.
    * - ``make pnr`` sign-off of every run
      - Signed off (every net routed, no DRC violation, no negative slack at
-       WC or BC): ``inv_resolve``, ``inv_profile``, ``inv_ingress``,
-       ``inv_key_arb``, ``inv_tcam_upd`` and ``inv_tcam_prio`` (minimum
-       point). ``inv_age``
-       at the minimum point misses hold at BC by 0.4 ps, its best figure
-       after two attempts (one stopped at macro placement). ``inv_age`` at
-       the default point was stopped twice in detailed routing (memory,
-       then time) and is laid out at the minimum point instead.
-       ``inv_excp``, ``inv_ctrl``, ``inv_stats`` and ``inv_exact``
-       (minimum point), ``inv_tcam_slice`` and the parts of ``inv_cuckoo``
-       and ``inv_edit`` have not been laid out. ``make pnr`` also fails its
-       gate-level step on every run but ``inv_ingress`` and ``inv_stats``,
-       which alone have a unit testbench in syn/gls.
-   * - Logic outside the layout parts
-     - The command sequencer of ``inv_cuckoo``, the AND of the slice
-       vectors and the registers of ``inv_tcam`` and ``inv_tcam_path``, and
-       the action RAM and request delay line of ``inv_lookup`` are in no
-       layout run. ``inv_tcam_prio`` has 61,313 cells at the default point,
-       so it is laid out at the minimum point only.
+       WC or BC): ``inv_nic_route``, ``inv_exact_issue``, ``inv_resolve``,
+       ``inv_tcam_upd``, ``inv_age`` and ``inv_tcam_prio`` (minimum
+       point), ``inv_profile``, ``inv_lookup_cmd``, ``inv_edit_disp``,
+       ``inv_pipe_port``, ``inv_tcam_slice``, ``inv_edit_line``,
+       ``inv_ingress`` and ``inv_key_arb``, 14 of the 28 runs.
+       ``inv_lookup_action`` (minimum point) stopped at both attempts, the
+       second time in clock tree synthesis with BC hold at -64.0 ps, its best
+       figure, on registers and RAM write data loaded straight from input
+       ports, whose minimum input delay is counted from the ideal clock
+       while the pins sit behind the clock tree of a 260 um core.
+       ``inv_age`` at the default point failed twice and is laid out at the
+       minimum point. ``inv_edit_ofifo``, ``inv_stats``, ``inv_tcam_match``,
+       ``inv_cuckoo_seq`` and ``inv_cuckoo_fill`` had not finished, and
+       ``inv_edit_excq``, ``inv_edit_rewrite``, ``inv_cuckoo_slots``,
+       ``inv_exact``, ``inv_cuckoo_search``, ``inv_ctrl``,
+       ``inv_edit_shift`` and ``inv_excp`` were not started (time, and for
+       the last three about 14 GB and four hours each).
+   * - ``make pnr`` gate-level step
+     - ``make pnr`` runs ``gls-top`` once, then the testbenches of
+       ``inv_ingress`` and ``inv_stats`` on their routed netlists. On the
+       current RTL only the lookup top's reset run has passed (217 checks).
+       The nic reset and smoke runs were stopped by the kernel for lack of
+       memory beside the layouts, and the routed ``inv_stats`` netlist has
+       not been run. Before the top logic moved into ``inv_nic_route`` and
+       ``inv_pipe_port`` both tops passed their reset runs and the nic
+       netlist its smoke test.
+   * - Logic outside the layout runs
+     - The reset synchronizer of each top (two flops) is in no layout run,
+       because every unit laid out alone receives an already synchronized
+       reset. ``inv_tcam_prio``, ``inv_tcam_match``, ``inv_lookup_action``
+       and ``inv_cuckoo_fill`` grow with the table sizes and are laid out at
+       the minimum point only. ``inv_excp`` is laid out whole at 40,408
+       cells, 1% past the 40,000-cell limit.
    * - Relocation proof
      - Bounded, depth 30 from reset at two banks of 16 entries (task
        ``reset``), and depth 27 from an insert waiting for the kick search
