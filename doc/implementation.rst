@@ -1524,8 +1524,10 @@ netlist passed its reset run (217 checks). The kernel stopped the Icarus
 compile of the ``inv_fce_nic`` netlist at 4.0 GB and the Yosys flattening
 of its smoke run at 4.5 GB, for lack of memory with the layouts and other
 jobs sharing the machine, so neither gave a result. That start took 52
-minutes. ``gls-top-reset`` and ``gls-top-smoke`` were started again on the
-same netlists and had not finished at the time of writing. In an earlier run of the same steps the reset runs took
+minutes. ``gls-top-reset`` was run again on the same netlists, and both
+tops left reset with every control output known (217 checks each).
+``gls-top-smoke`` was started again after it. In an earlier run of the same
+steps the reset runs took
 5 min 17 s for ``inv_fce_nic`` and 2 min 10 s for ``inv_fce_lookup``, and
 the smoke run 27 minutes: 6 minutes to flatten the netlist (6.4 GB), 9
 minutes for Verilator to convert it (5.9 GB), 9 minutes to compile the C++

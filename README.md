@@ -102,7 +102,7 @@ Each figure below names the make target that measured it.
 | line and branch coverage of rtl/ | 90% | 99.4% of 2,839 lines and 98.4% of 1,095 branches, every cover point of the test plan hit | `make coverage` (after `make test`) |
 | synthesis at the slow corner | 2,222 ps period | positive setup slack for every unit at the default point (inv_lookup, 808,813 cells: +697.8 ps; inv_cuckoo with the pipelined search, 153,999 cells: +617.7 ps) and for both tops at the minimum point (+516.2 and +742.2 ps); whole variants at the default point: nic 1,113,401 cells and 1,124 macros, +437.3 ps (61 min, 5.2 GB peak); lookup 863,072 cells and 981 macros, +709.5 ps; maximum point not synthesized (time and memory) | `make synth SYNTH_RUNS=...` (doc/implementation.rst) |
 | layout at 450 MHz, WC and BC | every net routed, no DRC, no negative slack | signed off: 14 of the 28 runs (inv_nic_route, inv_exact_issue, inv_resolve, inv_tcam_upd, inv_age and inv_tcam_prio at the minimum point, inv_profile, inv_lookup_cmd, inv_edit_disp, inv_pipe_port, inv_tcam_slice, inv_edit_line, inv_ingress, inv_key_arb); inv_lookup_action (minimum point) misses BC hold by 64.0 ps in clock tree synthesis after two attempts; other runs not finished | `make -C syn pnr-one RUN=...` (doc/implementation.rst) |
-| gate-level tops, minimum point | reset from X with known control outputs; one top-level test | current RTL: the lookup top leaves reset known (217 checks); the nic reset and smoke runs were stopped by the kernel for lack of memory beside the layouts. Before the top logic moved into inv_nic_route and inv_pipe_port: both tops 217 checks, nic smoke 1,513 checks | `make -C syn gls-top` |
+| gate-level tops, minimum point | reset from X with known control outputs; one top-level test | current RTL: both tops leave reset known (217 checks each); the nic smoke run was stopped by the kernel for lack of memory beside the layouts and has not finished again. Before the top logic moved into inv_nic_route and inv_pipe_port the nic netlist passed the smoke test (1,513 checks) | `make -C syn gls-top` |
 | CI run time on this machine (8 cores) | about 10 minutes for `make lint elab test`, half an hour in all | 2,288 s for `make lint elab test` (311 tests), then 4 s for `make rewrite`, 247 s for `make mutants` and 11 s for `make coverage`, with `make formal` (383 s) beside the tests, about 46 minutes in all; the maximum-point aging test of the lookup variant alone takes about 1,870 s | `.ci/run` on a clean clone |
 
 The targets not yet met and the known weaknesses are listed in
