@@ -104,30 +104,37 @@ fully measured. Measured figures name the make target that measured them.
        did not finish in 15 minutes and is not run.
    * - CI run time
      - The aims are ten minutes for ``make lint elab test`` and half an
-       hour for the whole CI run. The measured figures are in the README.
-       Both are above their aims, mostly from C++ compilation of the
-       testbench builds and the formal proofs.
+       hour for the whole CI run. ``make lint elab test`` took 1,433 s on
+       eight cores and 2,363 s on two, and the whole run 1,758 s and
+       3,077 s (README), on a machine shared with layouts. C++ compilation
+       of the 34 testbench builds is most of it, 2,207 s of the 3,696 s of
+       CPU time of ``make test`` on two cores. The full-bank insert tests
+       and the search proof joined CI after these runs and add about four
+       minutes of CPU time.
 
 3. Reduced checks at the maximum point
 ======================================
 
-The tests below run at the maximum point with shorter stimulus than at
-the other points, to bound the run time.
+``make test`` runs at the maximum point only the tests of what that point
+alone has, and ``make regress`` runs every test there (README, Build and
+test). The tests below still run in ``make test`` at the maximum point with
+shorter stimulus than at the other points, to bound the run time.
 
-- ``fce_lookup/table_fill`` and ``fce_lookup/insert_load`` fill one bank
-  (``+banks=1``), so the 90% occupancy and the insert times at 85% fill are
-  measured on bank 0 only.
-- ``fce_lookup/reserve_updates`` does not time the aging pass
-  (``+passes=0``). It still checks that an idle rule is reported within
-  the window of the specification's tick rule.
-- ``fce_nic/hitless_update`` fills the banks to 20%, so relocation under
-  traffic is exercised only at the smaller points.
-- ``fce_nic/stats_under_load`` runs line rate over the first 120,000
-  cycles of its first pass only.
-- ``fce_lookup/reserve_updates`` and ``fce_lookup/evt_overflow`` take about
-  1,870 s and 400 s at the maximum point, because every aging pass visits
-  133,120 rule IDs and the tick rule makes the first expiry come about
-  2.9 million cycles after an insert.
+- ``fce_lookup/table_fill`` fills one bank (``+banks=1``), so the 90%
+  occupancy at the top is measured on bank 0 only in ``make test``.
+  ``make regress`` also fills all eight banks
+  (``fce_lookup/table_fill_all_banks``).
+- ``exact_path/random_ops``, ``tcam_path/random_ops`` and
+  ``lookup/random_mixed`` run 300 operations, 12 operations and 60
+  commands.
+
+``make regress`` runs the maximum-point tests that left ``make test`` at
+full length, among them the timed aging pass of
+``fce_lookup/reserve_updates`` (about 2,450 s of CPU time), the insert load
+over all banks of ``fce_lookup/insert_load``, the 40% fill of
+``fce_nic/hitless_update`` and the whole pass of
+``fce_nic/stats_under_load``. Its tests were run in parts and all passed;
+``make regress`` has not been run in one go.
 
 4. Weaknesses
 =============

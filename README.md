@@ -70,7 +70,8 @@ make lint elab test
 |---|---|
 | `make lint` | Verilator -Wall and slang -Weverything on both builds; waivers with reasons in lint/ |
 | `make elab` | Yosys reads both builds and fails on a latch, a combinational loop or a driver fault |
-| `make test` | every testbench in dv/tb, at the parameter points each lists, assertions on, with coverage data |
+| `make test` | every testbench in dv/tb at the minimum and default points, and the maximum-point and 4-bit slice tests of what only those builds have, assertions on, with coverage data |
+| `make regress` | every test at every point, the long maximum-point runs at full length (dv/regress.txt lists the tests that only it runs); outside CI |
 | `make coverage` | merges the coverage of the last `make test` and fails below 90% of lines or branches or on a missed cover point |
 | `make formal` | the SymbiYosys proofs listed in formal/tasks.txt |
 | `make mutants` | the deliberate one-line test bugs of dv/mutants.tsv, each on a copy, and the eqy proof of an equivalent one |
@@ -80,6 +81,22 @@ make lint elab test
 .ci/run runs `make lint elab test`, then `make rewrite`, `make mutants`
 and `make coverage`, with `make formal` beside them. It installs scapy,
 tshark and ccache from Debian's packages.
+
+make test leaves out the tests listed in dv/regress.txt, so that CI stays
+within its time on a machine of two cores. At the maximum point these are
+the nic tests other than smoke, line rate and accounting (beats back to back
+and paced) and ternary retire, the lookup-variant tests other than the
+worked example and the fill of one bank, and the exact-path insert-load
+test. The full-bank insert streams of both tops are among them, because
+each fills a bank of 16K entries and reads back every rule.
+At 4-bit slices they are the random tests of the lookup variant and of
+inv_lookup. They repeat at the maximum point what the smaller points check,
+while what only the maximum point has stays in make test: 8 banks of 16K
+entries, 2,048 ternary entries, rule ID bit 17, line rate and accounting.
+The ternary unit keeps all its tests at 4-bit slices, and the nic top keeps
+its ternary retire test there. make regress runs every test, and runs the
+aging, table-fill, insert-load, hitless-update and statistics-load tests of
+the maximum point at full length.
 
 `make test TESTS=regex` runs a subset (the regex matches `tb/test/point`).
 
@@ -91,19 +108,20 @@ Each figure below names the make target that measured it.
 |---|---|---|---|
 | first rx beat to first tx beat, sink ready | constant, at most 48 cycles | 43 cycles on both ports, constant over 3,000 frames per port, with beats back to back and paced at wire speed | `make test` (fce_nic/line_rate, fce_nic/line_rate_paced) |
 | ternary update under keys on two cycles of three | within 1,024 cycles | 786 cycles worst with 8-bit slices when the keys leave one half of every slice only the idle cycle, 403 to 405 when they keep both halves busy; 66 and 45 with 4-bit slices | `make test` (tcam_path/update_worst, tcam_path/update_time) |
-| exact bank occupancy at the first FULL | at least 90% | 97.4% to 99.3% in the unit, 97.7% to 98.3% at the top (default point) | `make test` (exact_path/table_fill, fce_lookup/table_fill) |
-| exact insert at 85% fill, keys on two cycles of three, one insert every 500 cycles | within 500 cycles of the doorbell response, at most two commands queued or executing (specification, section 9.4) | mean 61 and worst 87 cycles from doorbell to completion read at the default point, mean 60 and worst 87 at the maximum point (bank 0); no other command outstanding at any doorbell, none refused | `make test` (fce_lookup/insert_load), `make regress` at the maximum point |
+| exact bank occupancy at the first FULL | at least 90% | 97.4% to 99.3% in the unit, 97.7% to 98.3% at the top (default point); 97.4% to 97.8% in all eight banks at the top at the maximum point | `make test` (exact_path/table_fill, fce_lookup/table_fill), `make regress` (fce_lookup/table_fill_all_banks) |
+| exact insert at 85% fill, keys on two cycles of three, one insert every 500 cycles | within 500 cycles of the doorbell response, at most two commands queued or executing (specification, section 9.4) | mean 61 and worst 87 cycles from doorbell to completion read at the default point, mean 66 and worst 123 at the maximum point over all eight banks; no other command outstanding at any doorbell, none refused | `make test` (fce_lookup/insert_load), `make regress` at the maximum point |
 | exact insert into a full bank, keys on two cycles of three | FULL within 500 cycles (specification, section 9.4) | in the unit, mean 276.0 to 277.2 and worst 277 to 280 cycles at the minimum, default and maximum points; under random keys mean 273.7 to 274.5, worst 339 to 344 | `make test` (exact_path/full_time) |
 | exact insert into a full bank, one every 500 cycles, nic at line rate and lookup at two keys in three cycles | every insert FULL within 500 cycles of its doorbell response, at most two commands queued or executing, no refused doorbell | every insert FULL, posted 261 cycles worst (nic) and 286 (lookup) at the minimum, default and maximum points, at most one command outstanding, none refused, table unchanged | `make test` (fce_nic/full_insert, fce_lookup/full_insert), `make regress` at the maximum point |
 | STATS_READ result | within the read window with a counting lag of 64 cycles (specification, section 11.1) | every read of the fce_nic and fce_lookup tests within its window, longest counting lag 9 cycles at RESERVE = 0 | `make test` (fce_lookup/credit_window and the counter tests) |
-| aging pass under full load | 11 x RULE_IDS cycles (specification, section 11.2) | nic at line rate on both ports: 10,720 cycles at the minimum point and 187,700 at the default point (5.1 and 5.6 x RULE_IDS); lookup under keys: 12,661 and 199,757 cycles (6.0 x RULE_IDS) | `make test` (fce_nic/stats_under_load, fce_lookup/reserve_updates) |
+| aging pass under full load | 11 x RULE_IDS cycles (specification, section 11.2) | nic at line rate on both ports: 10,720, 187,700 and 754,569 cycles at the minimum, default and maximum points (5.1, 5.6 and 5.7 x RULE_IDS); lookup under keys: 12,661, 199,757 and 798,797 cycles (6.0 x RULE_IDS) | `make test`, `make regress` at the maximum point (fce_nic/stats_under_load, fce_lookup/reserve_updates) |
 | STATS_READ, doorbell response to completion | 96 cycles | 35 cycles worst under load | `make test` (fce_nic/stats_under_load, fce_lookup/accept_rate) |
 | lookup keys accepted at RESERVE = 3, one hot rule, STATS_READ and aging running | two in every three cycles | exactly two in three | `make test` (fce_lookup/accept_rate) |
 | line and branch coverage of rtl/ | 90% | 99.4% of 2,839 lines and 98.4% of 1,095 branches, every cover point of the test plan hit | `make coverage` (after `make test`) |
 | synthesis at the slow corner | 2,222 ps period | positive setup slack for every unit at the default point (inv_lookup, 808,813 cells: +697.8 ps; inv_cuckoo with the pipelined search, 153,999 cells: +617.7 ps) and for both tops at the minimum point (+516.2 and +742.2 ps); whole variants at the default point: nic 1,113,401 cells and 1,124 macros, +437.3 ps (61 min, 5.2 GB peak); lookup 863,072 cells and 981 macros, +709.5 ps; maximum point not synthesized (time and memory) | `make synth SYNTH_RUNS=...` (doc/implementation.rst) |
 | layout at 450 MHz, WC and BC | every net routed, no DRC, no negative slack | signed off: 14 of the 28 runs (inv_nic_route, inv_exact_issue, inv_resolve, inv_tcam_upd, inv_age and inv_tcam_prio at the minimum point, inv_profile, inv_lookup_cmd, inv_edit_disp, inv_pipe_port, inv_tcam_slice, inv_edit_line, inv_ingress, inv_key_arb); inv_lookup_action (minimum point) misses BC hold by 64.0 ps in clock tree synthesis after two attempts; other runs not finished | `make -C syn pnr-one RUN=...` (doc/implementation.rst) |
 | gate-level tops, minimum point | reset from X with known control outputs; one top-level test | current RTL: both tops leave reset known (217 checks each); the nic smoke run was stopped by the kernel for lack of memory beside the layouts and has not finished again. Before the top logic moved into inv_nic_route and inv_pipe_port the nic netlist passed the smoke test (1,513 checks) | `make -C syn gls-top` |
-| CI run time on this machine (8 cores) | about 10 minutes for `make lint elab test`, half an hour in all | 2,288 s for `make lint elab test` (311 tests), then 4 s for `make rewrite`, 247 s for `make mutants` and 11 s for `make coverage`, with `make formal` (383 s) beside the tests, about 46 minutes in all; the maximum-point aging test of the lookup variant alone takes about 1,870 s | `.ci/run` on a clean clone |
+| CI run time on this machine (8 cores) | about 10 minutes for `make lint elab test`, half an hour in all | 1,433 s for `make lint elab test` (278 tests), then 2 s for `make rewrite`, 318 s for `make mutants` and 5 s for `make coverage`, with `make formal` (901 s) beside the tests, 1,758 s in all, on a machine shared with layout and synthesis runs, before the full-bank insert tests and the search proof joined CI | `.ci/run` on a clean clone |
+| CI run time on two cores of this machine | under 90 minutes, and within the 120 minutes of a CI run | 2,363 s for `make lint elab test` (278 tests), then 2 s for `make rewrite`, 631 s for `make mutants` and 13 s for `make coverage`, with `make formal` (480 s) beside the tests, 3,077 s in all with the package install, before the same additions | `.ci/run` on a clean clone under `taskset -c 0,1` |
 
 The targets not yet met and the known weaknesses are listed in
 doc/known_issues.rst.
