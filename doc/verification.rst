@@ -47,11 +47,14 @@ slice4     4          8,192         512           4
 =========  =========  ============  ============  ===============
 
 Every top-level test of both variants runs at the minimum, default and
-maximum points. The unit tests of bucket and stash crowding, FULL, kick
-paths, table fill, ternary slot ranges and tie order, the initialization
-sweep and the aging pass run at all three as well. The tests that run with
-shorter stimulus or fewer checks at the maximum point are listed in the
-known issues (section 3). The nic tests hand out rule IDs and ternary slots
+maximum points in ``make regress``. The unit tests of bucket and stash
+crowding, FULL, kick paths, table fill, ternary slot ranges and tie order,
+the initialization sweep and the aging pass run at all three as well.
+``make test``, which CI runs, takes every test at the minimum and default
+points and, at the maximum point and at 4-bit slices, only the tests of
+what those builds alone have. dv/regress.txt lists the tests that only
+``make regress`` runs. The tests that run with shorter stimulus or fewer
+checks at the maximum point are listed in the known issues (section 3). The nic tests hand out rule IDs and ternary slots
 from the top of their ranges downward, so the upper bits of both are
 exercised at every point.
 
