@@ -15,6 +15,7 @@
 ../models/fakeregfile_64x64.sv
 ../models/fakeregfile_32x46.sv
 inv_fce_nic.sv
+../../dv/model/inv_gf2_pkg.sv
 ../../dv/model/inv_model_pkg.sv
 ../../dv/bfm/inv_axis_source_bfm.sv
 ../../dv/bfm/inv_axis_sink_bfm.sv
