@@ -573,7 +573,7 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_cuckoo_fill``
      - both
      - ``inv_cuckoo_fill:inv_fce_nic.f:min``
-     - not finished
+     - signed off
    * - ``inv_cuckoo_search``
      - both
      - ``inv_cuckoo_search:inv_fce_nic.f:default``
@@ -1235,6 +1235,18 @@ recorded. The results are given below.
      - 0
      - 73
      - 3.5
+   * - ``inv_cuckoo_fill``
+     - min
+     - 5,841
+     - 0
+     - +144.8
+     - +40.2
+     - +486.8
+     - +37.7
+     - 0
+     - 0
+     - 68
+     - 6.7
    * - ``inv_pipe_port``
      - default
      - 8,112
@@ -1337,9 +1349,9 @@ finished, for the reasons below.
      - default, min for ``inv_exact``
      - queued
      - time
-   * - ``inv_cuckoo_fill``, ``inv_cuckoo_seq``
-     - min, default for ``inv_cuckoo_seq``
-     - not finished
+   * - ``inv_cuckoo_seq``
+     - default
+     - running
      - time
    * - ``inv_ctrl``, ``inv_edit_shift``, ``inv_excp``
      - default
@@ -1360,6 +1372,15 @@ attempts are listed below.
      - Point
      - Attempt
      - Result
+   * - ``inv_cuckoo_fill``
+     - min
+     - 1
+     - stopped from outside the flow in global routing
+   * - ``inv_cuckoo_fill``
+     - min
+     - 2
+     - resumed from global routing and signed off (table above); the run
+       time and peak memory in the table are those of this attempt
    * - ``inv_age``
      - default
      - 1

@@ -45,15 +45,16 @@ fully measured. Measured figures name the make target that measured them.
        ``inv_tcam_upd``, ``inv_age`` and ``inv_tcam_prio`` (minimum
        point), ``inv_profile``, ``inv_lookup_cmd``, ``inv_edit_disp``,
        ``inv_pipe_port``, ``inv_tcam_slice``, ``inv_edit_line``,
-       ``inv_ingress`` and ``inv_key_arb``, 14 of the 28 runs.
+       ``inv_ingress``, ``inv_key_arb`` and ``inv_cuckoo_fill`` (minimum
+       point), 15 of the 28 runs.
        ``inv_lookup_action`` (minimum point) stopped at both attempts, the
        second time in clock tree synthesis with BC hold at -64.0 ps, its best
        figure, on registers and RAM write data loaded straight from input
        ports, whose minimum input delay is counted from the ideal clock
        while the pins sit behind the clock tree of a 260 um core.
        ``inv_age`` at the default point failed twice and is laid out at the
-       minimum point. ``inv_edit_ofifo``, ``inv_stats``, ``inv_tcam_match``,
-       ``inv_cuckoo_seq`` and ``inv_cuckoo_fill`` had not finished, and
+       minimum point. ``inv_edit_ofifo``, ``inv_stats``, ``inv_tcam_match`` and
+       ``inv_cuckoo_seq`` had not finished, and
        ``inv_edit_excq``, ``inv_edit_rewrite``, ``inv_cuckoo_slots``,
        ``inv_exact``, ``inv_cuckoo_search``, ``inv_ctrl``,
        ``inv_edit_shift`` and ``inv_excp`` were not started (time, and for
