@@ -1533,22 +1533,25 @@ The results are given below.
      - passed, 217 checks
    * - ``inv_fce_nic`` synthesized, flattened
      - top-level ``smoke`` test (Verilator)
-     - passed, 1,513 checks
+     - passed, 1,520 checks
 
-The three runs were made by ``make -C syn gls-top`` on the netlists of
-section 5.3, which took 58 minutes in all with both syntheses, before the
-logic of the tops moved into ``inv_nic_route`` and ``inv_pipe_port``.
-The same target on the current RTL has not passed yet. Its first start
-was stopped in synthesis to leave memory to the layouts. In the second,
-both tops were synthesized (section 5.3) and the ``inv_fce_lookup``
-netlist passed its reset run (217 checks). The kernel stopped the Icarus
-compile of the ``inv_fce_nic`` netlist at 4.0 GB and the Yosys flattening
-of its smoke run at 4.5 GB, for lack of memory with the layouts and other
-jobs sharing the machine, so neither gave a result. That start took 52
-minutes. ``gls-top-reset`` was run again on the same netlists, and both
-tops left reset with every control output known (217 checks each).
-``gls-top-smoke`` was started again after it. In an earlier run of the same
-steps the reset runs took
+The table gives the runs on the current RTL, made by ``make -C syn
+gls-top`` on the netlists of section 5.3. Its first start was stopped in
+synthesis to leave memory to the layouts. In the second, both tops were
+synthesized and the ``inv_fce_lookup`` netlist passed its reset run, while
+the kernel stopped the Icarus compile of the ``inv_fce_nic`` netlist at
+4.0 GB and the Yosys flattening of its smoke run at 4.5 GB, for lack of
+memory beside the layouts. That start took 52 minutes. ``gls-top-reset``
+was run again on the same netlists and passed for both tops. The smoke run
+of the second start then failed to build, because its file list lacked the
+solver package that the nic testbench now imports. After that fix its
+Verilator steps were run by hand on the flattened netlist already made,
+and the test passed with 1,520 checks, the count of the same test on the
+RTL (Verilator conversion 10 minutes, C++ at -O0 5 minutes, simulation
+under half a minute). Before the logic of the tops moved into
+``inv_nic_route`` and ``inv_pipe_port`` the same runs had passed with 217,
+217 and 1,513 checks. In an earlier run of the same steps the
+reset runs took
 5 min 17 s for ``inv_fce_nic`` and 2 min 10 s for ``inv_fce_lookup``, and
 the smoke run 27 minutes: 6 minutes to flatten the netlist (6.4 GB), 9
 minutes for Verilator to convert it (5.9 GB), 9 minutes to compile the C++

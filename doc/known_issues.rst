@@ -63,12 +63,9 @@ fully measured. Measured figures name the make target that measured them.
      - ``make pnr`` runs ``gls-top`` once, then the testbenches of
        ``inv_ingress`` and ``inv_stats`` on their routed netlists. On the
        current RTL both tops leave reset from X with every control output
-       known (217 checks each). The nic smoke run on the current netlist
-       was stopped once by the kernel for lack of memory beside the
-       layouts and had not finished again, and the routed ``inv_stats``
-       netlist has not been run. Before the top logic moved into
-       ``inv_nic_route`` and ``inv_pipe_port`` the nic netlist passed its
-       smoke test (1,513 checks).
+       known (217 checks each), and the flattened nic netlist passes the
+       smoke test (1,520 checks). The routed ``inv_stats`` netlist has not
+       been run.
    * - Logic outside the layout runs
      - The reset synchronizer of each top (two flops) is in no layout run,
        because every unit laid out alone receives an already synchronized

@@ -119,9 +119,10 @@ Each figure below names the make target that measured it.
 | line and branch coverage of rtl/ | 90% | 99.4% of 2,839 lines and 98.4% of 1,095 branches, every cover point of the test plan hit | `make coverage` (after `make test`) |
 | synthesis at the slow corner | 2,222 ps period | positive setup slack for every unit at the default point (inv_lookup, 808,813 cells: +697.8 ps; inv_cuckoo with the pipelined search, 153,999 cells: +617.7 ps) and for both tops at the minimum point (+516.2 and +742.2 ps); whole variants at the default point: nic 1,113,401 cells and 1,124 macros, +437.3 ps (61 min, 5.2 GB peak); lookup 863,072 cells and 981 macros, +709.5 ps; maximum point not synthesized (time and memory) | `make synth SYNTH_RUNS=...` (doc/implementation.rst) |
 | layout at 450 MHz, WC and BC | every net routed, no DRC, no negative slack | signed off: 15 of the 28 runs (inv_nic_route, inv_exact_issue, inv_resolve, inv_tcam_upd, inv_age, inv_tcam_prio and inv_cuckoo_fill at the minimum point, inv_profile, inv_lookup_cmd, inv_edit_disp, inv_pipe_port, inv_tcam_slice, inv_edit_line, inv_ingress, inv_key_arb); inv_lookup_action (minimum point) misses BC hold by 64.0 ps in clock tree synthesis after two attempts; other runs not finished | `make -C syn pnr-one RUN=...` (doc/implementation.rst) |
-| gate-level tops, minimum point | reset from X with known control outputs; one top-level test | current RTL: both tops leave reset known (217 checks each); the nic smoke run was stopped by the kernel for lack of memory beside the layouts and has not finished again. Before the top logic moved into inv_nic_route and inv_pipe_port the nic netlist passed the smoke test (1,513 checks) | `make -C syn gls-top` |
+| gate-level tops, minimum point | reset from X with known control outputs; one top-level test | current RTL: both tops leave reset known (217 checks each), and the flattened nic netlist passes the smoke test (1,520 checks, the same as the RTL run) | `make -C syn gls-top` |
 | CI run time on this machine (8 cores) | about 10 minutes for `make lint elab test`, half an hour in all | 1,433 s for `make lint elab test` (278 tests), then 2 s for `make rewrite`, 318 s for `make mutants` and 5 s for `make coverage`, with `make formal` (901 s) beside the tests, 1,758 s in all, on a machine shared with layout and synthesis runs, before the full-bank insert tests and the search proof joined CI | `.ci/run` on a clean clone |
 | CI run time on two cores of this machine | under 90 minutes, and within the 120 minutes of a CI run | 2,363 s for `make lint elab test` (278 tests), then 2 s for `make rewrite`, 631 s for `make mutants` and 13 s for `make coverage`, with `make formal` (480 s) beside the tests, 3,077 s in all with the package install, before the same additions | `.ci/run` on a clean clone under `taskset -c 0,1` |
+| CI run time on the released CI content, 8 cores | half an hour in all | 1,010 s for `make lint elab test` (285 tests), 361 s for `make mutants`, 7 s for `make coverage`, with `make formal` (1,415 s, four jobs) beside them, 1,422 s in all, on a machine shared with layouts and a gate-level run | `.ci/run` on a clean clone |
 
 The targets not yet met and the known weaknesses are listed in
 doc/known_issues.rst.
