@@ -107,8 +107,11 @@ fully measured. Measured figures name the make target that measured them.
        3,077 s (README), on a machine shared with layouts. C++ compilation
        of the 34 testbench builds is most of it, 2,207 s of the 3,696 s of
        CPU time of ``make test`` on two cores. The full-bank insert tests
-       and the search proof joined CI after these runs and add about four
-       minutes of CPU time.
+       and the search proof joined CI after these runs. A run of the merged
+       design on eight cores, beside layouts, took 1,422 s, of which
+       ``make lint elab test`` took 1,010 s and ``make formal`` 1,415 s
+       beside the rest, so the whole run now waits on the proofs. It has
+       not been measured on two cores.
 
 3. Reduced checks at the maximum point
 ======================================
