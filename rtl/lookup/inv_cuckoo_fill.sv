@@ -33,12 +33,7 @@ module inv_cuckoo_fill
   logic [NUM_BANKS-1:0][1:0][ROWS-1:0] full_q;
   logic                                wdata_full;
 
-  always_comb begin
-    wdata_full = 1'b1;
-    for (int unsigned way = 0; way < WAYS; way++) begin
-      wdata_full = wdata_full && wdata_i[way].valid;
-    end
-  end
+  assign wdata_full = bucket_full(wdata_i);
 
   // ===========================================================================
   // Flags

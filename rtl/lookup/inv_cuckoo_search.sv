@@ -65,26 +65,6 @@ module inv_cuckoo_search
     logic [ROW_BITS-1:0] bucket;
   } node_t;
 
-  function automatic logic row_full(input inv_bucket_t row);
-    logic full;
-    full = 1'b1;
-    for (int unsigned way = 0; way < WAYS; way++) begin
-      full = full && row[way].valid;
-    end
-    return full;
-  endfunction
-
-  function automatic logic [WAY_W-1:0] first_free(input inv_bucket_t row);
-    logic [WAY_W-1:0] free_way;
-    free_way = '0;
-    for (int unsigned way = WAYS; way > 0; way--) begin
-      if (!row[way-1].valid) begin
-        free_way = WAY_W'(way - 1);
-      end
-    end
-    return free_way;
-  endfunction
-
   // ===========================================================================
   // Search state
   // ===========================================================================
@@ -475,7 +455,7 @@ module inv_cuckoo_search
         if (fetch_wait_q && fetch_back) begin
           fetch_wait_q <= 1'b0;
           fetch_back_q <= 1'b1;
-          found_way_q  <= first_free(cap_row_i[found_half_q^found_level_q[0]]);
+          found_way_q  <= bucket_free_way(cap_row_i[found_half_q^found_level_q[0]]);
         end
         if (fetch_back_q) begin
           active_q <= 1'b0;
@@ -545,7 +525,7 @@ module inv_cuckoo_search
   `INV_ASSERT_NEVER(search_capture_unasked, (outstanding_q == '0) && cap_valid_i)
   `INV_ASSERT(search_fetch_last, fetch_back |-> (fetch_wait_q && (outstanding_q == COUNT_W'(1'b1))))
   `INV_ASSERT(search_found_free, (done_o && found_o) |-> (path_len_o != '0))
-  `INV_ASSERT(search_fetch_has_room, (fetch_wait_q && fetch_back) |-> !row_full(
+  `INV_ASSERT(search_fetch_has_room, (fetch_wait_q && fetch_back) |-> !bucket_full(
                                      cap_row_i[found_half_q^found_level_q[0]]))
 
 endmodule

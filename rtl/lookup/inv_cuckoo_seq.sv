@@ -124,26 +124,6 @@ module inv_cuckoo_seq
     ST_DONE       = 4'd14
   } state_e;
 
-  function automatic logic row_full(input inv_bucket_t row);
-    logic full;
-    full = 1'b1;
-    for (int unsigned way = 0; way < WAYS; way++) begin
-      full = full && row[way].valid;
-    end
-    return full;
-  endfunction
-
-  function automatic logic [WAY_W-1:0] first_free(input inv_bucket_t row);
-    logic [WAY_W-1:0] free_way;
-    free_way = '0;
-    for (int unsigned way = WAYS; way > 0; way--) begin
-      if (!row[way-1].valid) begin
-        free_way = WAY_W'(way - 1);
-      end
-    end
-    return free_way;
-  endfunction
-
   // ===========================================================================
   // Registers
   // ===========================================================================
@@ -424,15 +404,15 @@ module inv_cuckoo_seq
           path_len_d       = '0;
           path_bucket_d[0] = root_bucket_a_i;
           path_half_d      = 1'b0;
-          path_way_d[0]    = first_free(cap_row_i[0]);
+          path_way_d[0]    = bucket_free_way(cap_row_i[0]);
           if (exists) begin
             status_d = ST_EXISTS;
             state_d  = ST_DONE;
-          end else if (!row_full(cap_row_i[0]) || !row_full(cap_row_i[1])) begin
-            if (row_full(cap_row_i[0])) begin
+          end else if (!bucket_full(cap_row_i[0]) || !bucket_full(cap_row_i[1])) begin
+            if (bucket_full(cap_row_i[0])) begin
               path_bucket_d[0] = root_bucket_b_i;
               path_half_d      = 1'b1;
-              path_way_d[0]    = first_free(cap_row_i[1]);
+              path_way_d[0]    = bucket_free_way(cap_row_i[1]);
             end
             rule_valid_d = 1'b1;
             rule_op_d    = '{kind: RULE_PREP, rule_id: cmd_i.rule_id, timeout: cmd_i.timeout};

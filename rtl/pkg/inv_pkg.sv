@@ -414,6 +414,28 @@ package inv_pkg;
     return bank_entries / (2 * WAYS);
   endfunction
 
+  // every way of a bucket holds an entry
+  function automatic logic bucket_full(input inv_bucket_t row);
+    logic full;
+    full = 1'b1;
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      full = full && row[way].valid;
+    end
+    return full;
+  endfunction
+
+  // lowest free way of a bucket, 0 when it is full
+  function automatic logic [$clog2(WAYS)-1:0] bucket_free_way(input inv_bucket_t row);
+    logic [$clog2(WAYS)-1:0] free_way;
+    free_way = '0;
+    for (int unsigned way = WAYS; way > 0; way--) begin
+      if (!row[way-1].valid) begin
+        free_way = ($clog2(WAYS))'(way - 1);
+      end
+    end
+    return free_way;
+  endfunction
+
   // CRC-32C, reflected polynomial, fed MSB of the data first, no final xor
   localparam logic [31:0] CRC32C_POLY = 32'h82F6_3B78;
 
