@@ -220,9 +220,11 @@ def execute(cmd, cwd, log, timeout, env=None):
         RUNNING.add(proc.pid)
         timer = threading.Timer(timeout, expire)
         timer.start()
-        _, status, usage = os.wait4(proc.pid, 0)
-        timer.cancel()
-        RUNNING.discard(proc.pid)
+        try:
+            _, status, usage = os.wait4(proc.pid, 0)
+        finally:
+            timer.cancel()
+            RUNNING.discard(proc.pid)
         proc.returncode = os.waitstatus_to_exitcode(status)
     if expired.is_set():
         with open(log, "a") as handle:
@@ -285,7 +287,18 @@ def build(tb, params, out, coverage, build_jobs, timeout, unoptimized=False):
         env.setdefault("CCACHE_DIR", str(out.parent / "ccache"))
     code, seconds, cpu = execute(cmd, ROOT, out / "build.log", timeout, env)
     ok = code == 0 and binary.exists()
+
+    # Only the binary runs, so the generated C++, the objects and the
+    # precompiled headers (about 250 MB a build) go once it links. A rebuild
+    # compiles again, mostly from ccache.
     if ok:
+        for path in obj.iterdir():
+            if path == binary:
+                continue
+            if path.is_dir():
+                shutil.rmtree(path)
+            else:
+                path.unlink()
         stamp.write_text(wanted)
     return ok, seconds, cpu
 
@@ -450,9 +463,12 @@ def main():
     build_times = []
     unoptimized_builds = set()
     unoptimized_tests = set()
+    errors = {}
     remaining = [len(builds)]
 
-    def start_tests(entry, ok):
+    # An exception in a build or a test (a full disk, a missing file) fails
+    # that build and its tests, or that test, and the run goes on.
+    def start_tests(entry, ok, error):
         obj = entry["out"] / "obj"
         for name, point, plusargs in entry["tests"]:
             tb = entry["tb"]
@@ -460,15 +476,24 @@ def main():
             if not ok:
                 with lock:
                     results.append((tb, name, point, False, entry["out"] / "build.log", 0.0, 0.0))
+                    if error:
+                        errors[f"{tb}/{name}/{point}"] = "build " + error
                 continue
 
             def action(granted, tb=tb, name=name, point=point, plusargs=plusargs, out=out):
-                passed, log, seconds, cpu = run(tb, name, plusargs, obj, out, 1, args.timeout,
-                                                args.coverage)
+                error = ""
+                try:
+                    passed, log, seconds, cpu = run(tb, name, plusargs, obj, out, 1, args.timeout,
+                                                    args.coverage)
+                except Exception as exc:
+                    passed, log, seconds, cpu = False, out / f"{name}.log", 0.0, 0.0
+                    error = f"{type(exc).__name__}: {exc}"
                 with lock:
                     results.append((tb, name, point, passed, log, seconds, cpu))
+                    if error:
+                        errors[f"{tb}/{name}/{point}"] = error
                 print(f"done  {tb}/{name}/{point} {'passed' if passed else 'failed'} "
-                      f"({seconds:.1f} s, {cpu:.1f} s CPU)", flush=True)
+                      f"({seconds:.1f} s, {cpu:.1f} s CPU){' ' + error if error else ''}", flush=True)
 
             pool.add(test_guess(tb, name, point), 1, action)
 
@@ -486,28 +511,42 @@ def main():
         longest = max(test_guess(entry["tb"], name, point) for name, point, _ in entry["tests"])
 
         def action(granted, entry=entry):
-            unoptimized = args.optimize == "auto" and short_tests(entry)
-            entry["unoptimized"] = unoptimized
-            ok, seconds, cpu = build(entry["tb"], entry["params"], entry["out"], args.coverage,
-                                     granted, args.build_timeout, unoptimized)
             label = f"{entry['tb']}/{entry['points'][0]}"
-            shared = f" shared by {'/'.join(entry['points'])}" if len(entry["points"]) > 1 else ""
-            print(f"build {label}: {'ok' if ok else 'FAILED'} ({seconds:.0f} s, "
-                  f"{cpu:.0f} s CPU, -j {granted}{', -O0' if unoptimized else ''}){shared}",
-                  flush=True)
-            with lock:
-                build_times.append((label, ok, seconds, cpu, granted))
-                if unoptimized:
-                    unoptimized_builds.add(label)
-                    for name, point, _ in entry["tests"]:
-                        unoptimized_tests.add(f"{entry['tb']}/{name}/{point}")
-            start_tests(entry, ok)
-            with lock:
-                remaining[0] -= 1
+            ok, seconds, cpu, unoptimized, error = False, 0.0, 0.0, False, ""
+            try:
+                unoptimized = args.optimize == "auto" and short_tests(entry)
+                ok, seconds, cpu = build(entry["tb"], entry["params"], entry["out"], args.coverage,
+                                         granted, args.build_timeout, unoptimized)
+            except Exception as exc:
+                ok, error = False, f"{type(exc).__name__}: {exc}"
+
+            # the count goes down whatever happens, or the pool would wait on it
+            try:
+                shared = f" shared by {'/'.join(entry['points'])}" if len(entry["points"]) > 1 else ""
+                print(f"build {label}: {'ok' if ok else 'FAILED'} ({seconds:.0f} s, "
+                      f"{cpu:.0f} s CPU, -j {granted}{', -O0' if unoptimized else ''}){shared}"
+                      f"{' ' + error if error else ''}", flush=True)
+                with lock:
+                    build_times.append((label, ok, seconds, cpu, granted))
+                    if unoptimized:
+                        unoptimized_builds.add(label)
+                        for name, point, _ in entry["tests"]:
+                            unoptimized_tests.add(f"{entry['tb']}/{name}/{point}")
+                start_tests(entry, ok, error)
+            finally:
+                with lock:
+                    remaining[0] -= 1
 
         pool.add(build_guess(entry) + longest, args.build_jobs, action)
 
     pool.run(lambda: remaining[0])
+
+    # a selected test without a result fails
+    reported = {(tb, name, point) for tb, name, point, *_ in results}
+    for tb, name, point, _ in tests:
+        if (tb, name, point) not in reported:
+            results.append((tb, name, point, False, build_root / f"{tb}_{point}" / f"{name}.log", 0.0, 0.0))
+            errors.setdefault(f"{tb}/{name}/{point}", "no result")
 
     # report
     passed = failed = expected = 0
@@ -524,7 +563,8 @@ def main():
             status = "FAIL"
             failed += 1
         shown = log.relative_to(ROOT) if log.is_relative_to(ROOT) else log
-        print(f"{status:5} {full} ({seconds:.1f} s) {shown}")
+        print(f"{status:5} {full} ({seconds:.1f} s) {shown}"
+              f"{': ' + errors[full] if full in errors else ''}")
         records.append({"test": full, "status": status, "seconds": round(seconds, 1),
                         "cpu": round(cpu, 1), "log": str(log),
                         "data": str(log.with_suffix(".dat")) if args.coverage else None})
@@ -555,19 +595,25 @@ def main():
                 "builds": [{"build": label, "ok": ok, "seconds": round(seconds, 1),
                             "cpu": round(cpu, 1), "jobs": granted}
                            for label, ok, seconds, cpu, granted in sorted(build_times)]}
-    manifest_path.write_text(json.dumps(manifest, indent=1) + "\n")
-    history_path.write_text(json.dumps(history, indent=1, sort_keys=True) + "\n")
-    if args.save_durations:
-        lines = ["# " + "=" * 77,
-                 "# test_durations.txt : CPU seconds per build and test",
-                 "# " + "=" * 77,
-                 "# Written by dv/run_tests.py --save-durations. The runner starts the",
-                 "# longest work first; an entry that is missing or out of date changes",
-                 "# only that order."]
-        for kind in ("build", "test"):
-            for label, value in sorted(history[kind].items()):
-                lines.append(f"{kind:5} {label:48} {value:8.1f}")
-        DURATIONS.write_text("\n".join(lines) + "\n")
+    # a run whose record cannot be written fails, and leaves no partial record
+    try:
+        manifest_path.write_text(json.dumps(manifest, indent=1) + "\n")
+        history_path.write_text(json.dumps(history, indent=1, sort_keys=True) + "\n")
+        if args.save_durations:
+            lines = ["# " + "=" * 77,
+                     "# test_durations.txt : CPU seconds per build and test",
+                     "# " + "=" * 77,
+                     "# Written by dv/run_tests.py --save-durations. The runner starts the",
+                     "# longest work first; an entry that is missing or out of date changes",
+                     "# only that order."]
+            for kind in ("build", "test"):
+                for label, value in sorted(history[kind].items()):
+                    lines.append(f"{kind:5} {label:48} {value:8.1f}")
+            DURATIONS.write_text("\n".join(lines) + "\n")
+    except OSError as exc:
+        print(f"run record not written: {exc}")
+        manifest_path.unlink(missing_ok=True)
+        failed += 1
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
