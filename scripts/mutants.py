@@ -24,10 +24,14 @@ import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+import run_tests  # noqa: E402
+
 TABLE = ROOT / "dv" / "mutants.tsv"
 HEADER = "id\tunit\tfile\tline\tkind\told\tnew\ttest\n"
 
@@ -52,6 +56,9 @@ CONTROL_WORDS = re.compile(
 # a failing test counts as a kill only with one of these in its log
 KILL_RE = re.compile(r"(Assertion failed|assertion \S+ failed|TEST FAILED|ERROR|watchdog)")
 EQY_PREFIX = "eqy:"
+
+# the runner's own limit per build; each test adds its --timeout
+BUILD_TIMEOUT = 2400
 
 SKIP_LINE = re.compile(r"^\s*(//|`INV_|assert|cover|localparam|parameter|import|`include|module|input|output)")
 
@@ -141,8 +148,6 @@ def baseline_passes(test, build_root):
     logs that make test left in <build>/sim."""
     if test.startswith(EQY_PREFIX):
         return (ROOT / test[len(EQY_PREFIX):]).is_file()
-    sys.path.insert(0, str(ROOT / "dv"))
-    import run_tests
     selected = run_tests.read_tests([f"^({test})$"])
     if not selected:
         return False
@@ -169,6 +174,32 @@ def apply_fault(target, number, old, new):
     return index + 1
 
 
+def call(cmd, cwd, log, timeout):
+    """Runs cmd in its own process group with its output in log. Returns the
+    exit code, or None after a time-out. The group gets SIGTERM first, so
+    that a test runner can stop the simulations it started in groups of
+    their own."""
+    with open(log, "w") as handle:
+        proc = subprocess.Popen(cmd, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                start_new_session=True)
+    try:
+        return proc.wait(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        for sig in (signal.SIGTERM, signal.SIGKILL):
+            try:
+                os.killpg(proc.pid, sig)
+            except ProcessLookupError:
+                pass
+            try:
+                proc.wait(timeout=60)
+                break
+            except subprocess.TimeoutExpired:
+                pass
+        with open(log, "a") as handle:
+            handle.write(f"\nTIMEOUT after {timeout} s\n")
+        return None
+
+
 def prove_one(row, work, timeout, jobs):
     """The shipped tree goes to gold/, the faulty copy to gate/, and the
     row's eqy file compares them."""
@@ -180,23 +211,20 @@ def prove_one(row, work, timeout, jobs):
         return ident, "line-gone"
     moved = "" if used == int(number) else f", line moved to {used}"
     config = ROOT / test[len(EQY_PREFIX):]
-    cmd = ["eqy", "-f", "-j", str(jobs), "-d", str(work / "eqy"), str(config)]
-    try:
-        result = subprocess.run(cmd, cwd=work, capture_output=True, text=True, timeout=timeout)
-    except FileNotFoundError:
-        return ident, "eqy not found"
-    except subprocess.TimeoutExpired:
-        return ident, "eqy timeout"
-    (work / "eqy.log").write_text(result.stdout + result.stderr)
-    if result.returncode == 0 and re.search(r"DONE \(PASS", result.stdout):
+    log = work / "eqy.log"
+    code = call(["eqy", "-f", "-j", str(jobs), "-d", str(work / "eqy"), str(config)], work, log, timeout)
+    if code is None:
+        return ident, f"eqy timeout (see {log}){moved}"
+    if code == 0 and re.search(r"DONE \(PASS", log.read_text(errors="replace")):
         return ident, "equivalent by proof (eqy)" + moved
-    return ident, f"eqy failed (exit {result.returncode}, see {work / 'eqy.log'}){moved}"
+    return ident, f"eqy failed (exit {code}, see {log}){moved}"
 
 
 def run_one(row, timeout, build_root, jobs):
     ident, unit, rel, number, kind, old, new, test = row
     work = build_root / "mutants" / ident
     shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
     # eqy proves each matched net on its own, about two thousand small
     # proofs for the key arbiter, so it gets four times a test's time limit
     if test.startswith(EQY_PREFIX):
@@ -207,12 +235,17 @@ def run_one(row, timeout, build_root, jobs):
     if not used:
         return ident, "line-gone"
     moved = "" if used == int(number) else f", line moved to {used}"
+
     # one compiler per mutant, because the mutants already fill the CPUs
+    count = len(run_tests.read_tests([f"^({test})$"]))
     cmd = [sys.executable, str(work / "dv" / "run_tests.py"), "--build-root", str(work / "sim"),
-           "--jobs", "1", "--build-jobs", "1", "--timeout", str(timeout), f"^({test})$"]
-    result = subprocess.run(cmd, capture_output=True, text=True)
-    text = result.stdout
-    (work / "run.log").write_text(text + result.stderr)
+           "--jobs", "1", "--build-jobs", "1", "--timeout", str(timeout),
+           "--build-timeout", str(BUILD_TIMEOUT), f"^({test})$"]
+    log = work / "run.log"
+    code = call(cmd, ROOT, log, BUILD_TIMEOUT + count * timeout + 300)
+    text = log.read_text(errors="replace")
+    if code is None:
+        return ident, "runner time-out (see run.log)"
     if re.search(r"^build .*: FAILED", text, re.M):
         return ident, "build-error"
     # a runner that stops before its summary has run nothing
@@ -222,15 +255,40 @@ def run_one(row, timeout, build_root, jobs):
     caught = []
     for full in failing:
         tb, name, point = full.split("/")
-        log = work / "sim" / f"{tb}_{point}" / f"{name}.log"
-        text = log.read_text() if log.exists() else "TIMEOUT"
-        if "TIMEOUT" not in text and KILL_RE.search(text):
+        test_log = work / "sim" / f"{tb}_{point}" / f"{name}.log"
+        test_text = test_log.read_text(errors="replace") if test_log.exists() else "TIMEOUT"
+        if "TIMEOUT" not in test_text and KILL_RE.search(test_text):
             caught.append(full)
     if caught:
         return ident, "killed by " + caught[0] + moved
     if failing:
         return ident, "failed without a check (time-out or crash)" + moved
     return ident, "survived" + moved
+
+
+def prune(work):
+    """Keeps only the logs of a row whose verdict is in."""
+    try:
+        shutil.rmtree(work / "eqy", ignore_errors=True)
+        for folder, _, names in os.walk(work, topdown=False):
+            for name in names:
+                if not name.endswith(".log"):
+                    os.unlink(os.path.join(folder, name))
+            if not os.listdir(folder):
+                os.rmdir(folder)
+    except OSError as exc:
+        print(f"{work.name}: could not clear its folder: {exc}", flush=True)
+
+
+def settle(row, timeout, build_root, jobs):
+    """The verdict of one row. An exception fails the row, and only its logs
+    stay behind either way."""
+    try:
+        return run_one(row, timeout, build_root, jobs)
+    except Exception as exc:
+        return row[0], f"runner error ({type(exc).__name__}: {exc})"
+    finally:
+        prune(build_root / "mutants" / row[0])
 
 
 def run(args):
@@ -256,7 +314,7 @@ def run(args):
         return 1
     results = {}
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for ident, outcome in pool.map(lambda row: run_one(row, args.timeout, build_root, args.jobs), rows):
+        for ident, outcome in pool.map(lambda row: settle(row, args.timeout, build_root, args.jobs), rows):
             results[ident] = outcome
     killed = failed = known = 0
     for row in rows:
