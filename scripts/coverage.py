@@ -35,6 +35,7 @@ import run_tests  # noqa: E402
 TARGET = 90.0
 EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
 PLAN = ROOT / "doc" / "verification.rst"
+MERGE_TIMEOUT = 1200
 ARM_KINDS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
 
 
@@ -198,8 +199,11 @@ def check(sim, report):
     merged = report / "merged.dat"
     info = report / "merged.info"
     for args in (["--write", str(merged)], ["--write-info", str(info)]):
-        result = subprocess.run(["verilator_coverage"] + args + [str(path) for path in data],
-                                capture_output=True, text=True)
+        try:
+            result = subprocess.run(["verilator_coverage"] + args + [str(path) for path in data],
+                                    capture_output=True, text=True, timeout=MERGE_TIMEOUT)
+        except subprocess.TimeoutExpired:
+            raise CheckError(f"verilator_coverage {args[0]} did not finish in {MERGE_TIMEOUT} s")
         if result.returncode != 0 or not pathlib.Path(args[1]).exists():
             raise CheckError(f"verilator_coverage {args[0]} failed: {result.stdout}{result.stderr}")
 
@@ -342,21 +346,28 @@ def main():
             problems = record_problems(read_record(sim))
         except CheckError as exc:
             problems = [str(exc)]
+        except Exception as exc:
+            problems = [f"the run record cannot be read: {type(exc).__name__}: {exc}"]
         for problem in problems:
             print(f"coverage data not usable: {problem}")
         return 1 if problems else 0
 
     try:
         failures = check(sim, sim.parent / "coverage")
+        stopped = False
     except CheckError as exc:
-        failures = [str(exc)]
-    except (OSError, ValueError, UnicodeDecodeError) as exc:
-        failures = [f"coverage check could not run: {exc}"]
+        failures, stopped = [str(exc)], True
+    except Exception as exc:
+        failures, stopped = [f"coverage check could not run: {type(exc).__name__}: {exc}"], True
     for failure in failures:
         print(f"FAIL  {failure}")
+
+    # a check that stopped early has measured nothing, so every figure fails
     checks = ("coverage data", "exclusion", "line coverage", "branch coverage", "cover point")
     failed = {name for name in checks for failure in failures if name in failure.lower()}
-    if failures and not failed:
+    if stopped:
+        failed = set(checks)
+    elif failures and not failed:
         failed = {"coverage data"}
     print(f"{len(checks) - len(failed)} passed, {len(failed)} failed")
     return 0 if not failures else 1
