@@ -81,17 +81,24 @@ coverage:
 	$(PYTHON) scripts/coverage.py --build-root $(BUILD)/sim
 
 # -----------------------------------------------------------------------------
-# Formal: every SymbiYosys task under formal/, each must pass
+# Formal: every SymbiYosys task under formal/, each must pass. A job that
+# runs past FORMAL_TIMEOUT seconds is stopped with its solvers and fails.
 # -----------------------------------------------------------------------------
+FORMAL_TIMEOUT ?= 3600
+
 formal:
 	@mkdir -p $(BUILD)/formal; pass=0; fail=0; \
 	while read -r job tasks; do \
 	  case "$$job" in ''|'#'*) continue;; esac; \
 	  name=$$(basename $$job .sby); \
-	  if (cd formal/$$(dirname $$job) && sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$name $$(basename $$job) $$tasks) \
-	       > $(BUILD)/formal/$$name.log 2>&1; then \
-	    echo "PASS  $$job $$tasks"; pass=$$((pass+1)); \
-	  else echo "FAIL  $$job $$tasks (see $(BUILD)/formal/$$name.log)"; fail=$$((fail+1)); fi; \
+	  (cd formal/$$(dirname $$job) && timeout --kill-after=60 $(FORMAL_TIMEOUT) \
+	    sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$name $$(basename $$job) $$tasks) \
+	    < /dev/null > $(BUILD)/formal/$$name.log 2>&1; status=$$?; \
+	  if [ $$status = 0 ]; then echo "PASS  $$job $$tasks"; pass=$$((pass+1)); \
+	  else \
+	    case $$status in 124|137) why="time-out after $(FORMAL_TIMEOUT) s, ";; *) why="";; esac; \
+	    echo "FAIL  $$job $$tasks ($${why}see $(BUILD)/formal/$$name.log)"; fail=$$((fail+1)); \
+	  fi; \
 	done < formal/tasks.txt; \
 	[ $$((pass+fail)) -gt 0 ] || { echo "no formal jobs found"; fail=1; }; \
 	echo "$$pass passed, $$fail failed"; [ $$fail = 0 ]
