@@ -467,7 +467,8 @@ def main():
     remaining = [len(builds)]
 
     # An exception in a build or a test (a full disk, a missing file) fails
-    # that build and its tests, or that test, and the run goes on.
+    # that build and its tests, or that test, and the run goes on. Such a
+    # failure is never counted as a known one.
     def start_tests(entry, ok, error):
         obj = entry["out"] / "obj"
         for name, point, plusargs in entry["tests"]:
@@ -556,7 +557,7 @@ def main():
         if ok:
             status = "PASS"
             passed += 1
-        elif full in known:
+        elif full in known and full not in errors:
             status = "KNOWN"
             expected += 1
         else:
