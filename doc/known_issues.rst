@@ -102,16 +102,15 @@ fully measured. Measured figures name the make target that measured them.
        did not finish in 15 minutes and is not run.
    * - CI run time
      - The aims are ten minutes for ``make lint elab test`` and half an
-       hour for the whole CI run. ``make lint elab test`` took 1,433 s on
-       eight cores and 2,363 s on two, and the whole run 1,758 s and
-       3,077 s (README), on a machine shared with layouts. C++ compilation
-       of the 34 testbench builds is most of it, 2,207 s of the 3,696 s of
-       CPU time of ``make test`` on two cores. The full-bank insert tests
-       and the search proof joined CI after these runs. A run of the merged
-       design on eight cores, beside layouts, took 1,422 s, of which
-       ``make lint elab test`` took 1,010 s and ``make formal`` 1,415 s
-       beside the rest, so the whole run now waits on the proofs. It has
-       not been measured on two cores.
+       hour for the whole CI run. On two cores of this machine, shared at
+       times with other simulations, ``make lint elab test`` took 3,321 s
+       (285 tests) and the whole run 4,306 s, with ``make formal``
+       (1,530 s) beside the tests and ``make mutants`` (976 s) after them
+       (README). C++ compilation of the 34 testbench builds is most of it,
+       2,949 s of the 5,252 s of CPU time of ``make test``. On eight cores,
+       beside layouts, ``make lint elab test`` took 1,010 s and the whole
+       run 1,422 s, bounded by ``make formal``.
+
 
 3. Reduced checks at the maximum point
 ======================================

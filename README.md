@@ -73,14 +73,19 @@ make lint elab test
 | `make test` | every testbench in dv/tb at the minimum and default points, and the maximum-point and 4-bit slice tests of what only those builds have, assertions on, with coverage data |
 | `make regress` | every test at every point, the long maximum-point runs at full length (dv/regress.txt lists the tests that only it runs); outside CI |
 | `make coverage` | merges the coverage of the last `make test` and fails below 90% of lines or branches or on a missed cover point |
-| `make formal` | the SymbiYosys proofs listed in formal/tasks.txt |
+| `make formal` | the SymbiYosys proofs listed in formal/tasks.txt; a job that runs past FORMAL_TIMEOUT (3,600 s) is stopped and fails |
 | `make mutants` | the deliberate one-line test bugs of dv/mutants.tsv, each on a copy, and the eqy proof of an equivalent one |
 | `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (outside CI) |
 | `make -C syn gls-top` | gate-level reset check of both tops and the nic smoke test on the netlist (outside CI) |
 
 .ci/run runs `make lint elab test`, then `make rewrite`, `make mutants`
 and `make coverage`, with `make formal` beside them. It installs scapy,
-tshark and ccache from Debian's packages.
+tshark and ccache from Debian's packages. It prints the free space of the
+build folder at its start and stops at once when less than 10 GB is free,
+and it prints the size of build/ at its end (1.4 GB after a whole run,
+because each testbench build keeps only its binary and each mutant only
+its logs). A build, test, mutant or proof that fails on a runner error or
+runs past its time limit fails the run.
 
 make test leaves out the tests listed in dv/regress.txt, so that CI stays
 within its time on a machine of two cores. At the maximum point these are
@@ -120,9 +125,8 @@ Each figure below names the make target that measured it.
 | synthesis at the slow corner | 2,222 ps period | positive setup slack for every unit at the default point (inv_lookup, 808,813 cells: +697.8 ps; inv_cuckoo with the pipelined search, 153,999 cells: +617.7 ps) and for both tops at the minimum point (+516.2 and +742.2 ps); whole variants at the default point: nic 1,113,401 cells and 1,124 macros, +437.3 ps (61 min, 5.2 GB peak); lookup 863,072 cells and 981 macros, +709.5 ps; maximum point not synthesized (time and memory) | `make synth SYNTH_RUNS=...` (doc/implementation.rst) |
 | layout at 450 MHz, WC and BC | every net routed, no DRC, no negative slack | signed off: 15 of the 28 runs (inv_nic_route, inv_exact_issue, inv_resolve, inv_tcam_upd, inv_age, inv_tcam_prio and inv_cuckoo_fill at the minimum point, inv_profile, inv_lookup_cmd, inv_edit_disp, inv_pipe_port, inv_tcam_slice, inv_edit_line, inv_ingress, inv_key_arb); inv_lookup_action (minimum point) misses BC hold by 64.0 ps in clock tree synthesis after two attempts; other runs not finished | `make -C syn pnr-one RUN=...` (doc/implementation.rst) |
 | gate-level tops, minimum point | reset from X with known control outputs; one top-level test | current RTL: both tops leave reset known (217 checks each), and the flattened nic netlist passes the smoke test (1,520 checks, the same as the RTL run) | `make -C syn gls-top` |
-| CI run time on this machine (8 cores) | about 10 minutes for `make lint elab test`, half an hour in all | 1,433 s for `make lint elab test` (278 tests), then 2 s for `make rewrite`, 318 s for `make mutants` and 5 s for `make coverage`, with `make formal` (901 s) beside the tests, 1,758 s in all, on a machine shared with layout and synthesis runs, before the full-bank insert tests and the search proof joined CI | `.ci/run` on a clean clone |
-| CI run time on two cores of this machine | under 90 minutes, and within the 120 minutes of a CI run | 2,363 s for `make lint elab test` (278 tests), then 2 s for `make rewrite`, 631 s for `make mutants` and 13 s for `make coverage`, with `make formal` (480 s) beside the tests, 3,077 s in all with the package install, before the same additions | `.ci/run` on a clean clone under `taskset -c 0,1` |
-| CI run time on the released CI content, 8 cores | half an hour in all | 1,010 s for `make lint elab test` (285 tests), 361 s for `make mutants`, 7 s for `make coverage`, with `make formal` (1,415 s, four jobs) beside them, 1,422 s in all, on a machine shared with layouts and a gate-level run | `.ci/run` on a clean clone |
+| CI run time on two cores of this machine | under 90 minutes, and within the 120 minutes of a CI run | 3,321 s for `make lint elab test` (285 tests, 34 builds), then 3 s for `make rewrite`, 976 s for `make mutants` and 6 s for `make coverage`, with `make formal` (1,530 s) beside the tests, 4,306 s in all, on cores shared at times with other simulations; build/ holds 1.4 GB at the end | `.ci/run` on a clean clone under `taskset -c 0,1` |
+| CI run time on eight cores of this machine | about 10 minutes for `make lint elab test`, half an hour in all | 1,010 s for `make lint elab test` (285 tests), 361 s for `make mutants`, 7 s for `make coverage`, with `make formal` (1,415 s, four jobs) beside them, 1,422 s in all, on a machine shared with layouts and a gate-level run | `.ci/run` on a clean clone |
 
 The targets not yet met and the known weaknesses are listed in
 doc/known_issues.rst.
