@@ -111,7 +111,6 @@ fully measured. Measured figures name the make target that measured them.
        beside layouts, ``make lint elab test`` took 1,010 s and the whole
        run 1,422 s, bounded by ``make formal``.
 
-
 3. Reduced checks at the maximum point
 ======================================
 
