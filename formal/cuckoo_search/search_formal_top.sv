@@ -11,6 +11,8 @@
 // environment allows, and return in order with the rows of the image, as
 // the slot pipeline returns them. The full flag of a queried bucket is that
 // of the image. EAGER issues and returns every read as early as allowed.
+// WALK replaces the path properties by the pair walk of a failed search and
+// the lemmas that make it inductive from any state.
 module search_formal_top
   import inv_pkg::*;
 #(
@@ -22,6 +24,7 @@ module search_formal_top
     parameter  bit          EAGER        = 1'b0,
     parameter  int unsigned REACH        = 0,
     parameter  bit          REACH_FAIL   = 1'b0,
+    parameter  bit          WALK         = 1'b0,
     localparam int unsigned ROWS         = bank_rows(BANK_ENTRIES),
     localparam int unsigned ROW_BITS     = $clog2(ROWS),
     localparam int unsigned MAX_MOVES    = 4,
@@ -300,13 +303,134 @@ module search_formal_top
   assign other_ok = path_valid(other_len_i, other_half_i, other_bucket_i, other_way_i);
 
   // ===========================================================================
+  // Pair walk
+  // ===========================================================================
+  // Pairs are numbered in breadth-first order: the roots, then 4, 16 and 64
+  // pairs. A pair is done once the check stage has looked at its children,
+  // or once the search has skipped it because both its nodes are dead.
+  localparam int unsigned PAIRS = 85;
+
+  function automatic logic [LEVEL_W-1:0] pair_level(input int unsigned index);
+    return (index == 0) ? 3'd0 : (index < 5) ? 3'd1 : (index < 21) ? 3'd2 : 3'd3;
+  endfunction
+
+  function automatic logic [PAIR_W-1:0] pair_number(input int unsigned index);
+    return (index == 0) ? '0 : (index < 5) ? PAIR_W'(index - 1) : (index < 21) ?
+        PAIR_W'(index - 5) : PAIR_W'(index - 21);
+  endfunction
+
+  function automatic logic pair_is(input int unsigned index, input logic [LEVEL_W-1:0] level,
+                                   input logic [PAIR_W-1:0] pair);
+    return (level == pair_level(index)) && (pair == pair_number(index));
+  endfunction
+
+  logic             searched_q;
+  logic [PAIRS-1:0] done_pair_q;
+  logic [PAIRS-1:0] behind;
+  logic [PAIRS-1:0] in_flight;
+
+  always @(posedge clk_i) begin
+    if (!rst_n) begin
+      searched_q <= 1'b0;
+    end else if (start) begin
+      searched_q <= 1'b1;
+    end
+    if (start) begin
+      done_pair_q <= '0;
+    end else begin
+      for (int unsigned index = 0; index < PAIRS; index++) begin
+        if ((u_search.check_valid_q && pair_is(index, u_search.check_level_q, u_search.check_pair_q))
+            || (u_search.issue_skip
+                && pair_is(index, u_search.issue_level_q, PAIR_W'(u_search.issue_pair_q)))) begin
+          done_pair_q[index] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // pairs behind the issue pointer, and pairs read but not yet checked
+  always @(*) begin
+    for (int unsigned index = 0; index < PAIRS; index++) begin
+      behind[index] = u_search.issued_all_q || (u_search.issue_level_q > pair_level(index))
+          || ((u_search.issue_level_q == pair_level(index))
+              && (PAIR_W'(u_search.issue_pair_q) > pair_number(index)));
+      in_flight[index] = (cap_valid_q && pair_is(index, cap_level_q, cap_pair_q))
+          || (u_search.hash1_valid_q && pair_is(index, u_search.hash1_level_q, u_search.hash1_pair_q))
+          || (u_search.hash2_valid_q && pair_is(index, u_search.hash2_level_q, u_search.hash2_pair_q))
+          || (u_search.check_valid_q && pair_is(index, u_search.check_level_q, u_search.check_pair_q));
+      for (int unsigned slot = 0; slot < QUEUE_DEPTH; slot++) begin
+        if ((slot < 32'(count_q)) && pair_is(index, queue_q[slot].level, queue_q[slot].pair)) begin
+          in_flight[index] = 1'b1;
+        end
+      end
+    end
+  end
+
+  logic pipe_empty;
+  logic pointer_ok;
+  logic levels_ok;
+
+  assign pipe_empty = (count_q == '0) && !cap_valid_q && !u_search.hash1_valid_q
+                   && !u_search.hash2_valid_q && !u_search.check_valid_q;
+
+  // The issue pointer stays on a pair of levels 1 to 3 until every pair has
+  // been issued, and no pair read is tagged as the fetch of a found bucket.
+  always @(*) begin
+    case (u_search.issue_level_q)
+      3'd1: pointer_ok = !u_search.issued_all_q && (u_search.issue_pair_q < 6'd4);
+      3'd2: pointer_ok = !u_search.issued_all_q && (u_search.issue_pair_q < 6'd16);
+      3'd3: pointer_ok = !u_search.issued_all_q;
+      3'd4: pointer_ok = u_search.issued_all_q && (u_search.issue_pair_q == '0);
+      default: pointer_ok = 1'b0;
+    endcase
+    levels_ok = !cap_valid_q || (cap_level_q != '0);
+    for (int unsigned slot = 0; slot < QUEUE_DEPTH; slot++) begin
+      if ((slot < 32'(count_q)) && (queue_q[slot].level == '0)) begin
+        levels_ok = 1'b0;
+      end
+    end
+  end
+
+  // Lemmas of the unbounded walk proof. With the lemmas the last property
+  // is inductive, so a two-step induction proves it for every depth.
+  logic searching;
+
+  assign searching = rst_n && searched_q && !u_search.found_q;
+
+  always @(posedge clk_i) begin
+    if (WALK && rst_n) begin
+      if (!started_q) begin
+        assert (!searched_q);
+      end
+      if (!searched_q) begin
+        assert (!active_q && !u_search.active_q && !u_search.done_q && !u_search.found_q
+                && !u_search.fetch_want_q && !u_search.fetch_wait_q && !u_search.fetch_back_q
+                && pipe_empty && (u_search.outstanding_q == '0));
+      end else begin
+        assert (pointer_ok);
+        assert (32'(u_search.outstanding_q) == 32'(count_q) + 32'(cap_valid_q));
+      end
+      if (searching) begin
+        assert (!u_search.fetch_want_q && !u_search.fetch_wait_q && !u_search.fetch_back_q);
+        assert (u_search.active_q || pipe_empty);
+        assert (levels_ok);
+        assert ((behind & ~done_pair_q & ~in_flight) == '0);
+      end
+    end
+  end
+
+  // ===========================================================================
   // Properties
   // ===========================================================================
   always @(posedge clk_i) begin
     if (rst_n && (REACH == 0) && !REACH_FAIL && done) begin
-      assert (!found || found_ok);
-      assert (!COMPLETE || found || !other_ok);
-      assert ((count_q == '0) && !cap_valid_q);
+      if (WALK) begin
+        assert (found || ((&done_pair_q) && (count_q == '0) && !cap_valid_q));
+      end else begin
+        assert (!found || found_ok);
+        assert (!COMPLETE || found || !other_ok);
+        assert ((count_q == '0) && !cap_valid_q);
+      end
     end
   end
 

@@ -12,7 +12,8 @@
 // in one half, because the moves copy before they invalidate and a revisited
 // bucket would lose an entry. No search read may be pending or in the slot
 // pipeline when the search reports, so the captures that follow belong to
-// the moves.
+// the moves. A failed search must have walked every pair of levels 0 to 3,
+// through its check stage or by skipping a pair of two dead nodes.
 module search_path_check
   import inv_pkg::*;
 #(
@@ -25,27 +26,35 @@ module search_path_check
     localparam int unsigned LEVEL_W      = 3,
     localparam int unsigned WAY_W        = $clog2(WAYS)
 ) (
-    input logic                                          clk_i,
-    input logic                                          rst_ni,
+    input logic                                        clk_i,
+    input logic                                        rst_ni,
     // bank writes
-    input logic        [ NUM_BANKS-1:0]                  write_a_i,
-    input logic        [ NUM_BANKS-1:0]                  write_b_i,
-    input logic        [  ROW_BITS-1:0]                  row_a_i,
-    input logic        [  ROW_BITS-1:0]                  row_b_i,
-    input inv_bucket_t                                   wdata_i,
-    input logic        [ NUM_BANKS-1:0][           31:0] seed_i,
+    input logic        [  NUM_BANKS-1:0]               write_a_i,
+    input logic        [  NUM_BANKS-1:0]               write_b_i,
+    input logic        [   ROW_BITS-1:0]               row_a_i,
+    input logic        [   ROW_BITS-1:0]               row_b_i,
+    input inv_bucket_t                                 wdata_i,
+    input logic        [  NUM_BANKS-1:0][        31:0] seed_i,
     // engine and search
-    input logic        [BANK_SEL_W-1:0]                  bank_i,
-    input logic        [  ROW_BITS-1:0]                  root_a_i,
-    input logic        [  ROW_BITS-1:0]                  root_b_i,
-    input logic                                          slot_req_i,
-    input logic                                          slots_busy_i,
-    input logic                                          done_i,
-    input logic                                          found_i,
-    input logic        [   LEVEL_W-1:0]                  length_i,
-    input logic                                          half_i,
-    input logic        [ MAX_MOVES:1][       ROW_BITS-1:0] bucket_i,
-    input logic        [ MAX_MOVES:0][          WAY_W-1:0] way_i
+    input logic        [ BANK_SEL_W-1:0]               bank_i,
+    input logic        [   ROW_BITS-1:0]               root_a_i,
+    input logic        [   ROW_BITS-1:0]               root_b_i,
+    input logic                                        slot_req_i,
+    input logic                                        slots_busy_i,
+    input logic                                        done_i,
+    input logic                                        found_i,
+    input logic        [    LEVEL_W-1:0]               length_i,
+    input logic                                        half_i,
+    input logic        [    MAX_MOVES:1][ROW_BITS-1:0] bucket_i,
+    input logic        [    MAX_MOVES:0][   WAY_W-1:0] way_i,
+    // pair walk of the search
+    input logic                                        start_i,
+    input logic                                        check_valid_i,
+    input logic        [    LEVEL_W-1:0]               check_level_i,
+    input logic        [2*MAX_MOVES-1:0]               check_pair_i,
+    input logic                                        skip_i,
+    input logic        [    LEVEL_W-1:0]               issue_level_i,
+    input logic        [            5:0]               issue_pair_i
 );
 
   // ===========================================================================
@@ -76,10 +85,10 @@ module search_path_check
   // ===========================================================================
   // Path check
   // ===========================================================================
-  logic             [ MAX_MOVES:0][ROW_BITS-1:0] node_bucket;
-  logic             [ MAX_MOVES:0]               node_half;
-  inv_exact_entry_t [ MAX_MOVES:0]               node_entry;
-  logic                                          path_ok;
+  logic             [MAX_MOVES:0][ROW_BITS-1:0] node_bucket;
+  logic             [MAX_MOVES:0]               node_half;
+  inv_exact_entry_t [MAX_MOVES:0]               node_entry;
+  logic                                         path_ok;
 
   always_comb begin
     node_bucket[0] = half_i ? root_b_i : root_a_i;
@@ -95,7 +104,7 @@ module search_path_check
   always_comb begin
     path_ok = (length_i >= LEVEL_W'(1)) && (length_i <= LEVEL_W'(MAX_MOVES));
     for (int unsigned move = 0; move < MAX_MOVES; move++) begin
-      logic [31:0]      hash;
+      logic [     31:0] hash;
       logic [ROW_W-1:0] other;
       hash  = crc32c_key(seed_i[bank_i], node_entry[move].key);
       other = node_half[move+1] ? bucket_b(hash, ROW_BITS) : bucket_a(hash, ROW_BITS);
@@ -126,7 +135,7 @@ module search_path_check
   // among those walked, which keeps the walk itself honest.
   function automatic logic [ROW_BITS-1:0] alternate(input inv_exact_entry_t entry,
                                                     input logic next_half);
-    logic [31:0]      hash;
+    logic [     31:0] hash;
     logic [ROW_W-1:0] other;
     hash  = crc32c_key(seed_i[bank_i], entry.key);
     other = next_half ? bucket_b(hash, ROW_BITS) : bucket_a(hash, ROW_BITS);
@@ -134,9 +143,9 @@ module search_path_check
   endfunction
 
   function automatic logic any_path();
-    logic                             exists;
-    logic [MAX_MOVES:0][ROW_BITS-1:0] node;
-    inv_exact_entry_t                 entry;
+    logic                                         exists;
+    logic             [MAX_MOVES:0][ROW_BITS-1:0] node;
+    inv_exact_entry_t                             entry;
     exists = 1'b0;
     for (int unsigned half = 0; half < 2; half++) begin
       node[0] = (half != 0) ? root_b_i : root_a_i;
@@ -191,8 +200,44 @@ module search_path_check
   end
 
   // ===========================================================================
+  // Pair walk
+  // ===========================================================================
+  // Pairs in breadth-first order: the roots, then 4, 16 and 64 pairs. A
+  // failed search must have passed every pair through its check stage or
+  // skipped it.
+  localparam int unsigned PAIRS = 85;
+
+  function automatic int unsigned pair_index(input logic [LEVEL_W-1:0] level,
+                                             input logic [2*MAX_MOVES-1:0] pair);
+    case (level)
+      3'd0: return 0;
+      3'd1: return 1 + int'(pair[1:0]);
+      3'd2: return 5 + int'(pair[3:0]);
+      default: return 21 + int'(pair[5:0]);
+    endcase
+  endfunction
+
+  logic [PAIRS-1:0] walked_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walked_q <= '0;
+    end else if (start_i) begin
+      walked_q <= '0;
+    end else begin
+      if (check_valid_i && (check_level_i <= 3'd3)) begin
+        walked_q[pair_index(check_level_i, check_pair_i)] <= 1'b1;
+      end
+      if (skip_i) begin
+        walked_q[pair_index(issue_level_i, {2'b00, issue_pair_i})] <= 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Properties
   // ===========================================================================
+  `INV_ASSERT(search_fail_walked, (done_i && !found_i) |-> (&walked_q))
   `INV_ASSERT(search_path_valid, (done_i && found_i) |-> path_ok)
   `INV_ASSERT(search_fail_no_path, (done_i && !found_i) |-> !path_exists)
   `INV_ASSERT(search_path_walked, (done_i && found_i) |-> path_exists)
@@ -210,13 +255,14 @@ module search_path_check
         checked[length] <= 0;
       end
     end else if (done_i) begin
-      checked[found_i ? int'(length_i) : 0] <= checked[found_i ? int'(length_i) : 0] + 1;
+      checked[found_i?int'(length_i) : 0] <= checked[found_i?int'(length_i) : 0] + 1;
     end
   end
 
   final begin
-    $display("search_path_check: %0d failed searches, %0d %0d %0d %0d paths of 1 to 4 moves checked",
-             checked[0], checked[1], checked[2], checked[3], checked[4]);
+    $display(
+        "search_path_check: %0d failed searches, %0d %0d %0d %0d paths of 1 to 4 moves checked",
+        checked[0], checked[1], checked[2], checked[3], checked[4]);
   end
 `endif
 
