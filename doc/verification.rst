@@ -187,6 +187,8 @@ An installed exact key hits       formal/cuckoo, bounded, depth 30 from reset
                                   and depth 27 from a kick search
 The kick search reports only      formal/cuckoo_search, bounded, depth 40
 valid paths
+A failed kick search has walked   formal/cuckoo_search, unbounded, by
+every pair                        induction of depth 2
 ================================  ===========================================
 
 4.1 Installed exact keys
@@ -317,6 +319,8 @@ reported path must be valid.
 Task         Schedule of reads                             Depth  In CI  Result
 ===========  ============================================  =====  =====  ===========================
 eager        issued and returned as early as allowed       40     yes    pass, 67 s (45 s)
+walk         issued and returned at any time, and a        2      yes    pass, 79 s (68 s)
+             failed search must have walked every pair
 complete     as eager, and a failed search must have no    92     no     no failure in steps 0 to
              valid path                                                  75, stopped after 1,126 s
                                                                          of solver time
@@ -334,11 +338,33 @@ moves. A failure is first reported in step 91, so the check that a failed
 search had no valid path of up to four moves needs the deeper ``complete``
 task, which did not finish. With free read timing the proof reaches
 depth 23 only, which holds paths of one to three moves in the fastest
-timing. search_path_check, bound into every exact_path test,
-asserts that a reported path is valid against a shadow of the table, that
-no read is pending when the search reports, that a failed search had no
-valid path of up to four moves, and that every reported path is among the
-paths that its own walk of the table finds.
+timing.
+
+The ``walk`` task proves the control half of that check for every depth.
+Pairs are counted in breadth-first order, the root pair and then 4, 16 and
+64 pairs of levels 1 to 3, and a pair is done once the check stage has
+looked at its children or the search has skipped it because both its
+nodes are dead. A failed search must report only after all 85 pairs are
+done and with no read outstanding. The task is a k-induction of depth 2
+with reads issued and returned at any time. The lemmas that make the property inductive are
+asserted in the same task: the issue pointer stays on a pair of levels 1
+to 3 until every pair is issued, the search's count of outstanding reads
+equals the reads in the queue and the capture register, the pipeline is
+empty while no search is active, no pair read carries the tag of a fetch,
+and every pair behind the issue pointer is done or in flight. A copy of
+the search that never issues the last pair of level 3, and one that
+reports before its pipeline drains, each fail the task. The walk does not
+show that the node lists and the check stage compute the right children
+from the table, so the absence of a valid path after a failure is still
+checked in simulation only. Its run time is from the
+search.sby job of ``make formal`` run on its own, where both tasks took
+80 s.
+
+search_path_check, bound into every exact_path test, asserts that a
+reported path is valid against a shadow of the table, that no read is
+pending when the search reports, that a failed search had no valid path
+of up to four moves and walked every pair, and that every reported path is
+among the paths that its own walk of the table finds.
 
 5. Mutants
 ==========

@@ -8,12 +8,12 @@
 # eager        Bounded proof, depth 40, with every read issued and returned
 #              as early as allowed. Every reported path is valid and no
 #              read is outstanding when the search reports. In CI.
-# walk         Unbounded proof by induction of depth 2, with the eager
-#              schedule. A failed search reports only after every one of
-#              the 85 pairs of levels 0 to 3 has passed the check stage or
-#              been skipped as two dead nodes, with no read outstanding.
-#              The lemmas that make it inductive are asserted with it. In
-#              CI.
+# walk         Unbounded proof by induction of depth 2, with free read
+#              issue and return. A failed search reports only after every
+#              one of the 85 pairs of levels 0 to 3 has passed the check
+#              stage or been skipped as two dead nodes, with no read
+#              outstanding. The lemmas that make it inductive are asserted
+#              with it. In CI.
 # complete     As eager, depth 92, which holds the earliest failure (step
 #              91), and a reported failure must have no valid path of up
 #              to four moves. Does not finish.
@@ -58,7 +58,7 @@ walk: smtbmc yices
 
 [script]
 eager: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G KEY_BITS=4 -G QUEUE_DEPTH=6 -G COMPLETE=0 -G EAGER=1 --top search_formal_top inv_pkg.sv inv_ram_sp.sv inv_cuckoo_search.sv search_formal_top.sv
-walk: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G KEY_BITS=4 -G QUEUE_DEPTH=6 -G COMPLETE=0 -G EAGER=1 -G WALK=1 --top search_formal_top inv_pkg.sv inv_ram_sp.sv inv_cuckoo_search.sv search_formal_top.sv
+walk: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G KEY_BITS=4 -G QUEUE_DEPTH=6 -G COMPLETE=0 -G WALK=1 --top search_formal_top inv_pkg.sv inv_ram_sp.sv inv_cuckoo_search.sv search_formal_top.sv
 complete: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G KEY_BITS=4 -G QUEUE_DEPTH=6 -G COMPLETE=1 -G EAGER=1 --top search_formal_top inv_pkg.sv inv_ram_sp.sv inv_cuckoo_search.sv search_formal_top.sv
 paths: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G KEY_BITS=4 -G QUEUE_DEPTH=6 -G COMPLETE=0 --top search_formal_top inv_pkg.sv inv_ram_sp.sv inv_cuckoo_search.sv search_formal_top.sv
 eager_two: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G KEY_BITS=4 -G QUEUE_DEPTH=6 -G COMPLETE=0 -G EAGER=1 -G REACH=2 --top search_formal_top inv_pkg.sv inv_ram_sp.sv inv_cuckoo_search.sv search_formal_top.sv
