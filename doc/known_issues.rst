@@ -90,12 +90,17 @@ fully measured. Measured figures name the make target that measured them.
    * - Kick search proof
      - formal/cuckoo_search, task ``eager`` (depth 40, in CI), proves that
        the pipelined search hands over only valid paths of one to four
-       moves when reads are issued and returned as early as allowed. With
-       free read timing the proof reaches depth 23 (task ``paths``, outside
-       CI). The check that a failed search missed no valid path (task
-       ``complete``, depth 92) showed no failure in steps 0 to 75 and did not
-       finish, so that check is made in simulation only
-       (search_path_check, bound into every exact_path test).
+       moves when reads are issued and returned as early as allowed, and
+       task ``walk`` (unbounded, induction of depth 2, in CI) proves for any
+       read timing that a failed search reports only after every pair of
+       levels 0 to 3 has passed the check stage or been skipped, with no
+       read outstanding. With free read timing the path proof reaches
+       depth 23 (task ``paths``, outside CI). The check that a failed search
+       missed no valid path (task ``complete``, depth 92) showed no failure
+       in steps 0 to 75 and did not finish, and its induction step did not
+       finish at depths 1 to 7, so that the node lists and the check stage
+       compute the right children from the table is checked in simulation
+       only (search_path_check, bound into every exact_path test).
    * - Unbounded proofs
      - The counter forwarding and ternary update proofs are bounded (depths
        in their .sby files). The unbounded counter proof (task ``prove``)
