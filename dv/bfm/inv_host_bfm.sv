@@ -33,12 +33,20 @@ module inv_host_bfm (
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam int unsigned NUM_COUNTERS = 15;
 
+  // CPL_HEAD fields
+  localparam int unsigned CPL_VALID_BIT = 0;
+  localparam int unsigned CPL_OPCODE_LSB = 4;
+  localparam int unsigned CPL_STATUS_LSB = 8;
+  localparam int unsigned CPL_TAG_LSB = 16;
+  localparam int unsigned OPCODE_W = 4;
+  localparam int unsigned STATUS_W = 4;
+  localparam logic [31:0] CPL_HEAD_FIELDS = 32'hFFFF_0FF1;
+
   inv_model                model;
-  inv_cmd_rec              command_queue  [$];
-  inv_cmd_rec              outstanding    [$];
-  inv_cmd_rec              history        [$];
+  inv_cmd_rec              command_queue   [$];
+  inv_cmd_rec              outstanding     [$];
+  inv_cmd_rec              history         [$];
   bit                      poll_enable;
-  bit                      check_cpl_data;
   int unsigned             poll_gap;
   // commands rung and not yet completed before the stager waits; the
   // command FIFO refuses the ninth waiting command
@@ -48,7 +56,7 @@ module inv_host_bfm (
   logic        [TAG_W-1:0] next_tag;
 
   // staging registers as last written, so only changed words are sent
-  logic        [     31:0] staged         [logic [ADDR_W-1:0]];
+  logic        [     31:0] staged          [logic [ADDR_W-1:0]];
 
   inv_axil_master_bfm #(
       .ADDR_W(ADDR_W)
@@ -77,14 +85,13 @@ module inv_host_bfm (
   );
 
   initial begin
-    model          = null;
-    poll_enable    = 1'b0;
-    check_cpl_data = 1'b1;
-    poll_gap       = 4;
+    model           = null;
+    poll_enable     = 1'b0;
+    poll_gap        = 4;
     max_outstanding = 6;
-    errors         = 0;
-    checks         = 0;
-    next_tag       = 16'h0100;
+    errors          = 0;
+    checks          = 0;
+    next_tag        = 16'h0100;
   end
 
   function automatic void error(string text);
@@ -181,7 +188,7 @@ module inv_host_bfm (
         stage_command(rec.cmd);
         rec.doorbell_cycle = cycle_i;
         u_master.write_timed(REG_DOORBELL, 32'h1, resp, accepted, done);
-        rec.accept_cycle = accepted;
+        rec.accept_cycle   = accepted;
         rec.response_cycle = done;
         if (resp == RESP_OKAY) begin
           rec.expected = model.apply(rec.cmd);
@@ -283,52 +290,71 @@ module inv_host_bfm (
   // ---------------------------------------------------------------------------
   // Completion poller
   // ---------------------------------------------------------------------------
+  // opcodes 9 to 15 have no name
+  function automatic string opcode_text(inv_opcode_e opcode);
+    if (opcode.name() == "") return $sformatf("opcode %0d", opcode);
+    return opcode.name();
+  endfunction
+
+  // every field of a completion against its command, data words included
+  function automatic void check_completion(inv_cmd_rec rec, logic [31:0] head);
+    inv_status_e status;
+    string name;
+    name   = opcode_text(rec.cmd.opcode);
+    status = inv_status_e'(head[CPL_STATUS_LSB+:STATUS_W]);
+    check((head & ~CPL_HEAD_FIELDS) == 0, $sformatf(
+          "%s tag %h: CPL_HEAD %h has reserved bits set", name, rec.cmd.tag, head));
+    check(
+        head[CPL_TAG_LSB+:TAG_W] == rec.cmd.tag && head[CPL_OPCODE_LSB+:OPCODE_W] == rec.cmd.opcode,
+        $sformatf("completion %h for %s tag %h", head, name, rec.cmd.tag));
+    check(rec.expected.allowed[status], $sformatf(
+          "%s tag %h: status %0d (%s) not allowed (%s expected)",
+          name,
+          rec.cmd.tag,
+          head[CPL_STATUS_LSB+:STATUS_W],
+          status.name(),
+          rec.expected.likely.name()
+          ));
+    if (!(rec.cmd.opcode == CMD_STATS_READ && status == ST_OK)) begin
+      check(rec.data0 == 0 && rec.data1 == 0, $sformatf(
+            "%s tag %h status %s: data0 %h data1 %h, zero expected",
+            name,
+            rec.cmd.tag,
+            status.name(),
+            rec.data0,
+            rec.data1
+            ));
+    end
+  endfunction
+
   task automatic take_completion(input logic [31:0] head, input longint done);
     inv_cmd_rec rec;
-    inv_status_e status;
     logic [31:0] low;
     logic [31:0] high;
-    status = inv_status_e'(head[11:8]);
     if (outstanding.size() == 0) begin
       error($sformatf("completion %h without a command", head));
       reg_write(REG_CPL_POP, 32'h1);
       return;
     end
     rec            = outstanding[0];
-    rec.status     = status;
+    rec.status     = inv_status_e'(head[CPL_STATUS_LSB+:STATUS_W]);
     rec.done_cycle = done;
-    check(head[31:16] == rec.cmd.tag && head[7:4] == rec.cmd.opcode, $sformatf(
-          "completion %h for %s tag %h", head, rec.cmd.opcode.name(), rec.cmd.tag));
-    check(rec.expected.allowed[status], $sformatf(
-          "%s tag %h: status %s not allowed (%s expected)",
-          rec.cmd.opcode.name(),
-          rec.cmd.tag,
-          status.name(),
-          rec.expected.likely.name()
-          ));
-    // the data words of other commands only when asked, to save bus time
-    if (rec.cmd.opcode == CMD_STATS_READ || check_cpl_data) begin
-      reg_read(REG_CPL_DATA0_L, low);
-      reg_read(REG_CPL_DATA0_H, high);
-      rec.data0 = {high, low};
-      reg_read(REG_CPL_DATA1_L, low);
-      reg_read(REG_CPL_DATA1_H, high);
-      rec.data1 = {high, low};
-      if (!(rec.cmd.opcode == CMD_STATS_READ && status == ST_OK)) begin
-        check(rec.data0 == 0 && rec.data1 == 0, $sformatf(
-              "%s tag %h: data %0d %0d, zero expected",
-              rec.cmd.opcode.name(),
-              rec.cmd.tag,
-              rec.data0,
-              rec.data1
-              ));
-      end
-    end
-    if (rec.cmd.opcode == CMD_STATS_READ && status == ST_OK) begin
+
+    // data words
+    reg_read(REG_CPL_DATA0_L, low);
+    reg_read(REG_CPL_DATA0_H, high);
+    rec.data0 = {high, low};
+    reg_read(REG_CPL_DATA1_L, low);
+    reg_read(REG_CPL_DATA1_H, high);
+    rec.data1 = {high, low};
+    check_completion(rec, head);
+
+    // model
+    if (rec.cmd.opcode == CMD_STATS_READ && rec.status == ST_OK) begin
       model.complete_read(rec.version, rec.response_cycle, done, rec.data0, rec.data1);
     end
     if (rec.cmd.opcode == CMD_EXACT_INSERT) begin
-      if (status == ST_FULL) model.refuse_insert(rec.version);
+      if (rec.status == ST_FULL) model.refuse_insert(rec.version);
       else model.settle_insert(rec.version);
     end
     reg_write(REG_CPL_POP, 32'h1);
@@ -344,8 +370,13 @@ module inv_host_bfm (
         logic [31:0] head;
         longint done;
         reg_read_timed(REG_CPL_HEAD, head, done);
-        if (head[0] && poll_enable) take_completion(head, done);
-        else repeat (poll_gap) @(posedge clk_i);
+        if (head[CPL_VALID_BIT] && poll_enable) begin
+          take_completion(head, done);
+        end else begin
+          if (!head[CPL_VALID_BIT])
+            check(head == 0, $sformatf("CPL_HEAD %h with the queue empty", head));
+          repeat (poll_gap) @(posedge clk_i);
+        end
       end
     end
   end

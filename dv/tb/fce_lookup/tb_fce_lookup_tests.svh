@@ -702,7 +702,6 @@ task automatic test_table_fill();
     set_profile(bank, '1, 32, 32, 32'h5EED_0000 + bank);
   end
   u_host.poll_gap = 1;
-  u_host.check_cpl_data = 1'b0;
   u_host.max_outstanding = 8;
   u_host.reg_write(REG_AGE_TICK, 4 * RULE_IDS);
 
@@ -1548,7 +1547,6 @@ task automatic test_insert_load();
     set_profile(bank, '1, 32, 32, 32'h5EED_0000 + bank);
   end
   u_host.poll_gap = 1;
-  u_host.check_cpl_data = 1'b0;
   u_host.max_outstanding = 8;
 
   // fill, as many commands in flight as the command FIFO takes
@@ -1879,7 +1877,6 @@ task automatic test_full_insert();
   u_host.poll_gap = 1;
 
   // fill, without keys, until the first FULL
-  u_host.check_cpl_data = 1'b0;
   u_host.max_outstanding = 8;
   found = 1'b0;
   scanned = 0;
@@ -1930,7 +1927,6 @@ task automatic test_full_insert();
   // keys on two of every three cycles, one insert into the full bank every
   // INSERT_BOUND cycles, whatever the backlog
   u_host.reg_write(REG_IRQ_ENABLE, 32'h1);
-  u_host.check_cpl_data = 1'b1;
   u_host.max_outstanding = 1000;
   irq_rises.delete();
   u_keys.offer_always();

@@ -2177,7 +2177,6 @@ task automatic test_full_insert();
   install_flows(6 * NUM_BANKS + 8, 1'b1, 25);
 
   // fill, without traffic, until the first FULL
-  u_host.check_cpl_data = 1'b0;
   found = 1'b0;
   scanned = 0;
   while (!found && fill.size() < BANK_ENTRIES + 64) begin
@@ -2228,7 +2227,6 @@ task automatic test_full_insert();
   // INSERT_BOUND cycles, whatever the backlog
   u_host.reg_write(REG_IRQ_ENABLE, 32'h1);
   u_host.poll_gap = 1;
-  u_host.check_cpl_data = 1'b1;
   u_host.max_outstanding = 1000;
   irq_rises.delete();
   check_latency = 1'b1;
