@@ -1180,6 +1180,16 @@ task automatic test_reserved_action();
   u_host.wait_done(rec, 20000);
   check(rec.status == ST_BAD_ARG, $sformatf("TCAM_MODIFY of kind 3: %s", rec.status.name()));
 
+  // refusals without an action, whose completions must carry zero data
+  begin
+    inv_cmd_t cmd;
+    cmd = blank_cmd(CMD_STATS_READ);
+    cmd.rule_id = RULE_ID_W'(RULE_IDS);
+    cmd.clear = 1'b1;
+    u_host.run_expect(cmd, ST_BAD_ARG, rec);
+    u_host.run_expect(blank_cmd(inv_opcode_e'(4'hF)), ST_BAD_ARG, rec);
+  end
+
   // every key against the model: the new keys miss, the old rules hit as
   // before, and the counters were not cleared
   for (int idx = 0; idx < 20; idx++) begin
