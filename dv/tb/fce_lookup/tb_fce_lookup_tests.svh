@@ -702,7 +702,6 @@ task automatic test_table_fill();
     set_profile(bank, '1, 32, 32, 32'h5EED_0000 + bank);
   end
   u_host.poll_gap = 1;
-  u_host.check_cpl_data = 1'b0;
   u_host.max_outstanding = 8;
   u_host.reg_write(REG_AGE_TICK, 4 * RULE_IDS);
 
@@ -1181,6 +1180,16 @@ task automatic test_reserved_action();
   u_host.wait_done(rec, 20000);
   check(rec.status == ST_BAD_ARG, $sformatf("TCAM_MODIFY of kind 3: %s", rec.status.name()));
 
+  // refusals without an action, whose completions must carry zero data
+  begin
+    inv_cmd_t cmd;
+    cmd = blank_cmd(CMD_STATS_READ);
+    cmd.rule_id = RULE_ID_W'(RULE_IDS);
+    cmd.clear = 1'b1;
+    u_host.run_expect(cmd, ST_BAD_ARG, rec);
+    u_host.run_expect(blank_cmd(inv_opcode_e'(4'hF)), ST_BAD_ARG, rec);
+  end
+
   // every key against the model: the new keys miss, the old rules hit as
   // before, and the counters were not cleared
   for (int idx = 0; idx < 20; idx++) begin
@@ -1548,7 +1557,6 @@ task automatic test_insert_load();
     set_profile(bank, '1, 32, 32, 32'h5EED_0000 + bank);
   end
   u_host.poll_gap = 1;
-  u_host.check_cpl_data = 1'b0;
   u_host.max_outstanding = 8;
 
   // fill, as many commands in flight as the command FIFO takes
@@ -1879,7 +1887,6 @@ task automatic test_full_insert();
   u_host.poll_gap = 1;
 
   // fill, without keys, until the first FULL
-  u_host.check_cpl_data = 1'b0;
   u_host.max_outstanding = 8;
   found = 1'b0;
   scanned = 0;
@@ -1930,7 +1937,6 @@ task automatic test_full_insert();
   // keys on two of every three cycles, one insert into the full bank every
   // INSERT_BOUND cycles, whatever the backlog
   u_host.reg_write(REG_IRQ_ENABLE, 32'h1);
-  u_host.check_cpl_data = 1'b1;
   u_host.max_outstanding = 1000;
   irq_rises.delete();
   u_keys.offer_always();
