@@ -172,8 +172,9 @@ by a failing test.
   starts low sees no falling reset edge in simulation and keeps its random
   start value until that edge, although in silicon the asynchronous clear
   acts on the level. From the second edge on every check applies.
-- Every completion except STATS_READ carries zero data, and the
-  testbenches check that only on FULL completions.
+- The completion data registers read while the completion queue is empty
+  (zero by the specification) are checked only in the control unit's
+  testbench. At the top only the empty CPL_HEAD is checked.
 - At the maximum point the write-data flop of each counter lane drives 65
   macro pins and the forward select of stage 3. Its register path keeps
   +779 ps at synthesis.

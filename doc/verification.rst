@@ -24,6 +24,12 @@ doorbell response and the possible hits that entered before its completion
 was read, and must not fall from one read to the next. A rule without hits
 inside the window is therefore checked exactly.
 
+The host bus model checks every completion it reads against the
+specification: no reserved bit of CPL_HEAD set, the tag and opcode of its
+command in doorbell order, a status the model allows, and zero in both data
+words for every completion but a STATS_READ with status OK. A read of
+CPL_HEAD while the queue is empty must return zero.
+
 Every testbench is module based, with tasks and bus-functional models for
 AXI4-Stream (sources with line-rate pacing and bursts, sinks with random
 backpressure on fixed seeds), AXI4-Lite and the lookup key port. All run in
