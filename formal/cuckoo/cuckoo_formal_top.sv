@@ -30,6 +30,14 @@
 // moves. The search itself is checked by formal/cuckoo_search and by
 // search_path_check.
 //
+// CHAIN_START starts the run later, at the read of a move of a chain of two
+// to four moves, once every earlier move has been copied and its write has
+// settled, and the slot pipeline is idle. The path registers and the table
+// image are free but must be those of such a point: the image is reachable
+// except that the entry to be overwritten next also sits where the last move
+// copied it, and the moves still to come form a valid path. The held insert
+// is absent from the image and the rule op has completed.
+//
 // IDLE_CHECK clear drops the idle assertions, NO_KEYS drops the lookups, and
 // a nonzero REACH replaces the properties by one reach assertion that is
 // expected to fail.
@@ -62,6 +70,10 @@ module cuckoo_formal_top
     parameter  bit          ONE_LOOKUP   = 1'b0,
     parameter  bit          MID_START    = 1'b0,
     parameter  bit          EAGER        = 1'b0,
+    parameter  bit          CHAIN_START  = 1'b0,
+    parameter  int unsigned LOOKUP_FROM  = 0,
+    parameter  int unsigned LOOKUP_TO    = 31,
+    parameter  bit          LAST_MOVE    = 1'b0,
     localparam int unsigned ROWS         = bank_rows(BANK_ENTRIES),
     localparam int unsigned ROW_BITS     = $clog2(ROWS),
     localparam int unsigned BANK_SEL_W   = $clog2(NUM_BANKS),
@@ -101,7 +113,7 @@ module cuckoo_formal_top
   // Held command
   // ===========================================================================
   logic                          ready;
-  logic                          cmd_valid_q = MID_START;
+  logic                          cmd_valid_q = MID_START || CHAIN_START;
   inv_cmd_t                      cmd_q;
   logic                          cmd_done;
   inv_status_e                   cmd_status;
@@ -114,7 +126,7 @@ module cuckoo_formal_top
   logic                          rule_op_valid;
   inv_rule_op_t                  rule_op;
 
-  logic cmd_taken_q = MID_START;
+  logic cmd_taken_q = MID_START || CHAIN_START;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -133,6 +145,13 @@ module cuckoo_formal_top
   end
 
   logic key_taken_q = 1'b0;
+  logic [4:0] cycle_q = '0;
+
+  always @(posedge clk_i) begin
+    if (cycle_q != '1) begin
+      cycle_q <= cycle_q + 1'b1;
+    end
+  end
 
   always @(posedge clk_i) begin
     if (key_valid_i) begin
@@ -176,6 +195,7 @@ module cuckoo_formal_top
     assume (!key_valid_i || ready);
     assume (!(NO_KEYS && key_valid_i));
     assume (!(ONE_LOOKUP && key_taken_q && key_valid_i));
+    assume (!(key_valid_i && ((32'(cycle_q) < LOOKUP_FROM) || (32'(cycle_q) > LOOKUP_TO))));
     assume (!(TRACKED_ONLY && key_valid_i && (key_i != u_check.free_key[KEY_BITS-1:0])));
     assume (!slot_gnt_i || (slot_req && !key_valid_i));
     assume (!rule_op_done_i || rule_op_valid);
@@ -230,6 +250,9 @@ module cuckoo_formal_top
   // ===========================================================================
   // Table images
   // ===========================================================================
+  localparam int unsigned MAX_MOVES = 4;
+  localparam int unsigned WAY_W     = $clog2(WAYS);
+
   // Slots 0 to 4*ROWS-1 are half A, then half B, then the stash. Hashes and
   // key compares use the low KEY_BITS only, as the bits above must be zero.
   // The zero bits only advance the seed, so each bank's seed is carried over
@@ -252,6 +275,8 @@ module cuckoo_formal_top
     return crc;
   endfunction
   inv_exact_entry_t [NUM_BANKS-1:0][SLOTS-1:0] entry;
+  logic                                        copy_allowed;
+  logic                                        [31:0] copy_slot;
   logic             [NUM_BANKS-1:0][     31:0] lead;
   logic             [NUM_BANKS-1:0]            image_ok;
   logic             [NUM_BANKS-1:0]            count_ok;
@@ -307,7 +332,8 @@ module cuckoo_formal_top
       end
       for (int unsigned left = 0; left < OPEN_SLOTS; left++) begin
         for (int unsigned right = left + 1; right < OPEN_SLOTS; right++) begin
-          if (entry[bank][left].valid && entry[bank][right].valid
+          if (!(copy_allowed && (bank == 0) && ((left == copy_slot) || (right == copy_slot)))
+              && entry[bank][left].valid && entry[bank][right].valid
               && (entry[bank][left].key[KEY_BITS-1:0] == entry[bank][right].key[KEY_BITS-1:0])) begin
             image_ok[bank] = 1'b0;
           end
@@ -366,13 +392,13 @@ module cuckoo_formal_top
   // ===========================================================================
   always @(*) begin
     if (FREE_START && first_q) begin
-      assume (MID_START || engine_idle);
+      assume (MID_START || CHAIN_START || engine_idle);
       assume (ready);
       assume (!u_dut.u_cuckoo.u_slots.cap_valid_q);
       assume (mask_ok);
       assume (u_check.expect_q == '0);
       assume (&image_ok);
-      assume (&count_ok);
+      assume (CHAIN_START || (&count_ok));
       assume (tracked_ok);
     end
   end
@@ -429,6 +455,198 @@ module cuckoo_formal_top
     end
   end
 
+  // A move read of a chain, requested with the slot pipeline idle. Every
+  // earlier move has written its copy, so the entry that the next write
+  // overwrites (node step, the source of the last move) also sits at node
+  // step + 1. That copy slot alone may repeat a key, and it must hold the
+  // same entry. The engine state is set by initial value in the script.
+  // The kick tasks and the chain tasks check that the next move capture
+  // sees the same conditions one move on, which links each run to the next.
+  if (CHAIN_START || (MID_START && CUT_SEARCH)) begin : g_chain
+    inv_key_t                                    probe_key;
+    logic             [     31:0]                probe_hash;
+    logic             [ROW_BITS-1:0]             probe_home_a;
+    logic             [ROW_BITS-1:0]             probe_home_b;
+    logic                                        probe_absent;
+    logic             [      2:0]                step;
+    logic             [      2:0]                length;
+    logic             [MAX_MOVES:0][ROW_BITS-1:0] node_bucket;
+    logic             [MAX_MOVES:0]              node_half;
+    logic             [MAX_MOVES:0][  WAY_W-1:0] node_way;
+    inv_exact_entry_t [MAX_MOVES:0]              node_entry;
+    logic                                        path_ok;
+    logic                                        read_ok;
+
+    assign probe_key    = cmd_q.key & u_dut.u_profile.mask_q[0];
+    assign probe_hash   = key_hash(lead[0], probe_key[KEY_BITS-1:0]);
+    assign probe_home_a = ROW_BITS'(bucket_a(probe_hash, ROW_BITS));
+    assign probe_home_b = ROW_BITS'(bucket_b(probe_hash, ROW_BITS));
+    assign step         = u_dut.u_cuckoo.u_seq.step_q;
+    assign length       = u_dut.u_cuckoo.u_seq.path_len_q;
+
+    always @(*) begin
+      for (int unsigned move = 0; move <= MAX_MOVES; move++) begin
+        node_bucket[move] = u_dut.u_cuckoo.u_seq.path_bucket_q[move];
+        node_half[move]   = u_dut.u_cuckoo.u_seq.path_half_q ^ move[0];
+        node_way[move]    = u_dut.u_cuckoo.u_seq.path_way_q[move];
+        node_entry[move]  = entry[0][(32'(node_half[move]) * ROWS + 32'(node_bucket[move])) * WAYS
+                                     + 32'(node_way[move])];
+      end
+    end
+
+    // every later move capture sees the image of a move read again
+    logic move_capture;
+
+    assign move_capture = (u_dut.u_cuckoo.u_seq.state_q == 4'd7) && u_dut.u_cuckoo.cap_valid;
+    assign copy_allowed = CHAIN_START && first_q;
+    assign copy_slot    = (32'(node_half[step+1'b1]) * ROWS + 32'(node_bucket[step+1'b1])) * WAYS
+                        + 32'(node_way[step+1'b1]);
+
+    always @(*) begin
+      probe_absent = 1'b1;
+      for (int unsigned slot = 0; slot < OPEN_SLOTS; slot++) begin
+        if (entry[0][slot].valid && (entry[0][slot].key[KEY_BITS-1:0] == probe_key[KEY_BITS-1:0])) begin
+          probe_absent = 1'b0;
+        end
+      end
+    end
+
+    // moves 1 to step are still to come, move step + 1 has been copied
+    always @(*) begin
+      path_ok = (length >= 3'd2) && (length <= 3'(MAX_MOVES)) && (step >= 3'd1) && (step < length);
+      for (int unsigned move = 0; move < MAX_MOVES; move++) begin
+        logic [31:0] hash;
+        logic [ROW_BITS-1:0] other;
+        hash = key_hash(lead[0], node_entry[move].key[KEY_BITS-1:0]);
+        if (node_half[move+1]) begin
+          other = ROW_BITS'(bucket_b(hash, ROW_BITS));
+        end else begin
+          other = ROW_BITS'(bucket_a(hash, ROW_BITS));
+        end
+        if ((move <= 32'(step)) && (!node_entry[move].valid || (other != node_bucket[move+1]))) begin
+          path_ok = 1'b0;
+        end
+        if ((move == 32'(step)) && (node_entry[move+1] != node_entry[move])) begin
+          path_ok = 1'b0;
+        end
+      end
+      for (int unsigned left = 0; left <= MAX_MOVES; left++) begin
+        for (int unsigned right = left + 2; right <= MAX_MOVES; right += 2) begin
+          if ((right <= 32'(length)) && (node_bucket[left] == node_bucket[right])) begin
+            path_ok = 1'b0;
+          end
+        end
+      end
+      if (node_bucket[0] != (u_dut.u_cuckoo.u_seq.path_half_q ? probe_home_b : probe_home_a)) begin
+        path_ok = 1'b0;
+      end
+    end
+
+    // the held op reads node step and node step - 1, in opposite halves
+    always @(*) begin
+      logic half;
+      half    = node_half[step];
+      read_ok = u_dut.u_cuckoo.u_seq.op_read_o && !u_dut.u_cuckoo.u_seq.op_probe_o
+             && !u_dut.u_cuckoo.u_seq.op_write_a_o && !u_dut.u_cuckoo.u_seq.op_write_b_o
+             && !u_dut.u_cuckoo.u_seq.op_stash_o && !u_dut.u_cuckoo.u_seq.op_search_o
+             && (u_dut.u_cuckoo.u_seq.op_level_o == '0) && (u_dut.u_cuckoo.u_seq.op_pair_o == '0)
+             && (u_dut.u_cuckoo.u_seq.op_node_valid_o == '0)
+             && (u_dut.u_cuckoo.u_seq.op_stash_idx_o == '0)
+             && (u_dut.u_cuckoo.u_seq.op_row_a_o == (half ? node_bucket[step-1'b1] : node_bucket[step]))
+             && (u_dut.u_cuckoo.u_seq.op_row_b_o == (half ? node_bucket[step] : node_bucket[step-1'b1]));
+    end
+
+    always @(*) begin
+      if (CHAIN_START && first_q) begin
+        assume (cmd_q.opcode == CMD_EXACT_INSERT);
+        assume (32'(cmd_q.rule_id) < RULE_IDS);
+        assume (u_dut.u_cuckoo.u_seq.req_q);
+        assume (!u_dut.u_cuckoo.u_seq.rule_valid_q);
+        assume (u_dut.u_cuckoo.u_seq.rule_done_q);
+        assume (!u_dut.u_cuckoo.u_seq.to_stash_q);
+        assume (!u_dut.u_cuckoo.u_seq.act_q);
+        assume (!u_dut.u_cuckoo.u_seq.drain_q);
+        assume (!u_dut.u_cuckoo.slots_busy);
+        assume (!u_dut.g_bank[0].u_exact.probe_s2_q);
+        assume (!u_dut.g_bank[0].u_exact.probe_s3_q);
+        assume (probe_absent);
+        assume (path_ok);
+        assume (read_ok);
+        assume (!LAST_MOVE || (step == 3'd1));
+        assume (u_dut.u_cuckoo.u_slots.probe_key_o == probe_key);
+        assume (u_dut.u_cuckoo.root_bucket_a == probe_home_a);
+        assume (u_dut.u_cuckoo.root_bucket_b == probe_home_b);
+      end
+    end
+
+    // The table image is taken at the first move read, with the slot
+    // pipeline idle. At the capture of the next move the image must differ
+    // only in the target way of that first move, which holds the entry of
+    // its source way. The image conditions one move on then follow from
+    // those at the first read, because the moves use no bucket twice in a
+    // half. Only valid bits, low key bits and rule IDs are compared, as the
+    // other fields are tied or never compared.
+    typedef struct packed {
+      logic                valid;
+      logic [KEY_BITS-1:0] key;
+      logic [RULE_ID_W-1:0] rule_id;
+    } slot_image_t;
+
+    function automatic slot_image_t slot_image(input inv_exact_entry_t value);
+      return '{valid: value.valid, key: value.key[KEY_BITS-1:0], rule_id: value.rule_id};
+    endfunction
+
+    slot_image_t [OPEN_SLOTS-1:0] taken_q;
+    logic                         taken_valid_q = 1'b0;
+    logic                         take;
+    logic        [           2:0] taken_step_q;
+    logic        [          31:0] target_slot;
+    logic        [          31:0] source_slot;
+    logic                         one_move_on;
+
+    // the first move read of a kick task is the one after the handover
+    assign take = !taken_valid_q && (CHAIN_START ? first_q
+                                   : ((u_dut.u_cuckoo.u_seq.state_q == 4'd6) && (step == length)));
+
+    always @(posedge clk_i) begin
+      if (take) begin
+        taken_valid_q <= 1'b1;
+        taken_step_q  <= step;
+        for (int unsigned slot = 0; slot < OPEN_SLOTS; slot++) begin
+          taken_q[slot] <= slot_image(entry[0][slot]);
+        end
+      end
+    end
+
+    assign target_slot = (32'(node_half[taken_step_q]) * ROWS + 32'(node_bucket[taken_step_q])) * WAYS
+                       + 32'(node_way[taken_step_q]);
+    assign source_slot = (32'(node_half[taken_step_q-1'b1]) * ROWS
+                          + 32'(node_bucket[taken_step_q-1'b1])) * WAYS
+                       + 32'(node_way[taken_step_q-1'b1]);
+    assign one_move_on = taken_valid_q && move_capture && (step == taken_step_q - 1'b1);
+
+    always @(posedge clk_i) begin
+      if (!first_q && (REACH == 6)) begin
+        assert (!one_move_on);
+      end
+      if (!first_q && (REACH == 7)) begin
+        assert (!(cmd_done && (taken_step_q == 3'd1)));
+      end
+      if (!first_q && (REACH == 0) && one_move_on) begin
+        for (int unsigned slot = 0; slot < OPEN_SLOTS; slot++) begin
+          if (slot == target_slot) begin
+            assert (slot_image(entry[0][slot]) == taken_q[source_slot]);
+          end else begin
+            assert (slot_image(entry[0][slot]) == taken_q[slot]);
+          end
+        end
+      end
+    end
+  end else begin : g_no_chain
+    assign copy_allowed = 1'b0;
+    assign copy_slot    = '0;
+  end
+
   if (!CUT_SEARCH) begin : g_search_start
     always @(*) begin
       if (FREE_START && first_q) begin
@@ -452,8 +670,6 @@ module cuckoo_formal_top
   // ===========================================================================
   // Kick search abstraction
   // ===========================================================================
-  localparam int unsigned MAX_MOVES = 4;
-  localparam int unsigned WAY_W     = $clog2(WAYS);
 
   if (CUT_SEARCH) begin : g_cut
     logic                                        handover;
@@ -584,12 +800,41 @@ module cuckoo_formal_top
       end
     end
 
+    // a chain started at a later move: the commit of a four-move chain from
+    // its last move, then a compared lookup of the inserted key (4), or the
+    // third move of a four-move chain relocating the tracked key, then a
+    // compared lookup that reads the table after its old copy is
+    // overwritten (5)
+    logic [2:0] start_step_q;
+    logic       inserted_q = 1'b0;
+    logic       inserted_lookup_q = 1'b0;
+
+    always @(posedge clk_i) begin
+      if (first_q) begin
+        start_step_q <= u_dut.u_cuckoo.u_seq.step_q;
+      end
+      if (insert_done) begin
+        inserted_q <= 1'b1;
+      end
+      if (inserted_q && u_check.expect_q[LOOKUP_STAGE][0]) begin
+        inserted_lookup_q <= 1'b1;
+      end
+    end
+
     always @(posedge clk_i) begin
       if (!first_q && (REACH == 1)) begin
         assert (!(insert_done && (u_dut.u_cuckoo.u_seq.path_len_q == 3'd4) && moved_lookup_q));
       end
       if (!first_q && (REACH == 3)) begin
         assert (!(relocated_lookup_q && u_check.expect_q[EXACT_LAT][0]
+                  && (u_dut.u_cuckoo.u_seq.path_len_q == 3'd4)));
+      end
+      if (!first_q && (REACH == 4)) begin
+        assert (!(inserted_lookup_q && u_check.expect_q[EXACT_LAT][0] && (start_step_q == 3'd1)
+                  && (u_dut.u_cuckoo.u_seq.path_len_q == 3'd4)));
+      end
+      if (!first_q && (REACH == 5)) begin
+        assert (!(relocated_lookup_q && u_check.expect_q[EXACT_LAT][0] && (start_step_q == 3'd2)
                   && (u_dut.u_cuckoo.u_seq.path_len_q == 3'd4)));
       end
       if (!first_q && (REACH == 2)) begin
