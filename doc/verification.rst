@@ -183,8 +183,9 @@ Property                          Proof
 No counter increment is lost      formal/stats, bounded, depth 24
 A ternary update is atomic        formal/tcam, bounded, depth 38 and 36, with
                                   a cover task
-An installed exact key hits       formal/cuckoo, bounded, depth 30 from reset
-                                  and depth 27 from a kick search
+An installed exact key hits       formal/cuckoo, bounded, depth 30 from reset,
+                                  depth 27 from a kick search and depth 15
+                                  to 24 from each later move of a chain
 The kick search reports only      formal/cuckoo_search, bounded, depth 40
 valid paths
 A failed kick search has walked   formal/cuckoo_search, unbounded, by
@@ -201,30 +202,47 @@ the cycle after its insert completes OK until a delete or modify of it is
 issued, and every lookup of it in that time must hit with its rule ID
 (dv/tb/exact_path/relocation_check.sv, bound into the exact_path testbench
 as concurrent SVA). The tasks of formal/cuckoo are listed below. A run
-time is the wall-clock time of the task in one ``make formal`` on this
-machine while other jobs kept its load between 8 and 20, with the solver's
-own time in parentheses. ``make formal`` took 564 s in all, of which the
-formal/cuckoo job took 292 s and formal/cuckoo_search 67 s.
+time is the wall-clock time of the task on this machine while other jobs
+kept its load between 5 and 12, with the solver's own time in
+parentheses. The tasks of formal/cuckoo were timed in separate sby runs,
+two at a time. ``make formal`` took 564 s in all before the chain tasks
+were added, and it has not been run as a whole since.
 
-==============  ===============================================  =====  =====  ===========================
-Task            Start and size                                   Depth  In CI  Result
-==============  ===============================================  =====  =====  ===========================
-reset           reset, 16 entries a bank, keys in the low 16     30     yes    pass, 127 s (33 s)
-                bits, free seeds
-kick            an insert waiting for the kick search, any       27     yes    pass, 292 s (198 s)
-                reachable table image, reductions below
-kick_stash      as kick, must write a stash insert and then      16     no     reached in step 14
-                compare a lookup of the installed tracked key
-kick_relocated  as kick, must move the tracked key along a       27     no     reached in step 25
-                four-move path and compare a lookup that reads
-                the table after its old copy is overwritten
-kick_moves      as kick, must complete a four-move insert that   40     no     reached in step 34
-                moves the tracked key while it is looked up
-idle            any table image with the engine idle, 32         51     no     not run again
-                entries a bank, keys in the low 6 bits, no
-                lookups, asserting the image conditions
-                whenever the engine is idle again
-==============  ===============================================  =====  =====  ===========================
+================  ===============================================  =====  =====  ===========================
+Task              Start and size                                   Depth  In CI  Result
+================  ===============================================  =====  =====  ===========================
+reset             reset, 16 entries a bank, keys in the low 16     30     yes    pass, 66 s (22 s)
+                  bits, free seeds
+kick              an insert waiting for the kick search, any       27     yes    pass, 435 s (384 s)
+                  reachable table image, reductions below
+kick_stash        as kick, must write a stash insert and then      16     no     reached in step 14
+                  compare a lookup of the installed tracked key
+kick_relocated    as kick, must move the tracked key along a       27     no     reached in step 25
+                  four-move path and compare a lookup that reads
+                  the table after its old copy is overwritten
+kick_moves        as kick, must complete a four-move insert that   40     no     reached in step 34
+                  moves the tracked key while it is looked up
+kick_capture      as kick, must capture the second move of a       27     no     reached in step 14
+                  chain
+chain_early       the read of a later move of a chain, lookup      15     yes    pass, 209 s (151 s)
+                  in cycles 0 to 4
+chain_late        as chain_early, lookup in cycles 5 to 8          19     yes    pass, 363 s (305 s)
+chain_last        as chain_early from the last move, lookup in     21     yes    pass, 130 s (63 s)
+                  cycles 9 to 10
+chain_final       as chain_last, lookup in cycles 11 to 13         24     yes    pass, 215 s (160 s)
+chain_commit      as chain_final, must commit a four-move chain    24     no     reached in step 22
+                  and compare a lookup of the inserted key
+chain_relocated   as chain_late, must overwrite the old copy of    19     no     reached in step 17
+                  the tracked key in the third move of a
+                  four-move chain and compare a lookup that
+                  reads the table after that
+chain_capture     as chain_early, must capture the next move       24     no     reached in step 13
+chain_done        as chain_last, must complete the insert          24     no     reached in step 12
+idle              any table image with the engine idle, 32         51     no     not run again
+                  entries a bank, keys in the low 6 bits, no
+                  lookups, asserting the image conditions
+                  whenever the engine is idle again
+================  ===============================================  =====  =====  ===========================
 
 The ``reset`` task never reaches a kick search, because filling both
 buckets of a key from empty tables takes far more than its 30 steps. The
@@ -252,11 +270,47 @@ cycle 16, which covers the stash insert and the complete relocation of the
 first moved entry, whichever key that is. ``kick_stash`` and
 ``kick_relocated`` confirm that both lie inside the bound. The later moves
 of the chain and its commit (``kick_moves`` completes the insert in step
-34) lie beyond it, as do runs that wait for grants, which the reductions
-below map onto the fastest run.
+34) lie beyond it and are taken over by the chain tasks. Runs that wait for
+grants are mapped onto the fastest run by the reductions below.
 
-The ``kick`` task uses the reductions below. Each removes only states that
-cannot occur or that another run of the same proof covers.
+The chain tasks start at the read of any move of a chain of two to four
+moves but the first, once the moves before it have written their copies,
+the rule op has completed and the slot pipeline is idle. The path registers
+and the table image are free within the conditions of that point. The moves
+still to come form a valid path as defined in section 4.2. The entry that
+the starting move overwrites also sits in the way to which the move before
+copied it, and that way is the only place where a key may sit twice. Every
+other valid entry sits in its own bucket of its half or in the stash, and
+the key of the held insert is absent. In the fastest run from such a start
+the rows of the next move are captured in cycle 12 (``chain_capture``),
+so its read is requested in cycle 7, seven cycles after the start as in the
+kick tasks. After the last move the insert completes in cycle 11
+(``chain_done``), and its table write acts in cycle 13, three cycles after
+its grant. The single
+lookup can hold back one grant by a cycle. Each run must therefore compare
+the lookups issued in cycles 0 to 8 after the read of a move, and up to
+cycle 13 after the read of the last move, when the inserted key becomes
+installed. A later lookup is the first of the run that starts at the next
+move, or it meets an idle engine whose writes have landed. Four tasks split
+these cycles by the lookup's issue cycle, because each lookup cycle adds a
+step of growing cost to a bounded run.
+
+Every kick and chain task also checks the table at the capture of the move
+after the one it starts at. The image must differ from the image at the
+start only in the way that the starting move wrote, and that way must hold
+the entry of the move's source way. Valid bits, key bits below 5 and rule
+IDs are compared, as the other fields are tied or never compared. Because a
+path uses no bucket twice in one half, the start conditions of the next
+move then follow from those of the current one. The ``kick`` task makes
+this check for the first move, from the image after the handover, so the
+conditions hold at the read of every later move of a chain that the search
+hands over. ``chain_commit`` and ``chain_relocated`` confirm that the
+commit of a four-move chain and the relocation of the tracked key by a
+later move, each followed by a compared lookup, lie inside the bounds of
+``chain_final`` and ``chain_late``.
+
+The kick and chain tasks use the reductions below. Each removes only
+states that cannot occur or that another run of the same proof covers.
 
 =================  ========================================================
 Reduction          Reason
@@ -289,13 +343,20 @@ Earliest timing    Slot grants, rule-op completions and the search handover
                    come as early as the port rules allow. A wait adds no
                    table write, so a run with waits shows its lookups the
                    same sequence of table images.
+Lookup window      A chain task allows its lookup in a window of issue
+                   cycles only. The windows of the four tasks together
+                   cover every cycle that a run from a move read must
+                   compare, as given above.
 =================  ========================================================
 
-The last two reductions, the single bank and the image conditions are
-argued, not proved. The later moves of a chain are checked in simulation
-only, by the same property in the exact_path testbench, by
-search_path_check, by the engine's assertions and by the relocate_hit and
-kick_churn tests.
+The reductions to one lookup, the earliest timing and the lookup windows,
+the single bank and the image conditions at idle are argued, not proved. So is the step from a move read in the fastest run,
+where the write of the move before is still in the slot pipeline, to the
+idle pipeline at which a chain task starts. Only a run that waits for that
+grant reaches that state, and the timing reduction maps the fastest run
+onto it. The later moves of a chain are also checked in simulation, by the
+same property in the exact_path testbench, by search_path_check, by the
+engine's assertions and by the relocate_hit and kick_churn tests.
 
 4.2 Kick search paths
 ---------------------

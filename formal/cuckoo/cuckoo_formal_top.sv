@@ -36,7 +36,9 @@
 // image are free but must be those of such a point: the image is reachable
 // except that the entry to be overwritten next also sits where the last move
 // copied it, and the moves still to come form a valid path. The held insert
-// is absent from the image and the rule op has completed.
+// is absent from the image and the rule op has completed. LAST_MOVE starts
+// it at the last move only, and LOOKUP_FROM and LOOKUP_TO bound the cycles
+// in which a lookup may be issued.
 //
 // IDLE_CHECK clear drops the idle assertions, NO_KEYS drops the lookups, and
 // a nonzero REACH replaces the properties by one reach assertion that is
@@ -625,7 +627,31 @@ module cuckoo_formal_top
                        + 32'(node_way[taken_step_q-1'b1]);
     assign one_move_on = taken_valid_q && move_capture && (step == taken_step_q - 1'b1);
 
+    // The tracked key is the entry that sits twice at the start, its old copy
+    // is overwritten by the first write, and a lookup reads the table after
+    // that (5).
+    logic tracked_copy_q = 1'b0;
+    logic overwritten_q = 1'b0;
+    logic overwritten_lookup_q = 1'b0;
+
     always @(posedge clk_i) begin
+      if (CHAIN_START && first_q && u_check.installed_q[0]
+          && (node_entry[step].key == u_check.free_key)) begin
+        tracked_copy_q <= 1'b1;
+      end
+      if (u_dut.g_bank[0].u_exact.acc_write_a_i || u_dut.g_bank[0].u_exact.acc_write_b_i) begin
+        overwritten_q <= 1'b1;
+      end
+      if (overwritten_q && u_check.expect_q[LOOKUP_STAGE][0]) begin
+        overwritten_lookup_q <= 1'b1;
+      end
+    end
+
+    always @(posedge clk_i) begin
+      if (!first_q && (REACH == 5)) begin
+        assert (!(overwritten_lookup_q && u_check.expect_q[EXACT_LAT][0] && (taken_step_q == 3'd2)
+                  && (length == 3'd4) && tracked_copy_q));
+      end
       if (!first_q && (REACH == 6)) begin
         assert (!one_move_on);
       end
@@ -800,24 +826,16 @@ module cuckoo_formal_top
       end
     end
 
-    // a chain started at a later move: the commit of a four-move chain from
-    // its last move, then a compared lookup of the inserted key (4), or the
-    // third move of a four-move chain relocating the tracked key, then a
-    // compared lookup that reads the table after its old copy is
-    // overwritten (5)
+    // a chain started at its last move: the commit of a four-move chain,
+    // then a compared lookup of the inserted key, which is the tracked key
+    // and not installed before (4)
     logic [2:0] start_step_q;
-    logic       inserted_q = 1'b0;
-    logic       inserted_lookup_q = 1'b0;
+    logic       tracked_new_q;
 
     always @(posedge clk_i) begin
       if (first_q) begin
-        start_step_q <= u_dut.u_cuckoo.u_seq.step_q;
-      end
-      if (insert_done) begin
-        inserted_q <= 1'b1;
-      end
-      if (inserted_q && u_check.expect_q[LOOKUP_STAGE][0]) begin
-        inserted_lookup_q <= 1'b1;
+        start_step_q  <= u_dut.u_cuckoo.u_seq.step_q;
+        tracked_new_q <= !u_check.installed_q[0];
       end
     end
 
@@ -830,11 +848,7 @@ module cuckoo_formal_top
                   && (u_dut.u_cuckoo.u_seq.path_len_q == 3'd4)));
       end
       if (!first_q && (REACH == 4)) begin
-        assert (!(inserted_lookup_q && u_check.expect_q[EXACT_LAT][0] && (start_step_q == 3'd1)
-                  && (u_dut.u_cuckoo.u_seq.path_len_q == 3'd4)));
-      end
-      if (!first_q && (REACH == 5)) begin
-        assert (!(relocated_lookup_q && u_check.expect_q[EXACT_LAT][0] && (start_step_q == 3'd2)
+        assert (!(tracked_new_q && u_check.expect_q[EXACT_LAT][0] && (start_step_q == 3'd1)
                   && (u_dut.u_cuckoo.u_seq.path_len_q == 3'd4)));
       end
       if (!first_q && (REACH == 2)) begin

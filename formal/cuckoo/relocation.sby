@@ -24,23 +24,26 @@
 #                 result is compared. Expects its assertion to fail.
 # kick_moves      The four-move insert completes after moving the tracked key
 #                 and looking it up. Expects its assertion to fail.
-# chain_early     Bounded proof from the read of a later move of a chain
+# kick_capture    The second move's capture, where the image is checked.
+#                 Expects its assertion to fail.
+# chain_early     Bounded proofs from the read of a later move of a chain
 # chain_late      (CHAIN_START), at 32 entries a bank: the moves still to
 # chain_last      come form a valid path, the source of the move before
-#                 sits twice, every other key once, the slot pipeline is
-#                 idle. The one lookup is issued in cycles 0 to 4 (depth
-#                 15), 5 to 8 (depth 19) or, from the last move only, 9 to
-#                 12 (depth 23). Each also checks that the image at the
-#                 next move's capture differs from the start image only in
-#                 the written way, which the kick task checks for the
-#                 first move. In CI.
+# chain_final     sits twice, every other key once, and the slot pipeline
+#                 is idle. The one lookup is issued in cycles 0 to 4
+#                 (depth 15), 5 to 8 (depth 19) or, from the last move
+#                 only, 9 to 10 (depth 21) or 11 to 13 (depth 24). Each
+#                 also checks that the image at the next move's capture
+#                 differs from the start image only in the written way,
+#                 which the kick task checks for the first move. In CI.
 # chain_commit    From the last move of a four-move chain the insert
-#                 commits and a lookup of the inserted key is compared.
+#                 commits and a lookup of the inserted key, issued after
+#                 the completion, is compared.
 #                 Expects its assertion to fail.
-# chain_relocated From the third move of a four-move chain the tracked key
-#                 is moved and read by a lookup after its old copy is
-#                 overwritten, and the result is compared. Expects its
-#                 assertion to fail.
+# chain_relocated From the third move of a four-move chain, the old copy of
+#                 the tracked key, which the second move copied, is
+#                 overwritten and a lookup that reads the table after that
+#                 is compared. Expects its assertion to fail.
 # chain_capture   The next move's capture, to size the bound. Expects its
 #                 assertion to fail.
 # chain_done      The completion after the last move, to size the bound.
@@ -97,9 +100,11 @@ kick cut mid
 kick_stash cut mid reach
 kick_relocated cut mid reach
 kick_moves cut mid reach
+kick_capture cut mid reach
 chain_early cut late
 chain_late cut late
 chain_last cut late
+chain_final cut late
 chain_commit cut late reach
 chain_relocated cut late reach
 chain_capture cut late reach
@@ -116,12 +121,15 @@ kick_relocated: depth 27
 kick_relocated: expect fail
 kick_moves: depth 40
 kick_moves: expect fail
+kick_capture: depth 27
+kick_capture: expect fail
 chain_early: depth 15
 chain_late: depth 19
-chain_last: depth 23
-chain_commit: depth 30
+chain_last: depth 21
+chain_final: depth 24
+chain_commit: depth 24
 chain_commit: expect fail
-chain_relocated: depth 30
+chain_relocated: depth 19
 chain_relocated: expect fail
 chain_capture: depth 24
 chain_capture: expect fail
@@ -139,11 +147,13 @@ kick: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32
 kick_stash: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=5 -G RULE_IDS=2 -G STASH_OPEN=1 -G ONE_BANK=1 -G TRACKED_ONLY=1 -G ONE_COMMAND=1 -G ONE_LOOKUP=1 -G MID_START=1 -G EAGER=1 -G REACH=2 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_fill.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_issue.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
 kick_relocated: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=5 -G RULE_IDS=2 -G STASH_OPEN=1 -G ONE_BANK=1 -G TRACKED_ONLY=1 -G ONE_COMMAND=1 -G ONE_LOOKUP=1 -G MID_START=1 -G EAGER=1 -G REACH=3 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_fill.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_issue.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
 kick_moves: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=5 -G RULE_IDS=2 -G STASH_OPEN=1 -G ONE_BANK=1 -G TRACKED_ONLY=1 -G ONE_COMMAND=1 -G ONE_LOOKUP=1 -G MID_START=1 -G EAGER=1 -G REACH=1 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_fill.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_issue.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
+kick_capture: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=5 -G RULE_IDS=2 -G STASH_OPEN=1 -G ONE_BANK=1 -G TRACKED_ONLY=1 -G ONE_COMMAND=1 -G ONE_LOOKUP=1 -G MID_START=1 -G EAGER=1 -G REACH=6 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_fill.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_issue.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
 chain_early: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=5 -G RULE_IDS=2 -G STASH_OPEN=1 -G ONE_BANK=1 -G TRACKED_ONLY=1 -G ONE_COMMAND=1 -G ONE_LOOKUP=1 -G CHAIN_START=1 -G EAGER=1 -G IDLE_CHECK=0 -G LOOKUP_FROM=0 -G LOOKUP_TO=4 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_fill.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_issue.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
 chain_late: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=5 -G RULE_IDS=2 -G STASH_OPEN=1 -G ONE_BANK=1 -G TRACKED_ONLY=1 -G ONE_COMMAND=1 -G ONE_LOOKUP=1 -G CHAIN_START=1 -G EAGER=1 -G IDLE_CHECK=0 -G LOOKUP_FROM=5 -G LOOKUP_TO=8 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_fill.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_issue.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
-chain_last: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=5 -G RULE_IDS=2 -G STASH_OPEN=1 -G ONE_BANK=1 -G TRACKED_ONLY=1 -G ONE_COMMAND=1 -G ONE_LOOKUP=1 -G CHAIN_START=1 -G EAGER=1 -G IDLE_CHECK=0 -G LOOKUP_FROM=9 -G LOOKUP_TO=12 -G LAST_MOVE=1 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_fill.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_issue.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
-chain_commit: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=5 -G RULE_IDS=2 -G STASH_OPEN=1 -G ONE_BANK=1 -G TRACKED_ONLY=1 -G ONE_COMMAND=1 -G ONE_LOOKUP=1 -G CHAIN_START=1 -G EAGER=1 -G REACH=4 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_fill.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_issue.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
-chain_relocated: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=5 -G RULE_IDS=2 -G STASH_OPEN=1 -G ONE_BANK=1 -G TRACKED_ONLY=1 -G ONE_COMMAND=1 -G ONE_LOOKUP=1 -G CHAIN_START=1 -G EAGER=1 -G REACH=5 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_fill.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_issue.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
+chain_last: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=5 -G RULE_IDS=2 -G STASH_OPEN=1 -G ONE_BANK=1 -G TRACKED_ONLY=1 -G ONE_COMMAND=1 -G ONE_LOOKUP=1 -G CHAIN_START=1 -G EAGER=1 -G IDLE_CHECK=0 -G LOOKUP_FROM=9 -G LOOKUP_TO=10 -G LAST_MOVE=1 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_fill.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_issue.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
+chain_final: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=5 -G RULE_IDS=2 -G STASH_OPEN=1 -G ONE_BANK=1 -G TRACKED_ONLY=1 -G ONE_COMMAND=1 -G ONE_LOOKUP=1 -G CHAIN_START=1 -G EAGER=1 -G IDLE_CHECK=0 -G LOOKUP_FROM=11 -G LOOKUP_TO=13 -G LAST_MOVE=1 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_fill.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_issue.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
+chain_commit: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=5 -G RULE_IDS=2 -G STASH_OPEN=1 -G ONE_BANK=1 -G TRACKED_ONLY=1 -G ONE_COMMAND=1 -G ONE_LOOKUP=1 -G CHAIN_START=1 -G EAGER=1 -G LOOKUP_FROM=11 -G LOOKUP_TO=13 -G LAST_MOVE=1 -G REACH=4 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_fill.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_issue.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
+chain_relocated: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=5 -G RULE_IDS=2 -G STASH_OPEN=1 -G ONE_BANK=1 -G TRACKED_ONLY=1 -G ONE_COMMAND=1 -G ONE_LOOKUP=1 -G CHAIN_START=1 -G EAGER=1 -G LOOKUP_FROM=5 -G LOOKUP_TO=8 -G REACH=5 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_fill.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_issue.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
 chain_capture: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=5 -G RULE_IDS=2 -G STASH_OPEN=1 -G ONE_BANK=1 -G TRACKED_ONLY=1 -G ONE_COMMAND=1 -G ONE_LOOKUP=1 -G CHAIN_START=1 -G EAGER=1 -G REACH=6 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_fill.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_issue.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
 chain_done: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=5 -G RULE_IDS=2 -G STASH_OPEN=1 -G ONE_BANK=1 -G TRACKED_ONLY=1 -G ONE_COMMAND=1 -G ONE_LOOKUP=1 -G CHAIN_START=1 -G EAGER=1 -G REACH=7 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_fill.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_issue.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
 idle: read_slang -D FORMAL -D SYNTHESIS --unroll-limit=100000 -G BANK_ENTRIES=32 -G FREE_START=1 -G CUT_SEARCH=1 -G FIXED_SEED=1 -G KEY_BITS=6 -G NO_KEYS=1 --top cuckoo_formal_top inv_pkg.sv inv_ram_sp.sv inv_profile.sv inv_exact.sv inv_cuckoo_search.sv inv_cuckoo_slots.sv inv_cuckoo_fill.sv inv_cuckoo_seq.sv inv_cuckoo.sv inv_exact_issue.sv inv_exact_path.sv relocation_check.sv cuckoo_formal_top.sv
