@@ -75,18 +75,25 @@ fully measured. Measured figures name the make target that measured them.
        cells, 1% past the 40,000-cell limit.
    * - Relocation proof
      - Bounded, depth 30 from reset at two banks of 16 entries (task
-       ``reset``), and depth 27 from an insert waiting for the kick search
-       over any reachable table image at 32 entries a bank (task ``kick``),
-       both in CI (formal/cuckoo). The ``kick`` bound holds a stash insert
-       and the complete relocation of the first moved entry of a four-move
-       chain, with lookups after both (tasks ``kick_stash`` and
-       ``kick_relocated``, outside CI), but not the later moves and the
-       commit of the chain. A run at depth 44 reached step 24 after 850 s of
-       solver time. The starting image rests on the image conditions at
-       idle, whose task (``idle``) has not finished, and the reductions to
-       one bank, one lookup and the earliest grants are argued, not proved.
-       The ties leave a model that the SMT back end refuses, so the cut
-       tasks run on abc only and report a failure without a trace.
+       ``reset``), depth 27 from an insert waiting for the kick search over
+       any reachable table image at 32 entries a bank (task ``kick``), and
+       depth 15 to 24 from the read of any later move of a chain, split by
+       the lookup's issue cycle (tasks ``chain_early``, ``chain_late``,
+       ``chain_last`` and ``chain_final``), all in CI (formal/cuckoo). Every
+       kick and chain task checks that the next move's capture sees its
+       start image changed only in the way just written, so the start
+       conditions of each chain task follow move by move from the image of
+       the ``kick`` task. The commit of a four-move chain and a later
+       relocation, each followed by a compared lookup, lie inside these
+       bounds (tasks ``chain_commit`` and ``chain_relocated``, outside CI).
+       The proof is bounded per move, not unbounded. The starting image
+       rests on the image conditions at idle, whose task (``idle``) has not
+       finished. The step from a move read with the previous write still in
+       the slot pipeline to the idle pipeline at which a chain task starts,
+       and the reductions to one bank, one lookup, the lookup windows and
+       the earliest grants, are argued, not proved. The ties leave a model
+       that the SMT back end refuses, so the cut tasks run on abc only and
+       report a failure without a trace.
    * - Kick search proof
      - formal/cuckoo_search, task ``eager`` (depth 40, in CI), proves that
        the pipelined search hands over only valid paths of one to four
