@@ -593,7 +593,7 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_tcam_match``
      - both
      - ``inv_tcam_match:inv_fce_nic.f:min``
-     - not finished
+     - signed off
    * - ``inv_tcam_slice``
      - both
      - ``inv_tcam_slice:inv_fce_nic.f:default``
@@ -625,7 +625,7 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_edit_excq``
      - nic
      - ``inv_edit_excq:inv_fce_nic.f:default``
-     - not yet run
+     - signed off
    * - ``inv_edit_shift``
      - nic
      - ``inv_edit_shift:inv_fce_nic.f:default``
@@ -637,7 +637,7 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_edit_ofifo``
      - nic
      - ``inv_edit_ofifo:inv_fce_nic.f:default``
-     - not finished
+     - signed off
    * - ``inv_excp``
      - nic
      - ``inv_excp:inv_fce_nic.f:default``
@@ -1319,6 +1319,42 @@ recorded. The results are given below.
      - 0
      - 37
      - -
+   * - ``inv_edit_excq``
+     - default
+     - 20,467
+     - 0
+     - +427.6
+     - +44.3
+     - +974.8
+     - +38.4
+     - 0
+     - 0
+     - 71
+     - 6.1
+   * - ``inv_edit_ofifo``
+     - default
+     - 25,004
+     - 36
+     - +41.5
+     - +95.8
+     - +899.3
+     - +24.4
+     - 0
+     - 0
+     - 123
+     - 9.6
+   * - ``inv_tcam_match``
+     - min
+     - 25,215
+     - 0
+     - +82.0
+     - +46.2
+     - +444.1
+     - +27.7
+     - 0
+     - 0
+     - 112
+     - 9.1
 
 ``inv_age`` at the minimum point now meets hold at the fast corner with
 8.0 ps to spare. Its previous run missed it by 0.4 ps on one path, from

@@ -119,9 +119,11 @@ fully measured. Measured figures name the make target that measured them.
        (285 tests) and the whole run 4,306 s, with ``make formal``
        (1,530 s) beside the tests and ``make mutants`` (976 s) after them
        (README). C++ compilation of the 34 testbench builds is most of it,
-       2,949 s of the 5,252 s of CPU time of ``make test``. On eight cores,
-       beside layouts, ``make lint elab test`` took 1,010 s and the whole
-       run 1,422 s, bounded by ``make formal``.
+       2,949 s of the 5,252 s of CPU time of ``make test``. That run was
+       made before the four chain tasks of the relocation proof (about
+       1,400 s of solver CPU time) joined ``make formal``. On eight cores,
+       beside two layouts, ``make lint elab test`` took 833 s and the whole
+       run 1,637 s, bounded by ``make formal`` (1,630 s).
 
 3. Reduced checks at the maximum point
 ======================================
