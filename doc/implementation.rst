@@ -541,7 +541,8 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_lookup_action``
      - both
      - ``inv_lookup_action:inv_fce_nic.f:min``
-     - missed after two attempts, BC hold -64.0 ps in clock tree synthesis
+     - missed, BC hold -64.0 ps in clock tree synthesis on the product RTL
+       (section 5.4)
    * - ``inv_resolve``
      - both
      - ``inv_resolve:inv_fce_nic.f:default``
@@ -569,7 +570,7 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_cuckoo_seq``
      - both
      - ``inv_cuckoo_seq:inv_fce_nic.f:default``
-     - not finished
+     - not yet run
    * - ``inv_cuckoo_fill``
      - both
      - ``inv_cuckoo_fill:inv_fce_nic.f:min``
@@ -633,7 +634,7 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_edit_rewrite``
      - nic
      - ``inv_edit_rewrite:inv_fce_nic.f:default``
-     - not yet run
+     - signed off
    * - ``inv_edit_ofifo``
      - nic
      - ``inv_edit_ofifo:inv_fce_nic.f:default``
@@ -645,11 +646,11 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_stats``
      - both
      - ``inv_stats:inv_fce_nic.f:min``
-     - not finished
+     - not finished (memory, section 5.4)
    * - ``inv_stats_lane``
      - both
      - ``inv_stats:inv_fce_nic.f:min``
-     - not finished
+     - not finished (memory, section 5.4)
    * - ``inv_age``
      - both
      - ``inv_age:inv_fce_nic.f:min``
@@ -1343,6 +1344,18 @@ recorded. The results are given below.
      - 0
      - 123
      - 9.6
+   * - ``inv_edit_rewrite``
+     - default
+     - 22,752
+     - 0
+     - +175.3
+     - +38.9
+     - +911.1
+     - +36.8
+     - 0
+     - 0
+     - 105
+     - 7.7
    * - ``inv_tcam_match``
      - min
      - 25,215
@@ -1365,9 +1378,9 @@ margin, and every later run uses the margin and the buffer cap of
 section 2.5. ``inv_nic_route`` got past the power grid step only after
 the minimum core size of section 2.4 was added.
 
-``inv_lookup_action`` has missed twice and is listed with its best figure
-in the attempts below. The other runs of the layout plan have not
-finished, for the reasons below.
+``inv_lookup_action`` has missed at every attempt and is listed with its
+best figure in the attempts below. The other runs of the layout plan have
+not finished, for the reasons below.
 
 .. list-table:: Layout runs not finished
    :header-rows: 1
@@ -1376,18 +1389,15 @@ finished, for the reasons below.
      - Point
      - State
      - Reason
-   * - ``inv_edit_ofifo``, ``inv_stats``, ``inv_tcam_match``
-     - default, min for ``inv_stats`` and ``inv_tcam_match``
-     - running
-     - time
-   * - ``inv_edit_excq``, ``inv_edit_rewrite``, ``inv_cuckoo_slots``,
-       ``inv_exact``, ``inv_cuckoo_search``
+   * - ``inv_stats``
+     - min
+     - not finished
+     - detailed routing needs more than 10.6 GB, so the run needs the
+       machine without other layouts
+   * - ``inv_cuckoo_slots``, ``inv_exact``, ``inv_cuckoo_seq``,
+       ``inv_cuckoo_search``
      - default, min for ``inv_exact``
-     - queued
-     - time
-   * - ``inv_cuckoo_seq``
-     - default
-     - running
+     - not started
      - time
    * - ``inv_ctrl``, ``inv_edit_shift``, ``inv_excp``
      - default
@@ -1448,7 +1458,10 @@ attempts are listed below.
    * - ``inv_stats``
      - min
      - 2
-     - running at the time of writing
+     - stopped from outside the flow in detailed routing. Resumed once,
+       it was stopped for memory at 10% of the first routing pass with
+       10.6 GB resident and still rising, so it needs a machine with no
+       other layout
    * - ``inv_ingress``
      - default
      - 1
@@ -1520,11 +1533,51 @@ attempts are listed below.
        its write data straight from ``cmd_action_i`` on every tile. The
        minimum input delay is counted from the ideal clock, while these
        pins are clocked behind the tree of a core 260 um wide, which
-       points to the port budget of section 2.2 and not to the logic
+       points to the port budget of section 2.2 and not to the logic.
+       The 489.6 ps miss was at WC; the worst at BC was 328.9 ps
+   * - ``inv_lookup_action``
+     - min
+     - 3
+     - trial RTL, not kept, that registered the RAM write data at the port.
+       Hold buffers sit on the shared part of each input wire, so one chain
+       served all the action tiles anyway, and the new register was clocked
+       later than the tiles. The worst miss after the clock tree grew to
+       -633.4 ps, and 14,471 buffers at the cap left -249.7 ps
+   * - ``inv_lookup_action``
+     - min
+     - 4
+     - trial RTL, not kept, that took the command action and the resolve
+       winner (269 bits) on the falling edge. Hold closed after the clock
+       tree with 6,516 buffers and no setup violation, and global routing
+       then stopped with 531 overflowed edges at the east die edge, where
+       the key, issue, action and result pins and their hold buffers meet
+       a register-file tile of the delay line. The 296 key bits still need
+       hold chains
+   * - ``inv_lookup_action``
+     - min
+     - 5
+     - the RTL of attempt 4 with global routing allowed to end with
+       overflow, stopped for time in the repair after global routing.
+       The falling-edge capture is not in the product, because its
+       half-cycle paths have not been timed in the tops and because every
+       run shares the cause, the port budget of section 2.2 counted from
+       the ideal clock while a unit's tree is about 450 ps (BC) to 600 ps
+       (WC). The customary fix is to count the port delays from the unit's
+       propagated clock, which changes the SDC of every run (section 7)
    * - ``inv_edit_ofifo``, ``inv_tcam_match``
      - default, min for ``inv_tcam_match``
      - 1
-     - running at the time of writing
+     - stopped from outside the flow in detailed routing
+   * - ``inv_edit_ofifo``, ``inv_tcam_match``
+     - default, min for ``inv_tcam_match``
+     - 2
+     - resumed from global routing and signed off (table above). The
+       RTL of both modules did not change between the attempts, and the
+       run time and peak memory in the table are those of the steps kept
+   * - ``inv_edit_excq``, ``inv_edit_rewrite``
+     - default
+     - 1
+     - signed off (table above)
 
 6. Gate-level simulation
 ========================
@@ -1661,15 +1714,21 @@ The items below are open.
      - not synthesized, as each would need about three hours and more
        than 10 GB beside the layouts (section 5.3)
    * - Layout of every run of the plan
-     - Signed off: ``inv_nic_route``, ``inv_exact_issue``,
-       ``inv_resolve``, ``inv_tcam_upd``, ``inv_age`` (minimum point),
-       ``inv_profile``, ``inv_lookup_cmd``, ``inv_edit_disp``,
-       ``inv_pipe_port``, ``inv_tcam_prio`` (minimum point),
-       ``inv_tcam_slice``, ``inv_edit_line``, ``inv_ingress`` and
-       ``inv_key_arb``. ``inv_lookup_action`` (minimum point) stopped
-       twice, the second time in clock tree synthesis with hold missed by
-       64.0 ps at BC. The other runs are running, queued or not started
-       (section 5.4)
+     - Signed off: 19 of the 28 runs (section 5.4). ``inv_lookup_action``
+       (minimum point) misses hold on the product RTL. ``inv_stats``
+       (minimum point) needs the machine without other layouts, and
+       ``inv_cuckoo_slots``, ``inv_exact``, ``inv_cuckoo_seq``,
+       ``inv_cuckoo_search``, ``inv_ctrl``, ``inv_edit_shift`` and
+       ``inv_excp`` have not been run (section 5.4)
+   * - Port budget
+     - The delays of section 2.2 are counted from the ideal clock, while
+       the flops and RAM tiles of a unit laid out alone sit behind a clock
+       tree of about 450 ps at BC and 600 ps at WC. Every input bit that
+       reaches a flop directly then needs that much hold delay, which
+       costs thousands of hold buffers in every unit and stops
+       ``inv_lookup_action`` at the buffer cap. Counting the port delays
+       from the unit's propagated clock would model a neighbour on the
+       same tree, and would need every signed-off run timed again
    * - ``inv_age`` at the default point
      - two attempts failed in detailed routing (section 5.4), so the unit
        is laid out at the minimum point only
@@ -1680,8 +1739,7 @@ The items below are open.
    * - Reset synchronizer of the tops
      - in no layout run (section 4)
    * - Gate-level runs on the current RTL
-     - On the RTL that moved the logic of the tops into
-       ``inv_nic_route`` and ``inv_pipe_port``, only the reset run of
-       ``inv_fce_lookup`` has passed. The reset and smoke runs of
-       ``inv_fce_nic`` were stopped by the kernel for lack of memory, and
-       the routed ``inv_stats`` netlist has not been run (section 6)
+     - Both tops leave reset from X with every control output known, and
+       the flattened nic netlist passes the smoke test (section 6). The
+       routed ``inv_stats`` netlist has not been run, because its layout
+       has not finished

@@ -42,23 +42,36 @@ fully measured. Measured figures name the make target that measured them.
    * - ``make pnr`` sign-off of every run
      - Signed off (every net routed, no DRC violation, no negative slack at
        WC or BC): ``inv_nic_route``, ``inv_exact_issue``, ``inv_resolve``,
-       ``inv_tcam_upd``, ``inv_age`` and ``inv_tcam_prio`` (minimum
-       point), ``inv_profile``, ``inv_lookup_cmd``, ``inv_edit_disp``,
-       ``inv_pipe_port``, ``inv_tcam_slice``, ``inv_edit_line``,
-       ``inv_ingress``, ``inv_key_arb`` and ``inv_cuckoo_fill`` (minimum
-       point), 15 of the 28 runs.
-       ``inv_lookup_action`` (minimum point) stopped at both attempts, the
-       second time in clock tree synthesis with BC hold at -64.0 ps, its best
-       figure, on registers and RAM write data loaded straight from input
-       ports, whose minimum input delay is counted from the ideal clock
-       while the pins sit behind the clock tree of a 260 um core.
-       ``inv_age`` at the default point failed twice and is laid out at the
-       minimum point. ``inv_edit_ofifo``, ``inv_stats``, ``inv_tcam_match`` and
-       ``inv_cuckoo_seq`` had not finished, and
-       ``inv_edit_excq``, ``inv_edit_rewrite``, ``inv_cuckoo_slots``,
-       ``inv_exact``, ``inv_cuckoo_search``, ``inv_ctrl``,
+       ``inv_tcam_upd``, ``inv_age``, ``inv_tcam_prio``, ``inv_tcam_match``
+       and ``inv_cuckoo_fill`` (minimum point), ``inv_profile``,
+       ``inv_lookup_cmd``, ``inv_edit_disp``, ``inv_pipe_port``,
+       ``inv_tcam_slice``, ``inv_edit_line``, ``inv_ingress``,
+       ``inv_key_arb``, ``inv_edit_ofifo``, ``inv_edit_excq`` and
+       ``inv_edit_rewrite``, 19 of the 28 runs.
+       ``inv_lookup_action`` (minimum point) misses hold on the product
+       RTL, best figure BC hold -64.0 ps in clock tree synthesis at the
+       hold buffer cap. Two trial changes of its RTL, not kept, are in
+       doc/implementation.rst section 5.4: a register at the port made hold
+       worse, and a falling-edge capture of the command action and resolve
+       winner closed hold after the clock tree but stopped in global
+       routing with 531 overflowed edges. The cause is the port budget in
+       the next row. ``inv_age`` at the default point failed twice and is
+       laid out at the minimum point. ``inv_stats`` (minimum point) has not
+       finished, because its detailed routing needs more than 10.6 GB and
+       cannot run beside other layouts. ``inv_cuckoo_slots``, ``inv_exact``,
+       ``inv_cuckoo_seq``, ``inv_cuckoo_search``, ``inv_ctrl``,
        ``inv_edit_shift`` and ``inv_excp`` were not started (time, and for
        the last three about 14 GB and four hours each).
+   * - Port budget of the layouts
+     - The port delays of the shared constraint file are counted from the
+       ideal clock, while the flops and RAM tiles of a unit laid out alone
+       sit behind a clock tree of about 450 ps at BC and 600 ps at WC.
+       Every input bit that reaches a flop directly then needs that much
+       hold delay, which costs thousands of hold buffers in every unit
+       (10,755 in ``inv_edit_ofifo``) and stops ``inv_lookup_action`` at the
+       buffer cap. Counting the port delays from the unit's propagated
+       clock would model a neighbour on the same tree; every signed-off
+       run would then be timed again.
    * - ``make pnr`` gate-level step
      - ``make pnr`` runs ``gls-top`` once, then the testbenches of
        ``inv_ingress`` and ``inv_stats`` on their routed netlists. On the
