@@ -1123,7 +1123,10 @@ the whole syntheses of section 5.3, the gate-level runs of section 6 and
 the simulations and proofs of other work. The load average was about 20,
 so their run times are those of a loaded machine. The other rows were taken earlier
 with ``NUM_CORES=4``, two at a time, and their peak memory was not
-recorded. The results are given below.
+recorded. The rows of ``inv_edit_ofifo``, ``inv_tcam_match``,
+``inv_edit_excq`` and ``inv_edit_rewrite`` were run the same way, two or
+three at a time beside simulations and proofs. The results are given
+below.
 
 .. list-table:: Layout results at 450 MHz
    :header-rows: 1
