@@ -200,22 +200,27 @@ def stop_all(signum, frame):
     sys.exit(f"stopped by signal {signum}")
 
 
-def execute(cmd, cwd, log, timeout, env=None):
+def execute(cmd, cwd, log, timeout, env=None, grace=0):
     """Runs cmd in its own process group with its output in log. Returns the
     exit code (None on a time-out), wall seconds and the CPU seconds of the
-    process and its children."""
+    process and its children. With a grace period a time-out sends SIGTERM
+    first, so that a nested runner can stop the groups it started itself."""
     start = time.time()
     expired = threading.Event()
+    finished = threading.Event()
     with open(log, "w") as handle:
         proc = subprocess.Popen(cmd, cwd=cwd, env=env, stdout=handle, stderr=subprocess.STDOUT,
                                 start_new_session=True)
 
         def expire():
             expired.set()
-            try:
-                os.killpg(proc.pid, signal.SIGKILL)
-            except ProcessLookupError:
-                pass
+            for sig in (signal.SIGTERM, signal.SIGKILL) if grace else (signal.SIGKILL,):
+                try:
+                    os.killpg(proc.pid, sig)
+                except ProcessLookupError:
+                    pass
+                if finished.wait(grace):
+                    break
 
         RUNNING.add(proc.pid)
         timer = threading.Timer(timeout, expire)
@@ -223,6 +228,7 @@ def execute(cmd, cwd, log, timeout, env=None):
         try:
             _, status, usage = os.wait4(proc.pid, 0)
         finally:
+            finished.set()
             timer.cancel()
             RUNNING.discard(proc.pid)
         proc.returncode = os.waitstatus_to_exitcode(status)

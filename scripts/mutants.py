@@ -24,7 +24,6 @@ import os
 import pathlib
 import re
 import shutil
-import signal
 import subprocess
 import sys
 
@@ -175,29 +174,11 @@ def apply_fault(target, number, old, new):
 
 
 def call(cmd, cwd, log, timeout):
-    """Runs cmd in its own process group with its output in log. Returns the
-    exit code, or None after a time-out. The group gets SIGTERM first, so
-    that a test runner can stop the simulations it started in groups of
-    their own."""
-    with open(log, "w") as handle:
-        proc = subprocess.Popen(cmd, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
-                                start_new_session=True)
-    try:
-        return proc.wait(timeout=timeout)
-    except subprocess.TimeoutExpired:
-        for sig in (signal.SIGTERM, signal.SIGKILL):
-            try:
-                os.killpg(proc.pid, sig)
-            except ProcessLookupError:
-                pass
-            try:
-                proc.wait(timeout=60)
-                break
-            except subprocess.TimeoutExpired:
-                pass
-        with open(log, "a") as handle:
-            handle.write(f"\nTIMEOUT after {timeout} s\n")
-        return None
+    """Runs cmd through the test runner's process handling, with a minute of
+    grace after SIGTERM on a time-out. Returns the exit code, or None after a
+    time-out."""
+    code, _, _ = run_tests.execute(cmd, cwd, log, timeout, grace=60)
+    return code
 
 
 def prove_one(row, work, timeout, jobs):
