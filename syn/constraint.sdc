@@ -10,14 +10,29 @@ set clk_period 2222
 create_clock -name clk_i -period $clk_period [get_ports clk_i]
 
 # -----------------------------------------------------------------------------
+# Neighbour clock
+# -----------------------------------------------------------------------------
+# Every port meets a flop of a neighbour block on the same chip clock tree,
+# which balances the neighbour's flops with ours. The port delays are
+# therefore counted from a virtual clock whose source latency spans the
+# clock arrivals at this unit's own registers and RAM macros: the earliest
+# arrival at either corner as its early latency and the latest as its late
+# latency, so that setup and hold stay conservative at both ports. While
+# clk_i is ideal the latency is zero. After clock tree synthesis the flow
+# sets it from the built tree (syn/port_latency.tcl) and checks it again on
+# the routed design.
+create_clock -name clk_port -period $clk_period
+set_clock_latency -source -early 0 [get_clocks clk_port]
+set_clock_latency -source -late  0 [get_clocks clk_port]
+
+# -----------------------------------------------------------------------------
 # Port budgets
 # -----------------------------------------------------------------------------
-# Every port is assumed to meet a flop of a neighbour block on the same clock
-# tree. The neighbour's clock-to-output and the wiring between blocks take
-# 30% of the period on the way in, and its input logic and setup take 30%
-# on the way out. The earliest input change is the neighbour's fast-corner
-# clock-to-output behind a clock tree like ours, and the earliest safe output
-# change covers the neighbour's hold time.
+# The neighbour's clock-to-output and the wiring between blocks take 30% of
+# the period on the way in, and its input logic and setup take 30% on the
+# way out. The earliest input change is the neighbour's fast-corner
+# clock-to-output, and the earliest safe output change covers the
+# neighbour's hold time.
 set input_max  [expr {0.30 * $clk_period}]
 set input_min  [expr {0.05 * $clk_period}]
 set output_max [expr {0.30 * $clk_period}]
@@ -25,10 +40,10 @@ set output_min 20
 
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay  -clock clk_i -max $input_max  $data_inputs
-set_input_delay  -clock clk_i -min $input_min  $data_inputs
-set_output_delay -clock clk_i -max $output_max [all_outputs]
-set_output_delay -clock clk_i -min $output_min [all_outputs]
+set_input_delay  -clock clk_port -max $input_max  $data_inputs
+set_input_delay  -clock clk_port -min $input_min  $data_inputs
+set_output_delay -clock clk_port -max $output_max [all_outputs]
+set_output_delay -clock clk_port -min $output_min [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]
@@ -38,7 +53,7 @@ set_load 4 [all_outputs]
 # -----------------------------------------------------------------------------
 # At a top, rst_ni only clears the two synchronizer flops, asynchronously,
 # and its release is resampled there, so that arc has no timing relation to
-# clk_i. The synchronized reset behind them is timed in full after
+# the clock. The synchronized reset behind them is timed in full after
 # placement. A unit laid out alone takes an already synchronized rst_ni,
 # which stays timed like any other input.
 set reset_sync [get_cells -quiet {u_rst_sync.*}]

@@ -1,13 +1,18 @@
 # =============================================================================
-# repair_limits.tcl : room for hold buffers in front of RAM macros
+# repair_limits.tcl : hold buffer room and neighbour latency before repair
 # =============================================================================
+
+source [file join [file dirname [info script]] port_latency.tcl]
 
 # Every RAM macro input has a 50 ps hold time, and most are fed from a flop
 # through one gate, so each pin needs about 100 ps of delay at the fast
 # corner. A unit with hundreds of macro pins needs more hold buffers than
 # the resizer's default cap of 20% of its instances, so the cap is raised.
+# Each repair after the clock tree first sets the neighbour clock latency
+# from the tree as it stands (constraint.sdc, neighbour clock).
 rename repair_timing_helper repair_timing_helper_default
 
 proc repair_timing_helper {args} {
+  inv_set_port_latency
   repair_timing_helper_default -max_buffer_percent 60 {*}$args
 }

@@ -17,9 +17,11 @@ import sys
 
 COLUMNS = {
     "synth": ["cells", "macros", "macro_area_um2", "WC_setup_wns_ps"],
-    "grt": ["cells", "WC_setup_wns_ps", "WC_hold_wns_ps", "BC_setup_wns_ps", "BC_hold_wns_ps"],
-    "final": ["cells", "macros", "WC_setup_wns_ps", "WC_hold_wns_ps", "BC_setup_wns_ps",
-              "BC_hold_wns_ps", "unrouted_nets", "drc"],
+    "grt": ["cells", "hold_buffers", "port_early_ps", "port_late_ps", "WC_setup_wns_ps",
+            "WC_hold_wns_ps", "BC_setup_wns_ps", "BC_hold_wns_ps"],
+    "final": ["cells", "macros", "hold_buffers", "port_early_ps", "port_late_ps",
+              "WC_setup_wns_ps", "WC_hold_wns_ps", "BC_setup_wns_ps", "BC_hold_wns_ps",
+              "unrouted_nets", "drc"],
 }
 
 # Logs whose steps count toward the run time of each stage

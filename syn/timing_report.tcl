@@ -3,6 +3,7 @@
 # =============================================================================
 
 source $::env(SCRIPTS_DIR)/load.tcl
+source [file join [file dirname [info script]] port_latency.tcl]
 
 set stage $::env(REPORT_STAGE)
 set reports $::env(REPORTS_DIR)
@@ -32,12 +33,17 @@ if {$stage == "synth"} {
   set checks {max min}
 }
 
+# The neighbour clock latency is measured again on the wires of this stage,
+# so that sign-off never rests on the tree as it stood before routing.
+lassign [inv_set_port_latency] port_early port_late
+
 set block [ord::get_db_block]
 
 # -----------------------------------------------------------------------------
 # Cells and area
 # -----------------------------------------------------------------------------
 set std_cells 0
+set hold_buffers 0
 set macros 0
 set std_area 0.0
 set macro_area 0.0
@@ -57,6 +63,9 @@ foreach inst [$block getInsts] {
       continue
     }
     incr std_cells
+    if {[regexp {^hold[0-9]+$} [$inst getName]]} {
+      incr hold_buffers
+    }
     set std_area [expr {$std_area + $area}]
   }
 }
@@ -151,6 +160,10 @@ foreach corner $corners {
     set name [expr {$check == "max" ? "setup" : "hold"}]
     append line [format "  %s_%s_wns_ps %.1f tns_ps %.1f" $corner $name $worst $tns]
   }
+}
+if {$stage != "synth"} {
+  append line [format "  hold_buffers %d  port_early_ps %.1f  port_late_ps %.1f" \
+    $hold_buffers $port_early $port_late]
 }
 if {$stage == "final"} {
   append line [format "  unrouted_nets %d  drc %s" $unrouted $drc]
