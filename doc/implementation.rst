@@ -47,8 +47,25 @@ to the period, and no path is relaxed to meet it.
 ---------
 
 Every port is budgeted as if it met a flop of a neighbouring block on the
-same clock tree. The delays below apply to every input except ``clk_i``
-and to every output.
+same chip clock tree. The chip tree balances the neighbour's flops with the
+registers of the unit, so the port delays are counted from a virtual clock,
+``clk_port``, of the same period, whose source latency stands for the
+neighbour's clock arrival. Its early latency is the earliest arrival of
+``clk_i`` at any register or RAM macro clock pin of the unit at either
+corner, and its late latency is the latest arrival at either corner. With
+the standard reading of early and late latency, the launch of an input is
+late in a setup check and early in a hold check, and the capture of an
+output is early in a setup check and late in a hold check, so all four
+checks at both corners are at least as hard as on the chip.
+
+The latency is zero while ``clk_i`` is ideal, before clock tree synthesis,
+and the port delays then count from the ideal edge as the registers do.
+``syn/port_latency.tcl`` measures the arrivals and sets the latency before
+each timing repair after the clock tree (``syn/repair_limits.tcl``) and
+again in the timing report of each stage on that stage's wires, so the
+routed sign-off uses the tree as routed. The report gives the two values
+of each run (``port_early_ps`` and ``port_late_ps``). The delays below
+apply to every input except ``clk_i`` and to every output.
 
 .. list-table:: Port delays
    :header-rows: 1
@@ -57,17 +74,16 @@ and to every output.
      - Value
      - Reason
    * - ``set_input_delay -max``
-     - 667 ps (30%)
+     - 667 ps (30%) after the late latency
      - clock-to-output of the neighbour's flop and the wiring between blocks
    * - ``set_input_delay -min``
-     - 111 ps (5%)
-     - earliest change is the neighbour's fast-corner clock-to-output behind
-       a clock tree like ours
+     - 111 ps (5%) after the early latency
+     - earliest change is the neighbour's fast-corner clock-to-output
    * - ``set_output_delay -max``
-     - 667 ps (30%)
+     - 667 ps (30%) before the early latency of the next edge
      - the neighbour's input logic, wiring and setup time
    * - ``set_output_delay -min``
-     - 20 ps
+     - 20 ps after the late latency
      - the neighbour's hold time
    * - ``set_driving_cell``
      - ``BUFx2_ASAP7_75t_R``
@@ -75,6 +91,11 @@ and to every output.
    * - ``set_load``
      - 4 fF
      - about four cell inputs on every output
+
+Until the runs of section 5.4 the port delays were counted from the ideal
+clock edge. Every input that reaches a register then needed the whole
+unit tree (about 450 ps at BC and 600 ps at WC) as hold delay, and every
+input path had that much more setup time than on the chip.
 
 2.3 Reset
 ---------

@@ -2,14 +2,18 @@
 # port_latency.tcl : neighbour clock latency from the built clock tree
 # =============================================================================
 
-# Clock pins of every flop and RAM macro on clk_i
+# Clock pins of every flop and RAM macro on clk_i. The fakeram macros
+# have one clock pin (clk) and the fakeregfile macros two (rclk, wclk).
 proc inv_clock_sinks {} {
   set sinks [all_registers -clock clk_i -clock_pins]
   foreach inst [[ord::get_db_block] getInsts] {
     if {[[$inst getMaster] isBlock]} {
-      set pin [get_pins -quiet "[get_full_name [get_cells [$inst getName]]]/clk"]
-      if {[llength $pin] > 0 && [lsearch -exact $sinks $pin] < 0} {
-        lappend sinks $pin
+      foreach name {clk rclk wclk} {
+        foreach pin [get_pins -quiet "[$inst getName]/$name"] {
+          if {[lsearch -exact $sinks $pin] < 0} {
+            lappend sinks $pin
+          }
+        }
       }
     }
   }
