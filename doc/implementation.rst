@@ -47,25 +47,27 @@ to the period, and no path is relaxed to meet it.
 ---------
 
 Every port is budgeted as if it met a flop of a neighbouring block on the
-same chip clock tree. The chip tree balances the neighbour's flops with the
-registers of the unit, so the port delays are counted from a virtual clock,
-``clk_port``, of the same period, whose source latency stands for the
-neighbour's clock arrival. Its early latency is the earliest arrival of
-``clk_i`` at any register or RAM macro clock pin of the unit at either
-corner, and its late latency is the latest arrival at either corner. With
-the standard reading of early and late latency, the launch of an input is
-late in a setup check and early in a hold check, and the capture of an
-output is early in a setup check and late in a hold check, so all four
-checks at both corners are at least as hard as on the chip.
+same chip clock tree. The chip tree balances the neighbour's flops with
+the registers of the unit, so the port delays count from the neighbour's
+clock arrival and not from the ideal clock edge. Before clock tree
+synthesis the clock is ideal and the two are the same. After it,
+``syn/port_reference.tcl`` refers every port delay to clock pins of the
+unit itself, with the ``-reference_pin`` option of the SDC port delay
+commands: the pins of the earliest and of the latest clock arrival at each
+corner, over every flop and RAM macro. An input is launched from the latest
+pins in a setup check and from the earliest in a hold check, and an output
+is captured at the earliest pins in a setup check and at the latest in a
+hold check. The timer takes the worst reference in each check, so each of
+the four checks at both corners is at least as hard as with the neighbour's
+flop on any clock pin of the unit.
 
-The latency is zero while ``clk_i`` is ideal, before clock tree synthesis,
-and the port delays then count from the ideal edge as the registers do.
-``syn/port_latency.tcl`` measures the arrivals and sets the latency before
-each timing repair after the clock tree (``syn/repair_limits.tcl``) and
-again in the timing report of each stage on that stage's wires, so the
-routed sign-off uses the tree as routed. The report gives the two values
-of each run (``port_early_ps`` and ``port_late_ps``). The delays below
-apply to every input except ``clk_i`` and to every output.
+The references are taken again before every timing repair after the clock
+tree (``syn/repair_limits.tcl``) and in the timing report of each stage on
+that stage's wires, so the routed sign-off uses the tree as routed. The
+delay values are read back from the constraints in force, so
+``syn/constraint.sdc`` stays their only source. The report gives the
+earliest and latest clock arrival of each run at each corner. The delays
+below apply to every input except ``clk_i`` and to every output.
 
 .. list-table:: Port delays
    :header-rows: 1
@@ -74,16 +76,16 @@ apply to every input except ``clk_i`` and to every output.
      - Value
      - Reason
    * - ``set_input_delay -max``
-     - 667 ps (30%) after the late latency
+     - 667 ps (30%) after the latest clock pin
      - clock-to-output of the neighbour's flop and the wiring between blocks
    * - ``set_input_delay -min``
-     - 111 ps (5%) after the early latency
+     - 111 ps (5%) after the earliest clock pin
      - earliest change is the neighbour's fast-corner clock-to-output
    * - ``set_output_delay -max``
-     - 667 ps (30%) before the early latency of the next edge
+     - 667 ps (30%) before the earliest clock pin, one period later
      - the neighbour's input logic, wiring and setup time
    * - ``set_output_delay -min``
-     - 20 ps after the late latency
+     - 20 ps after the latest clock pin
      - the neighbour's hold time
    * - ``set_driving_cell``
      - ``BUFx2_ASAP7_75t_R``

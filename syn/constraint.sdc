@@ -10,24 +10,16 @@ set clk_period 2222
 create_clock -name clk_i -period $clk_period [get_ports clk_i]
 
 # -----------------------------------------------------------------------------
-# Neighbour clock
-# -----------------------------------------------------------------------------
-# Every port meets a flop of a neighbour block on the same chip clock tree,
-# which balances the neighbour's flops with ours. The port delays are
-# therefore counted from a virtual clock whose source latency spans the
-# clock arrivals at this unit's own registers and RAM macros: the earliest
-# arrival at either corner as its early latency and the latest as its late
-# latency, so that setup and hold stay conservative at both ports. While
-# clk_i is ideal the latency is zero. After clock tree synthesis the flow
-# sets it from the built tree (syn/port_latency.tcl) and checks it again on
-# the routed design.
-create_clock -name clk_port -period $clk_period
-set_clock_latency -source -early 0 [get_clocks clk_port]
-set_clock_latency -source -late  0 [get_clocks clk_port]
-
-# -----------------------------------------------------------------------------
 # Port budgets
 # -----------------------------------------------------------------------------
+# Every port meets a flop of a neighbour block on the same chip clock tree,
+# which balances the neighbour's flops with ours. The delays below therefore
+# count from the neighbour's clock arrival and not from the ideal edge.
+# While clk_i is ideal the two are the same. After clock tree synthesis the
+# flow refers each delay to the earliest and latest clock pins of the unit
+# at each corner (syn/port_reference.tcl), so that setup and hold at every
+# port stay at least as hard as on the chip.
+#
 # The neighbour's clock-to-output and the wiring between blocks take 30% of
 # the period on the way in, and its input logic and setup take 30% on the
 # way out. The earliest input change is the neighbour's fast-corner
@@ -40,10 +32,10 @@ set output_min 20
 
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay  -clock clk_port -max $input_max  $data_inputs
-set_input_delay  -clock clk_port -min $input_min  $data_inputs
-set_output_delay -clock clk_port -max $output_max [all_outputs]
-set_output_delay -clock clk_port -min $output_min [all_outputs]
+set_input_delay  -clock clk_i -max $input_max  $data_inputs
+set_input_delay  -clock clk_i -min $input_min  $data_inputs
+set_output_delay -clock clk_i -max $output_max [all_outputs]
+set_output_delay -clock clk_i -min $output_min [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]

@@ -17,10 +17,11 @@ import sys
 
 COLUMNS = {
     "synth": ["cells", "macros", "macro_area_um2", "WC_setup_wns_ps"],
-    "grt": ["cells", "hold_buffers", "port_early_ps", "port_late_ps", "WC_setup_wns_ps",
-            "WC_hold_wns_ps", "BC_setup_wns_ps", "BC_hold_wns_ps"],
-    "final": ["cells", "macros", "hold_buffers", "port_early_ps", "port_late_ps",
-              "WC_setup_wns_ps", "WC_hold_wns_ps", "BC_setup_wns_ps", "BC_hold_wns_ps",
+    "grt": ["cells", "hold_buffers", "WC_clock_min_ps", "WC_clock_max_ps", "BC_clock_min_ps",
+            "BC_clock_max_ps", "WC_setup_wns_ps", "WC_hold_wns_ps", "BC_setup_wns_ps",
+            "BC_hold_wns_ps"],
+    "final": ["cells", "macros", "hold_buffers", "WC_clock_min_ps", "WC_clock_max_ps",
+              "BC_clock_min_ps", "BC_clock_max_ps", "WC_setup_wns_ps", "WC_hold_wns_ps", "BC_setup_wns_ps", "BC_hold_wns_ps",
               "unrouted_nets", "drc"],
 }
 

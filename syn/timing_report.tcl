@@ -3,7 +3,7 @@
 # =============================================================================
 
 source $::env(SCRIPTS_DIR)/load.tcl
-source [file join [file dirname [info script]] port_latency.tcl]
+source [file join [file dirname [info script]] port_reference.tcl]
 
 set stage $::env(REPORT_STAGE)
 set reports $::env(REPORTS_DIR)
@@ -35,7 +35,7 @@ if {$stage == "synth"} {
 
 # The neighbour clock latency is measured again on the wires of this stage,
 # so that sign-off never rests on the tree as it stood before routing.
-lassign [inv_set_port_latency] port_early port_late
+lassign [inv_refer_port_delays] port_early port_late
 
 set block [ord::get_db_block]
 
@@ -162,8 +162,11 @@ foreach corner $corners {
   }
 }
 if {$stage != "synth"} {
-  append line [format "  hold_buffers %d  port_early_ps %.1f  port_late_ps %.1f" \
-    $hold_buffers $port_early $port_late]
+  append line [format "  hold_buffers %d" $hold_buffers]
+  dict for {corner values} $clock_extremes {
+    append line [format "  %s_clock_min_ps %.1f  %s_clock_max_ps %.1f" \
+      $corner [lindex $values 0] $corner [lindex $values 2]]
+  }
 }
 if {$stage == "final"} {
   append line [format "  unrouted_nets %d  drc %s" $unrouted $drc]

@@ -1,0 +1,103 @@
+# =============================================================================
+# port_reference.tcl : port delays referred to the unit's clock arrivals
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Clock arrivals per corner
+# -----------------------------------------------------------------------------
+# Returns a dict of corner -> {earliest_ps earliest_pin latest_ps latest_pin}
+# over the clock pins of every flop and RAM macro, from the rising edge,
+# which clocks every register of the design.
+proc inv_clock_extremes {} {
+  set extremes [dict create]
+  foreach corner {WC BC} {
+    sta::redirect_string_begin
+    report_clock_latency -clocks clk_i -scenes $corner -digits 4
+    set text [sta::redirect_string_end]
+    set block [lindex [regexp -inline {rise -> rise\n(.*?)\n-+} $text] 1]
+    set early [regexp -inline -line {^ *(-?[0-9.]+) +network latency (\S+)$} $block]
+    set late [regexp -inline -line {^ {8,}(-?[0-9.]+) network latency (\S+)$} $block]
+    if {[llength $early] != 3 || [llength $late] != 3} {
+      error "port_reference: no clock latency of clk_i at $corner:\n$text"
+    }
+    dict set extremes $corner [list [lindex $early 1] [lindex $early 2] \
+                                    [lindex $late 1] [lindex $late 2]]
+  }
+  return $extremes
+}
+
+# -----------------------------------------------------------------------------
+# Port delays
+# -----------------------------------------------------------------------------
+# Re-issues every port delay on clk_i with the earliest and latest clock
+# pins of each corner as reference pins. An input launches from the latest
+# pin in a setup check and from the earliest in a hold check, and an output
+# is captured at the earliest pin in a setup check and at the latest in a
+# hold check. The timer takes the worst of the references in each check,
+# so every check is at least as hard as with the neighbour's flop on any of
+# the unit's own clock pins. The delay values are read back from the
+# constraints in force, so constraint.sdc stays their only source. Nothing
+# changes while clk_i is ideal.
+proc inv_refer_port_delays {} {
+  if {![get_property [get_clocks clk_i] is_propagated]} {
+    return {}
+  }
+  set extremes [inv_clock_extremes]
+  set early_pins {}
+  set late_pins {}
+  dict for {corner values} $extremes {
+    lassign $values early early_pin late late_pin
+    if {[lsearch -exact $early_pins $early_pin] < 0} {
+      lappend early_pins $early_pin
+    }
+    if {[lsearch -exact $late_pins $late_pin] < 0} {
+      lappend late_pins $late_pin
+    }
+  }
+
+  set sdc [file join $::env(OBJECTS_DIR) port_reference.sdc]
+  write_sdc -no_timestamp $sdc
+  set handle [open $sdc]
+  set text [read $handle]
+  close $handle
+
+  # one group of ports for each kind, check and value
+  set groups [dict create]
+  set pattern {^set_(input|output)_delay (\S+) -clock \[get_clocks \{clk_i\}\] -(min|max) -add_delay (?:-reference_pin \[get_pins \{[^\}]+\}\] )?\[get_ports \{([^\}]+)\}\]$}
+  foreach line [split $text "\n"] {
+    if {[regexp $pattern $line -> kind value check port]} {
+      set key [list $kind $check $value]
+      if {![dict exists $groups $key] || [lsearch -exact [dict get $groups $key] $port] < 0} {
+        dict lappend groups $key $port
+      }
+    } elseif {[string match "set_*put_delay*" $line]} {
+      error "port_reference: cannot read back the port delay: $line"
+    }
+  }
+  if {[dict size $groups] == 0} {
+    return $extremes
+  }
+
+  unset_input_delay -clock clk_i [all_inputs -no_clocks]
+  unset_output_delay -clock clk_i [all_outputs]
+  dict for {key ports} $groups {
+    lassign $key kind check value
+    if {($kind == "input") == ($check == "max")} {
+      set refs $late_pins
+    } else {
+      set refs $early_pins
+    }
+    foreach ref $refs {
+      if {[llength [get_pins -quiet $ref]] != 1} {
+        error "port_reference: no single pin $ref"
+      }
+      set_${kind}_delay -clock clk_i -$check -add_delay -reference_pin [get_pins $ref] \
+        $value [get_ports $ports]
+    }
+  }
+  dict for {corner values} $extremes {
+    puts [format "port reference %s: earliest %.1f ps at %s, latest %.1f ps at %s" \
+      $corner {*}$values]
+  }
+  return $extremes
+}
