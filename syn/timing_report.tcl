@@ -33,9 +33,9 @@ if {$stage == "synth"} {
   set checks {max min}
 }
 
-# The neighbour clock latency is measured again on the wires of this stage,
-# so that sign-off never rests on the tree as it stood before routing.
-lassign [inv_refer_port_delays] port_early port_late
+# The port references are taken again on the wires of this stage, so that
+# sign-off never rests on the tree as it stood before routing.
+set clock_extremes [inv_refer_port_delays]
 
 set block [ord::get_db_block]
 
