@@ -55,6 +55,13 @@ proc inv_refer_port_delays {} {
     }
   }
 
+  # The timer keeps a reference pin by its object, so a resizer that swapped
+  # the master of a reference register would leave the constraint dangling.
+  # The few reference registers and macros therefore keep their masters.
+  foreach ref [concat $early_pins $late_pins] {
+    set_dont_touch [get_cells -of_objects [get_pins $ref]]
+  }
+
   set sdc [file join $::env(OBJECTS_DIR) port_reference.sdc]
   write_sdc -no_timestamp $sdc
   set handle [open $sdc]
