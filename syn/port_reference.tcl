@@ -29,8 +29,8 @@ proc inv_clock_extremes {} {
 # -----------------------------------------------------------------------------
 # Port delays
 # -----------------------------------------------------------------------------
-# Re-issues every port delay on clk_i with the earliest and latest clock
-# pins of each corner as reference pins. An input launches from the latest
+# Refers every port delay on clk_i to the earliest and latest clock pins of
+# each corner. An input launches from the latest
 # pin in a setup check and from the earliest in a hold check, and an output
 # is captured at the earliest pin in a setup check and at the latest in a
 # hold check. The timer takes the worst of the references in each check,
@@ -55,9 +55,9 @@ proc inv_refer_port_delays {} {
     }
   }
 
-  # The timer keeps a reference pin by its object, so a resizer that swapped
-  # the master of a reference register would leave the constraint dangling.
-  # The few reference registers and macros therefore keep their masters.
+  # The timer holds a reference pin as an object, so the few reference
+  # registers and macros keep their masters to avoid a reference left on a
+  # pin that the resizer has replaced.
   foreach ref [concat $early_pins $late_pins] {
     set_dont_touch [get_cells -of_objects [get_pins $ref]]
   }
@@ -68,25 +68,41 @@ proc inv_refer_port_delays {} {
   set text [read $handle]
   close $handle
 
-  # one group of ports for each kind, check and value
+  # one group of ports for each kind, check and value, with its references
   set groups [dict create]
-  set pattern {^set_(input|output)_delay (\S+) -clock \[get_clocks \{clk_i\}\] -(min|max) -add_delay (?:-reference_pin \[get_pins \{[^\}]+\}\] )?\[get_ports \{([^\}]+)\}\]$}
+  set references [dict create]
+  set unreferenced 0
+  set pattern {^set_(input|output)_delay (\S+) -clock \[get_clocks \{clk_i\}\] -(min|max) -add_delay (?:-reference_pin \[get_pins \{([^\}]+)\}\] )?\[get_ports \{([^\}]+)\}\]$}
   foreach line [split $text "\n"] {
-    if {[regexp $pattern $line -> kind value check port]} {
+    if {[regexp $pattern $line -> kind value check ref port]} {
       set key [list $kind $check $value]
       if {![dict exists $groups $key] || [lsearch -exact [dict get $groups $key] $port] < 0} {
         dict lappend groups $key $port
+      }
+      if {$ref == ""} {
+        set unreferenced 1
+      } else {
+        set name [get_full_name [get_pins $ref]]
+        if {![dict exists $references $key] || [lsearch -exact [dict get $references $key] $name] < 0} {
+          dict lappend references $key $name
+        }
       }
     } elseif {[string match "set_*put_delay*" $line]} {
       error "port_reference: cannot read back the port delay: $line"
     }
   }
-  if {[dict size $groups] == 0} {
-    return $extremes
-  }
 
-  unset_input_delay -clock clk_i [all_inputs -no_clocks]
-  unset_output_delay -clock clk_i [all_outputs]
+  # The delays from the ideal edge are replaced once. Later calls only add
+  # the new extreme pins, because the timer cannot unset a delay with a
+  # reference pin safely, and an added reference of the same clock tree
+  # never makes a check easier.
+  if {$unreferenced} {
+    if {[dict size $references] > 0} {
+      error "port_reference: port delays with and without reference pins"
+    }
+    unset_input_delay -clock clk_i [all_inputs -no_clocks]
+    unset_output_delay -clock clk_i [all_outputs]
+  }
   dict for {key ports} $groups {
     lassign $key kind check value
     if {($kind == "input") == ($check == "max")} {
@@ -94,9 +110,16 @@ proc inv_refer_port_delays {} {
     } else {
       set refs $early_pins
     }
+    set present {}
+    if {[dict exists $references $key]} {
+      set present [dict get $references $key]
+    }
     foreach ref $refs {
       if {[llength [get_pins -quiet $ref]] != 1} {
         error "port_reference: no single pin $ref"
+      }
+      if {[lsearch -exact $present [get_full_name [get_pins $ref]]] >= 0} {
+        continue
       }
       set_${kind}_delay -clock clk_i -$check -add_delay -reference_pin [get_pins $ref] \
         $value [get_ports $ports]
