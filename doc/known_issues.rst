@@ -194,9 +194,15 @@ by a failing test.
   starts low sees no falling reset edge in simulation and keeps its random
   start value until that edge, although in silicon the asynchronous clear
   acts on the level. From the second edge on every check applies.
-- The completion data registers read while the completion queue is empty
-  (zero by the specification) are checked only in the control unit's
-  testbench. At the top only the empty CPL_HEAD is checked.
+- Some register rules are checked only in the control unit's testbench and
+  not at the tops: address bits 1:0, ``wstrb`` and the protection bits are
+  ignored, reserved bits read 0, the staging registers read back as
+  written, a write to a read-only register other than ID is ignored, and an
+  access offered in the first cycle after reset waits and completes (the
+  nic offers one during reset). After its reset in mid-traffic the nic
+  checks the reset values of IRQ_ENABLE and the port counters only, and the
+  lookup variant is never reset after start-up. Of the unmapped offsets
+  only 0x034 and 0x140 are read at the tops.
 - At the maximum point the write-data flop of each counter lane drives 65
   macro pins and the forward select of stage 3. Its register path keeps
   +779 ps at synthesis.

@@ -28,7 +28,17 @@ The host bus model checks every completion it reads against the
 specification: no reserved bit of CPL_HEAD set, the tag and opcode of its
 command in doorbell order, a status the model allows, and zero in both data
 words for every completion but a STATS_READ with status OK. A read of
-CPL_HEAD while the queue is empty must return zero.
+CPL_HEAD while the queue is empty must return zero. After each pop, the
+first poll that finds the queue empty also reads the four completion data
+registers and then CPL_HEAD again. When CPL_HEAD still reads empty, the
+queue was empty during the data reads, because only the poller pops, and
+all four must read zero. Each test prints how often this check applied and
+how often it followed a completion with data. The smoke tests of both tops
+fail when it never followed one. They also read the three write-only
+registers (zero), pop both queues while empty (STATUS levels and CPL_HEAD
+stay zero, and the commands that follow complete in order) and read
+EVT_HEAD, EVT_RULE and EVT_INFO of the empty event queue (zero). The lookup
+smoke test repeats the event read after its expiry events have been popped.
 
 Every testbench is module based, with tasks and bus-functional models for
 AXI4-Stream (sources with line-rate pacing and bursts, sinks with random

@@ -54,6 +54,11 @@ module inv_host_bfm (
   int unsigned             errors;
   int unsigned             checks;
   logic        [TAG_W-1:0] next_tag;
+  // empty-queue data check after each pop, and how often it ran
+  bit                      empty_check_due;
+  bit                      popped_data;
+  int unsigned             empty_checks;
+  int unsigned             stale_checks;
 
   // staging registers as last written, so only changed words are sent
   logic        [     31:0] staged          [logic [ADDR_W-1:0]];
@@ -92,6 +97,10 @@ module inv_host_bfm (
     errors          = 0;
     checks          = 0;
     next_tag        = 16'h0100;
+    empty_check_due = 1'b0;
+    popped_data     = 1'b0;
+    empty_checks    = 0;
+    stale_checks    = 0;
   end
 
   function automatic void error(string text);
@@ -135,6 +144,7 @@ module inv_host_bfm (
     staged.delete();
     outstanding.delete();
     command_queue.delete();
+    empty_check_due = 1'b0;
   endfunction
 
   task automatic stage(input logic [ADDR_W-1:0] addr, input logic [31:0] data);
@@ -359,27 +369,106 @@ module inv_host_bfm (
     end
     reg_write(REG_CPL_POP, 32'h1);
     void'(outstanding.pop_front());
+    empty_check_due = 1'b1;
+    popped_data = rec.data0 != 0 || rec.data1 != 0;
     rec.done = 1'b1;
     rec.finished = 1'b1;
+  endtask
+
+  // The data registers read zero while the queue is empty. A completion
+  // posted during these reads would show its data, so CPL_HEAD is read again
+  // and the check applies only when it is still empty. Only this poller pops,
+  // so the queue was then empty throughout.
+  task automatic check_empty_data();
+    logic [31:0] data [4];
+    logic [31:0] head;
+    reg_read(REG_CPL_DATA0_L, data[0]);
+    reg_read(REG_CPL_DATA0_H, data[1]);
+    reg_read(REG_CPL_DATA1_L, data[2]);
+    reg_read(REG_CPL_DATA1_H, data[3]);
+    reg_read(REG_CPL_HEAD, head);
+    if (head[CPL_VALID_BIT] || !poll_enable) return;
+    check(head == 0, $sformatf("CPL_HEAD %h with the queue empty", head));
+    check(data[0] == 0 && data[1] == 0 && data[2] == 0 && data[3] == 0, $sformatf(
+          "CPL_DATA0_L/H %h %h CPL_DATA1_L/H %h %h with the queue empty",
+          data[0],
+          data[1],
+          data[2],
+          data[3]
+          ));
+    empty_check_due = 1'b0;
+    empty_checks++;
+    if (popped_data) stale_checks++;
   endtask
 
   initial begin
     forever begin
       @(posedge clk_i);
-      if (poll_enable && outstanding.size() != 0) begin
+      if (poll_enable && (outstanding.size() != 0 || empty_check_due)) begin
         logic [31:0] head;
         longint done;
         reg_read_timed(REG_CPL_HEAD, head, done);
-        if (head[CPL_VALID_BIT] && poll_enable) begin
+        // a completion seen before its doorbell process has logged the
+        // command is left for the next poll
+        if (head[CPL_VALID_BIT] && outstanding.size() == 0) begin
+          empty_check_due = 1'b0;
+        end else if (head[CPL_VALID_BIT] && poll_enable) begin
           take_completion(head, done);
         end else begin
-          if (!head[CPL_VALID_BIT])
+          if (!head[CPL_VALID_BIT]) begin
             check(head == 0, $sformatf("CPL_HEAD %h with the queue empty", head));
+            if (empty_check_due && poll_enable) check_empty_data();
+          end
           repeat (poll_gap) @(posedge clk_i);
         end
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Event queue
+  // ---------------------------------------------------------------------------
+  // Head, rule and information word of an empty event queue read zero. An
+  // event queued during the reads leaves checked low. The caller must be the
+  // only process that pops events.
+  task automatic check_empty_events(output bit checked);
+    logic [31:0] head;
+    logic [31:0] rule;
+    logic [31:0] info;
+    logic [31:0] head_after;
+    reg_read(REG_EVT_HEAD, head);
+    reg_read(REG_EVT_RULE, rule);
+    reg_read(REG_EVT_INFO, info);
+    reg_read(REG_EVT_HEAD, head_after);
+    checked = !head[0] && !head_after[0];
+    if (!checked) return;
+    check(
+        head == 0 && head_after == 0 && rule == 0 && info == 0, $sformatf(
+        "EVT_HEAD %h %h EVT_RULE %h EVT_INFO %h with the queue empty", head, head_after, rule, info
+        ));
+  endtask
+
+  // Write-only registers read zero, and a pop of an empty queue changes
+  // nothing. Both queues must be empty, with no command outstanding.
+  task automatic check_idle_queues();
+    logic [31:0] value;
+    bit checked;
+    reg_read(REG_DOORBELL, value);
+    check(value == 0, $sformatf("DOORBELL reads %h", value));
+    reg_read(REG_CPL_POP, value);
+    check(value == 0, $sformatf("CPL_POP reads %h", value));
+    reg_read(REG_EVT_POP, value);
+    check(value == 0, $sformatf("EVT_POP reads %h", value));
+    reg_write(REG_CPL_POP, 32'h1);
+    reg_write(REG_EVT_POP, 32'h1);
+    reg_read(REG_STATUS, value);
+    check(value[STATUS_CPL_LEVEL+:5] == 0 && value[STATUS_EVT_LEVEL+:5] == 0, $sformatf(
+          "STATUS %h after pops of the empty queues", value));
+    reg_read(REG_CPL_HEAD, value);
+    check(value == 0, $sformatf("CPL_HEAD %h after a pop of the empty queue", value));
+    check_empty_events(checked);
+    check(checked, "an event was queued with aging off");
+  endtask
 
   // ---------------------------------------------------------------------------
   // Counters

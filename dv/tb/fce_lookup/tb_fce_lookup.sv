@@ -688,6 +688,8 @@ module tb_fce_lookup #(
       note($sformatf({"STATS_READ windows: %0d results checked, %0d after the last settle not ",
                       "checked, longest counting lag %0d cycles"}, reads_checked,
                      model.reads_left(), model.worst_lag()));
+      note($sformatf({"empty completion queue: data registers checked %0d times, %0d after a ",
+                      "completion with data"}, u_host.empty_checks, u_host.stale_checks));
     end else begin
       fail($sformatf("unknown test %s", test_name));
     end

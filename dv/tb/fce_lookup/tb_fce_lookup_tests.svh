@@ -206,6 +206,7 @@ task automatic test_smoke();
   u_host.u_master.write_resp(REG_ID, 32'h1, resp);
   check(resp == 2'b00, "write to a read-only register must give OKAY");
   reg_check(REG_ID, ID_VALUE, "ID after a write");
+  u_host.check_idle_queues();
 
   watch_reserve(3);
   setup_profiles();
@@ -254,7 +255,21 @@ task automatic test_smoke();
     events.delete();
     age_one_pass(free_slot(), RULE_IDS - 5, events);
     check(events.size() == 0, $sformatf("%0d more events for a reported rule", events.size()));
+
+    // the event queue read empty after its pops
+    begin
+      bit checked;
+      u_host.reg_write(REG_AGE_TICK, 32'h0);
+      checked = 1'b0;
+      for (int attempt = 0; attempt < 8 && !checked; attempt++) begin
+        read_events(events, seen);
+        u_host.check_empty_events(checked);
+      end
+      check(checked, "the event queue was never read empty after aging stopped");
+    end
   end
+  check(u_host.stale_checks > 0,
+        "the completion data registers were never read empty after a completion with data");
 endtask
 
 // =============================================================================

@@ -342,6 +342,7 @@ task automatic test_smoke();
   check(resp == 2'b10 && value == 0, "unmapped read must give SLVERR and 0");
   u_host.u_master.write_resp(12'h17C, 32'hFFFF_FFFF, resp);
   check(resp == 2'b10, "unmapped write must give SLVERR");
+  u_host.check_idle_queues();
 
   // a few rules and frames
   setup_profiles();
@@ -389,6 +390,8 @@ task automatic test_smoke();
         "STATUS %h after every completion was taken", value));
   u_host.reg_write(REG_IRQ_ENABLE, 32'h0);
   settle();
+  check(u_host.stale_checks > 0,
+        "the completion data registers were never read empty after a completion with data");
 endtask
 
 // =============================================================================
