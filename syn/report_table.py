@@ -39,6 +39,8 @@ def fields(line):
 
 def number(column, text):
     value = float(text)
+    if "_clock_" in column:
+        return f"{value:,.1f}"
     if column.endswith("_ps"):
         return f"{value:+,.1f}"
     return f"{value:,.1f}" if "." in text else f"{int(value):,}"
