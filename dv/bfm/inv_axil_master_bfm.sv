@@ -86,8 +86,9 @@ module inv_axil_master_bfm #(
       bit aw_done;
       bit w_done;
       @(posedge clk_i);
-      if (write_queue.size() != 0) begin
+      if (write_queue.size() != 0 && write_queue[0].start <= cycle_i + 1) begin
         req = write_queue.pop_front();
+        req.offered = cycle_i + 1;
         write_open <= 1'b1;
         awvalid_o <= 1'b1;
         awaddr_o <= ADDR_W'(req.addr);
@@ -128,14 +129,16 @@ module inv_axil_master_bfm #(
     forever begin
       inv_model_pkg::inv_bus_req req;
       @(posedge clk_i);
-      if (read_queue.size() != 0) begin
+      if (read_queue.size() != 0 && read_queue[0].start <= cycle_i + 1) begin
         req = read_queue.pop_front();
+        req.offered = cycle_i + 1;
         read_open <= 1'b1;
         arvalid_o <= 1'b1;
         araddr_o  <= ADDR_W'(req.addr);
         arprot_o  <= 3'b000;
         rready_o  <= 1'b1;
         do @(posedge clk_i); while (!arready_i);
+        req.accepted = cycle_i;
         arvalid_o <= 1'b0;
         do @(posedge clk_i); while (!rvalid_i);
         req.data = rdata_i;
@@ -189,6 +192,24 @@ module inv_axil_master_bfm #(
                            output logic [1:0] resp);
     longint done;
     read_timed(addr, data, resp, done);
+  endtask
+
+  // accesses whose valid rises in a given cycle, or as soon as the channel
+  // is free after it, returned with their timing
+  task automatic write_from(input logic [ADDR_W-1:0] addr, input logic [31:0] data,
+                            input longint start, output inv_model_pkg::inv_bus_req req);
+    req = new(1'b1, 12'(addr), data);
+    req.start = start;
+    write_queue.push_back(req);
+    wait (req.finished);
+  endtask
+
+  task automatic read_from(input logic [ADDR_W-1:0] addr, input longint start,
+                           output inv_model_pkg::inv_bus_req req);
+    req = new(1'b0, 12'(addr), '0);
+    req.start = start;
+    read_queue.push_back(req);
+    wait (req.finished);
   endtask
 
 endmodule

@@ -471,6 +471,50 @@ module inv_host_bfm (
   endtask
 
   // ---------------------------------------------------------------------------
+  // Reset values
+  // ---------------------------------------------------------------------------
+  // Every mapped offset but CONFIG and STATUS, with the value it reads after
+  // reset. The write-only registers read 0.
+  function automatic inv_reg_map_t reset_values(input int unsigned ports);
+    inv_reg_map_t values;
+    values[REG_ID]         = ID_VALUE;
+    values[REG_IRQ_STATUS] = 32'h0;
+    values[REG_IRQ_ENABLE] = 32'h0;
+    values[REG_ERROR]      = 32'h0;
+    values[REG_DB_REFUSED] = 32'h0;
+    values[REG_AGE_TICK]   = 32'h0;
+    values[REG_RESERVE]    = 32'h3;
+    values[REG_MISS_CFG]   = 32'h0100_0100;
+    values[REG_TOKEN_CFG0] = 32'h0008_0010;
+    values[REG_TOKEN_CFG1] = 32'h0008_0010;
+    values[REG_EVT_DROPS]  = 32'h0;
+    for (logic [ADDR_W-1:0] addr = REG_CMD_CTRL; addr <= REG_CPL_POP; addr += 4) begin
+      if (addr != 12'h05C) values[addr] = 32'h0;
+    end
+    for (logic [ADDR_W-1:0] addr = REG_EVT_HEAD; addr <= REG_EVT_POP; addr += 4) begin
+      values[addr] = 32'h0;
+    end
+    for (int port = 0; port < int'(ports); port++) begin
+      for (int idx = 0; idx < NUM_COUNTERS; idx++) begin
+        values[REG_CNT_BASE+ADDR_W'(port)*REG_CNT_STRIDE+ADDR_W'(4*idx)] = 32'h0;
+      end
+    end
+    return values;
+  endfunction
+
+  // STATUS.ready is free, because the sweep may have ended
+  task automatic check_registers(input inv_reg_map_t values, input string what);
+    logic [31:0] data;
+    reg_read(REG_STATUS, data);
+    check((data & ~(32'h1 << STATUS_READY)) == 0, $sformatf("%s: STATUS %h", what, data));
+    foreach (values[addr]) begin
+      reg_read(addr, data);
+      check(data == values[addr], $sformatf(
+            "%s: register %h reads %h, %h expected", what, addr, data, values[addr]));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Counters
   // ---------------------------------------------------------------------------
   task automatic read_counters(input int unsigned port, output logic [31:0] values[NUM_COUNTERS]);

@@ -120,7 +120,7 @@ module inv_key_driver_bfm #(
     end
 
     take = 1'b0;
-    if (pending.size() != 0) begin
+    if (pending.size() != 0 && pending[0].not_before <= cycle_i + 1) begin
       if (key_valid_o && !(key_ready_i && rst_ni)) begin
         take = 1'b1;
       end else begin
@@ -146,6 +146,7 @@ module inv_key_driver_bfm #(
     end
     if (take) begin
       if (!(key_valid_o && !(key_ready_i && rst_ni))) last_offer = cycle_i + 1;
+      if (pending[0].offer_cycle < 0) pending[0].offer_cycle = cycle_i + 1;
       key_valid_o <= 1'b1;
       key_o       <= pending[0].key;
       key_meta_o  <= pending[0].meta;

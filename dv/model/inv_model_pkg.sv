@@ -977,12 +977,17 @@ package inv_model_pkg;
     endfunction
   endclass
 
+  // register values by offset
+  typedef logic [31:0] inv_reg_map_t[logic [11:0]];
+
   // one AXI4-Lite access handed to the bus-functional model
   class inv_bus_req;
     bit            write;
     logic   [11:0] addr;
     logic   [31:0] data;
     logic   [ 1:0] resp;
+    longint        start;  // first cycle in which valid may be offered
+    longint        offered;  // cycle in which valid was first high
     longint        accepted;
     longint        done;
     bit            finished;
@@ -992,6 +997,8 @@ package inv_model_pkg;
       addr     = address;
       data     = value;
       resp     = 2'b00;
+      start    = -1;
+      offered  = -1;
       accepted = -1;
       done     = -1;
       finished = 1'b0;
@@ -1190,6 +1197,8 @@ package inv_model_pkg;
     inv_key_t                    key;
     logic        [   META_W-1:0] meta;
     logic        [    LEN_W-1:0] length;
+    longint                      not_before;  // first cycle in which it may be offered
+    longint                      offer_cycle;
     longint                      accept_cycle;
     longint                      result_cycle;
     logic                        hit;
@@ -1201,6 +1210,8 @@ package inv_model_pkg;
       key          = '0;
       meta         = '0;
       length       = '0;
+      not_before   = -1;
+      offer_cycle  = -1;
       accept_cycle = -1;
       result_cycle = -1;
       hit          = 1'b0;
