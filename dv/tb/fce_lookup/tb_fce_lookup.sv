@@ -235,6 +235,57 @@ module tb_fce_lookup #(
     end
   end
 
+  // ===========================================================================
+  // Reset window
+  // ===========================================================================
+  // Reset released at a planned cycle, set up one edge ahead from a clocked
+  // process, so the order of processes at an edge does not matter.
+  longint reset_rise_cycle = -1;
+  logic   reset_seen = 1'b0;
+  int     reset_edges = 0;
+  bit     release_request = 1'b0;
+  bit     release_pending = 1'b0;
+  longint release_cycle = -1;
+  // key_valid, arvalid, awvalid and wvalid in the first cycle after reset
+  logic   [3:0] first_offers = '0;
+  int unsigned  quiet_checks = 0;
+
+  always @(posedge clk) begin
+    if (release_request) begin
+      release_request = 1'b0;
+      release_cycle   = cycle + 2;
+      release_pending = 1'b1;
+    end else if (release_pending && cycle + 1 == release_cycle) begin
+      rst_n <= 1'b1;
+      release_pending = 1'b0;
+    end
+  end
+
+  // Nothing is accepted, offered or answered while reset is asserted and in
+  // the two cycles after its release that the synchronizer takes. irq_o may
+  // take two cycles to fall. The first edge of the run is not checked.
+  always @(posedge clk) begin
+    if (rst_n && !reset_seen) begin
+      reset_rise_cycle = cycle;
+      first_offers = {key_valid, axil_arvalid, axil_awvalid, axil_wvalid};
+    end
+    reset_seen = rst_n;
+    if (cycle > 0 && (!rst_n || cycle < reset_rise_cycle + 2)) begin
+      quiet_checks++;
+      checks++;
+      if (key_ready || res_valid || axil_awready || axil_wready || axil_arready || axil_bvalid ||
+          axil_rvalid || (irq && reset_edges >= 2)) begin
+        fail($sformatf(
+             {"in reset or its synchronizer: key_ready %b res_valid %b awready %b wready %b ",
+              "arready %b bvalid %b rvalid %b irq %b"},
+             key_ready, res_valid, axil_awready, axil_wready, axil_arready, axil_bvalid,
+             axil_rvalid, irq));
+      end
+    end
+    if (!rst_n) reset_edges++;
+    else if (cycle >= reset_rise_cycle + 1) reset_edges = 0;
+  end
+
   // last rise of irq_o, the time a completion was posted when only the
   // cpl cause is enabled
   logic   irq_last;

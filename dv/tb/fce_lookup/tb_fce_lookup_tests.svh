@@ -2109,6 +2109,204 @@ task automatic test_full_insert();
 endtask
 
 // =============================================================================
+// reset_mid_traffic
+// =============================================================================
+// Reset with keys flowing, commands queued behind a full completion queue and
+// expiry events pending. A key, a read and a write are offered in the first
+// cycle after the release. The accesses wait for the reset synchronizer and
+// the key for the sweep.
+task automatic test_reset_mid_traffic();
+  rule_t idle[$];
+  inv_key_t lost[$];
+  inv_cmd_rec rec;
+  inv_cmd_t cmd;
+  logic [31:0] value;
+  logic [1:0] resp;
+  int unsigned rung;
+  int unsigned level;
+  longint start;
+  longint rise;
+  longint ready_done;
+  longint busy_offered;
+  inv_key_item first_key;
+  inv_bus_req first_read;
+  inv_bus_req first_write;
+  inv_bus_req status_read;
+  inv_reg_map_t values;
+  start_up();
+  watch_reserve(2);
+  setup_profiles();
+
+  // idle rules on the lowest rule IDs and rules that keys hit
+  for (int idx = 0; idx < 3; idx++) begin
+    rule_t rule;
+    add_rule(0, 1, rule);
+    idle.push_back(rule);
+  end
+  install_rules(4 * NUM_BANKS + 4, 40);
+
+  // registers away from their reset values, and aging until events wait
+  u_host.reg_write(REG_IRQ_ENABLE, 32'h7);
+  u_host.reg_write(REG_MISS_CFG, 32'h0055_00AA);
+  u_host.reg_write(REG_TOKEN_CFG0, 32'h0003_0100);
+  u_host.reg_write(REG_TOKEN_CFG1, 32'h0005_0200);
+  u_host.reg_write(REG_AGE_TICK, 32'h1);
+  start = cycle;
+  do begin
+    repeat (100) @(posedge clk);
+    u_host.reg_read(REG_STATUS, value);
+  end while (value[STATUS_EVT_LEVEL+:5] == 0 && cycle - start < 2 * PASS_BOUND + 1000);
+  check(value[STATUS_EVT_LEVEL+:5] != 0, "no expiry event pending before the reset");
+
+  // keys flowing, then doorbells until one is refused: NOPs fill the
+  // completion queue and inserts wait behind them in the command FIFO
+  u_host.wait_all(20000);
+  u_host.poll_enable = 1'b0;
+  offer_keys(1000, 30);
+  rung = 0;
+  do begin
+    if (rung < 16) begin
+      cmd = blank_cmd(CMD_NOP);
+    end else begin
+      cmd = blank_cmd(CMD_EXACT_INSERT);
+      cmd.bank = BANK_W'(rng.below(NUM_BANKS));
+      cmd.key = random_key();
+      cmd.rule_id = RULE_ID_W'(alloc_rule());
+      cmd.prio = 16'(1 + rng.below(1000));
+      cmd.action = random_action();
+      lost.push_back(cmd.key);
+    end
+    u_host.issue(cmd, rec, resp);
+    if (resp == 2'b00) rung++;
+  end while (resp == 2'b00 && rung < 40);
+  check(resp == 2'b10, $sformatf("doorbell %0d answered %0d with the queues full", rung + 1, resp));
+  u_host.reg_read(REG_STATUS, value);
+  level = value[STATUS_EVT_LEVEL+:5];
+  check(value[STATUS_CMD_FULL] && value[STATUS_CMD_BUSY] && value[STATUS_CPL_LEVEL+:5] == 16 &&
+            level != 0, $sformatf("STATUS %h before the reset, %0d doorbells taken", value, rung));
+  reg_check(REG_ERROR, 32'h1, "ERROR before the reset");
+  reg_check(REG_DB_REFUSED, 32'h1, "DB_REFUSED before the reset");
+  reg_check(REG_IRQ_STATUS, 32'h7, "IRQ_STATUS before the reset");
+  check(irq == 1'b1, "irq_o low before the reset with every cause enabled and set");
+
+  // reset with a key just accepted and more waiting
+  reserve_watch = 1'b0;
+  while (!(key_valid && u_keys.pending.size() > 1 && u_keys.accepted.size() != 0 &&
+           cycle - u_keys.accepted[$].accept_cycle <= 2 && u_host.u_master.idle())) begin
+    @(posedge clk);
+  end
+  rst_n <= 1'b0;
+  @(posedge clk);
+  u_keys.flush();
+  repeat (4) @(posedge clk);
+  scoreboard_reset();
+
+  // key, read and write in the first cycle after the release
+  first_key = new();
+  first_key.key = lost[0];
+  first_key.meta = next_meta;
+  first_key.length = LEN_W'(64);
+  next_meta++;
+  release_request = 1'b1;
+  wait (release_pending);
+  rise = release_cycle;
+  first_key.not_before = rise;
+  u_keys.send(first_key);
+  fork
+    u_host.u_master.read_from(REG_RESERVE, rise, first_read);
+    u_host.u_master.write_from(REG_IRQ_ENABLE, 32'h1 << IRQ_CPL, rise, first_write);
+  join
+  check(reset_rise_cycle == rise && first_offers == 4'b1111, $sformatf(
+        "reset rose at %0d, planned %0d, with key_valid, arvalid, awvalid, wvalid %b",
+        reset_rise_cycle, rise, first_offers));
+  check(first_read.offered == rise && first_write.offered == rise, $sformatf(
+        "read offered at %0d and write at %0d, reset rose at %0d", first_read.offered,
+        first_write.offered, rise));
+  check(first_read.accepted >= rise + 2 && first_write.accepted >= rise + 2, $sformatf(
+        "read accepted at %0d and write at %0d, reset rose at %0d", first_read.accepted,
+        first_write.accepted, rise));
+  check(first_read.resp == 2'b00 && first_read.data == 32'h3, $sformatf(
+        "RESERVE read offered in the first cycle after reset: response %0d data %h",
+        first_read.resp, first_read.data));
+  check(first_write.resp == 2'b00, $sformatf(
+        "IRQ_ENABLE write offered in the first cycle after reset: response %0d", first_write.resp));
+
+  // registers at their reset values, but the one just written; the key
+  // counters are checked against the model at the next settle
+  values = u_host.reset_values(0);
+  values[REG_IRQ_ENABLE] = 32'h1 << IRQ_CPL;
+  values[REG_CONFIG] = {
+    15'h0, 1'b1, 4'(TCAM_SLICE_BITS), 4'($clog2(TCAM_ENTRIES)), 4'($clog2(BANK_ENTRIES)),
+    4'(NUM_BANKS)
+  };
+  u_host.check_registers(values, "after reset in mid-traffic");
+
+  // the key waits for the sweep, and is taken within a reservation period
+  // of its end
+  busy_offered = -1;
+  ready_done = -1;
+  start = cycle;
+  do begin
+    u_host.u_master.read_from(REG_STATUS, 0, status_read);
+    if (status_read.data[STATUS_READY]) ready_done = status_read.done;
+    else busy_offered = status_read.offered;
+  end while (ready_done < 0 && cycle - start < 4 * RULE_IDS + 1000);
+  while (first_key.accept_cycle < 0 && cycle - rise < 4 * RULE_IDS + 1000) @(posedge clk);
+  check(ready_done >= 0 && ready_done - rise <= 2 + RULE_IDS + 64 + 64, $sformatf(
+        "STATUS.ready read at %0d, reset rose at %0d", ready_done, rise));
+  check(first_key.accept_cycle >= rise + 2 && first_key.accept_cycle > busy_offered &&
+            first_key.accept_cycle <= rise + 2 + RULE_IDS + 64 + 3 &&
+            first_key.accept_cycle <= ready_done + 3,
+        $sformatf({"key offered at %0d accepted at %0d: reset rose at %0d, STATUS.ready read 0 ",
+                   "from %0d and 1 by %0d"}, first_key.offer_cycle, first_key.accept_cycle, rise,
+                  busy_offered, ready_done));
+  note($sformatf("first key offered at %0d and accepted at %0d, reset rose at %0d",
+                 first_key.offer_cycle, first_key.accept_cycle, rise));
+  watch_reserve(3);
+  u_host.poll_enable = 1'b1;
+
+  // every rule is gone, the queued inserts included
+  offer_keys(100, 0);
+  foreach (idle[idx]) offer_key(idle[idx].key, 64);
+  foreach (lost[idx]) offer_key(lost[idx], 64);
+  settle();
+
+  // profiles are all zero, so an exact rule masks to zero and takes every
+  // key until it is deleted
+  begin
+    inv_cmd_rec deleted;
+    exact_cmd(CMD_EXACT_INSERT, NUM_BANKS - 1, random_key(), alloc_rule(), 7, random_action(), 0,
+              rec);
+    u_host.wait_done(rec, 5000);
+    check(rec.status == ST_OK, $sformatf("insert into a zero profile: %s", rec.status.name()));
+    check(irq_rises.size() != 0 && irq_rises[$] > rise,
+          "no rise of irq_o at a completion, with the cpl cause enabled in the first cycle");
+    offer_keys(100, 100);
+    offer_keys(50, 0);
+    while (u_keys.pending.size() > 20) @(posedge clk);
+    exact_cmd(CMD_EXACT_DELETE, NUM_BANKS - 1, random_key(), 0, 0, '0, 0, deleted);
+    u_host.wait_done(deleted, 5000);
+    check(deleted.status == ST_OK, $sformatf("delete from a zero profile: %s",
+                                             deleted.status.name()));
+    settle();
+    check_stats(rec.cmd.rule_id);
+  end
+
+  // with the profiles set again the old keys still miss, and new rules work
+  setup_profiles();
+  offer_keys(100, 0);
+  foreach (lost[idx]) offer_key(lost[idx], 64);
+  settle();
+  rules.delete();
+  install_rules(4 * NUM_BANKS + 4, 40);
+  offer_keys(500, 30);
+  settle();
+  check_rule_stats();
+  u_host.check_idle_queues();
+  note($sformatf("reset window: %0d cycles checked", quiet_checks));
+endtask
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 // Each test runs in a process of its own, which keeps every compiled
@@ -2120,7 +2318,7 @@ function automatic bit test_exists(string name);
   case (name)
     "smoke", "worked_example", "reserve_updates", "lane_toggle", "table_fill", "random",
         "counters_directed", "reserved_action", "evt_overflow", "accept_rate", "insert_load",
-        "credit_window", "full_insert":
+        "credit_window", "full_insert", "reset_mid_traffic":
     return 1'b1;
     default: return 1'b0;
   endcase
@@ -2226,6 +2424,14 @@ initial begin
   wait (start_test);
   if (test_name == "full_insert") begin
     test_full_insert();
+    test_finished = 1'b1;
+  end
+end
+
+initial begin
+  wait (start_test);
+  if (test_name == "reset_mid_traffic") begin
+    test_reset_mid_traffic();
     test_finished = 1'b1;
   end
 end
