@@ -305,6 +305,40 @@ module tb_fce_nic #(
       .rresp_i  (axil_rresp)
   );
 
+  // ===========================================================================
+  // Reset window
+  // ===========================================================================
+  // Nothing is accepted, offered or answered while reset is asserted and in
+  // the two cycles after its release that the synchronizer takes. irq_o may
+  // take two cycles to fall. The first edge of the run is not checked.
+  logic   [4:0] first_offers = '0;  // rx0, rx1, arvalid, awvalid, wvalid
+  logic         quiet_last = 1'b0;
+  longint       quiet_rise = -1;
+  int           reset_edges = 0;
+  int unsigned  quiet_checks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && !quiet_last) begin
+      quiet_rise   = cycle;
+      first_offers = {rx_tvalid[0], rx_tvalid[1], axil_arvalid, axil_awvalid, axil_wvalid};
+    end
+    quiet_last = rst_n;
+    if (cycle > 0 && (!rst_n || cycle < quiet_rise + 2)) begin
+      quiet_checks++;
+      checks++;
+      if (tx_tvalid != '0 || exc_tvalid || axil_awready || axil_wready || axil_arready ||
+          axil_bvalid || axil_rvalid || (irq && reset_edges >= 2)) begin
+        fail($sformatf(
+             {"in reset or its synchronizer: tx tvalid %b exc tvalid %b awready %b wready %b ",
+              "arready %b bvalid %b rvalid %b irq %b"},
+             tx_tvalid, exc_tvalid, axil_awready, axil_wready, axil_arready, axil_bvalid,
+             axil_rvalid, irq));
+      end
+    end
+    if (!rst_n) reset_edges++;
+    else if (cycle >= quiet_rise + 1) reset_edges = 0;
+  end
+
   // last rise of irq_o, the cycle a completion was posted when only the cpl
   // cause is enabled and the queue was empty
   logic   irq_last = 1'b0;

@@ -1595,16 +1595,42 @@ task automatic test_reset_mid_traffic();
   inv_frame second;
   inv_frame_spec_t spec;
   logic [31:0] value;
+  logic [1:0] resp;
   inv_cmd_rec rec;
   longint ready_seen;
+  int unsigned rung;
+  inv_bus_req first_write;
+  inv_reg_map_t values;
   start_up();
   setup_profiles();
   install_flows(4 * NUM_BANKS, 1'b1, 25);
+
+  // registers away from their reset values
+  set_miss_cfg(1'b0, 8'h21, 1'b1, 8'h42);
+  set_tokens(0, 100, 3);
+  set_tokens(1, 200, 5);
+  u_host.reg_write(REG_AGE_TICK, 32'h0012_3456);
+  u_host.reg_write(REG_RESERVE, 32'h5);
+  u_host.reg_write(REG_IRQ_ENABLE, 32'h7);
   offer_traffic(0, frames_or(400), '{60, 64, 200, 1500}, 10);
   offer_traffic(1, frames_or(400), '{60, 64, 200, 1500}, 10);
 
-  // reset in mid-frame on both ports
+  // completions left in their queue until a doorbell is refused, so
+  // commands are queued when reset comes
   u_host.poll_enable = 1'b0;
+  rung = 0;
+  do begin
+    u_host.issue(blank_cmd(CMD_NOP), rec, resp);
+    if (resp == 2'b00) rung++;
+  end while (resp == 2'b00 && rung < 40);
+  check(resp == 2'b10, $sformatf("doorbell %0d answered %0d with the queues full", rung + 1, resp));
+  u_host.reg_read(REG_STATUS, value);
+  check(value[STATUS_CMD_FULL] && value[STATUS_CMD_BUSY] && value[STATUS_CPL_LEVEL+:5] == 16,
+        $sformatf("STATUS %h before the reset, %0d doorbells taken", value, rung));
+  reg_check(REG_ERROR, 32'h1, "ERROR before the reset");
+  reg_check(REG_DB_REFUSED, 32'h1, "DB_REFUSED before the reset");
+
+  // reset in mid-frame on both ports
   while (!(rx_tvalid[0] && !rx_tlast[0] && rx_tvalid[1] && u_host.u_master.idle())) begin
     @(posedge clk);
   end
@@ -1617,8 +1643,9 @@ task automatic test_reset_mid_traffic();
   wait_sources();
   scoreboard_reset();
 
-  // in the first cycle after reset a frame on each port, and a register
-  // read offered during reset that must wait and then complete
+  // in the first cycle after reset a frame on each port and a register
+  // write, and a register read offered during reset; both accesses must
+  // wait and then complete
   spec = default_spec();
   spec.length = 6 * 64;
   first = make_frame(0, spec);
@@ -1642,7 +1669,16 @@ task automatic test_reset_mid_traffic();
   join_none
   repeat (3) @(posedge clk);
   release_request = 1'b1;
-  while (!id_read_done || rst_n !== 1'b1) @(posedge clk);
+  wait (release_pending);
+  u_host.u_master.write_from(REG_IRQ_ENABLE, 32'h2, release_cycle, first_write);
+  while (!id_read_done) @(posedge clk);
+  check(reset_rise_cycle == release_cycle && first_offers == 5'b11111, $sformatf(
+        "reset rose at %0d, planned %0d, with rx0, rx1, arvalid, awvalid, wvalid %b",
+        reset_rise_cycle, release_cycle, first_offers));
+  check(first_write.offered == reset_rise_cycle && first_write.accepted >= reset_rise_cycle + 2 &&
+            first_write.resp == 2'b00, $sformatf(
+        "IRQ_ENABLE write offered at %0d, accepted at %0d, response %0d, reset rose at %0d",
+        first_write.offered, first_write.accepted, first_write.resp, reset_rise_cycle));
   wait_sources();
   check(first.first_cycle == reset_rise_cycle && second.first_cycle == reset_rise_cycle, $sformatf(
         "frames after reset started at %0d and %0d, reset rose at %0d",
@@ -1652,9 +1688,16 @@ task automatic test_reset_mid_traffic();
         ));
   release_frames[0] = null;
   release_frames[1] = null;
-  reg_check(REG_IRQ_ENABLE, 32'h0, "IRQ_ENABLE after reset");
-  u_host.reg_write(REG_IRQ_ENABLE, 32'h2);
-  reg_check(REG_IRQ_ENABLE, 32'h2, "IRQ_ENABLE written after reset");
+
+  // every register at its reset value but the one just written, the
+  // counters of both ports included
+  values = u_host.reset_values(2);
+  values[REG_IRQ_ENABLE] = 32'h2;
+  values[REG_CONFIG] = {
+    15'h0, 1'b0, 4'(TCAM_SLICE_BITS), 4'($clog2(TCAM_ENTRIES)), 4'($clog2(BANK_ENTRIES)),
+    4'(NUM_BANKS)
+  };
+  u_host.check_registers(values, "after reset in mid-traffic");
 
   // frames during the sweep are dropped as not ready or classified
   for (int idx = 0; idx < 20; idx++) begin
@@ -1676,6 +1719,25 @@ task automatic test_reset_mid_traffic();
   spec = random_flow(0);
   spec.length = 64;
   send_frame(make_frame(1, spec));
+
+  // profiles are all zero, so an exact rule masks to zero and takes every
+  // frame until it is deleted
+  begin
+    inv_cmd_t cmd;
+    inv_cmd_rec deleted;
+    exact_insert(NUM_BANKS - 1, key_of(random_flow(0), 0), alloc_rule(), 7, forward_to(5), 0, rec);
+    u_host.wait_done(rec, 5000);
+    check(rec.status == ST_OK, $sformatf("insert into a zero profile: %s", rec.status.name()));
+    offer_traffic(0, 20, '{60, 64, 200}, 50);
+    offer_traffic(1, 20, '{60, 64, 200}, 50);
+    while (u_rx0.pending.size() > 4 || u_rx1.pending.size() > 4) @(posedge clk);
+    cmd = blank_cmd(CMD_EXACT_DELETE);
+    cmd.bank = BANK_W'(NUM_BANKS - 1);
+    cmd.key = key_of(random_flow(0), 0);
+    u_host.run_expect(cmd, ST_OK, deleted);
+    settle();
+    check_stats(rec.cmd.rule_id);
+  end
   setup_profiles();
   settle();
   reg_check(REG_IRQ_ENABLE, 32'h2, "IRQ_ENABLE kept");
@@ -1692,6 +1754,7 @@ task automatic test_reset_mid_traffic();
   offer_traffic(1, frames_or(400), '{60, 64, 200, 1500}, 10);
   settle();
   check_flow_stats();
+  note($sformatf("reset window: %0d cycles checked", quiet_checks));
 endtask
 
 // =============================================================================
