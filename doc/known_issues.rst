@@ -197,12 +197,13 @@ by a failing test.
 - Some register rules are checked only in the control unit's testbench and
   not at the tops: address bits 1:0, ``wstrb`` and the protection bits are
   ignored, reserved bits read 0, the staging registers read back as
-  written, a write to a read-only register other than ID is ignored, and an
-  access offered in the first cycle after reset waits and completes (the
-  nic offers one during reset). After its reset in mid-traffic the nic
-  checks the reset values of IRQ_ENABLE and the port counters only, and the
-  lookup variant is never reset after start-up. Of the unmapped offsets
-  only 0x034 and 0x140 are read at the tops.
+  written, and a write to a read-only register other than ID is ignored.
+  Of the unmapped offsets only 0x034 and 0x140 are read at the tops.
+- At the tops an access in the first cycle after reset is offered only by
+  ``reset_mid_traffic``, after one reset in mid-traffic of each top: a
+  register write in the nic, whose read is offered during reset, and a
+  read and a write in the lookup variant. No doorbell is offered in that
+  cycle. The reset window is sampled at clock edges only.
 - At the maximum point the write-data flop of each counter lane drives 65
   macro pins and the forward select of stage 3. Its register path keeps
   +779 ps at synthesis.

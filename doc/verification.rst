@@ -40,6 +40,29 @@ stay zero, and the commands that follow complete in order) and read
 EVT_HEAD, EVT_RULE and EVT_INFO of the empty event queue (zero). The lookup
 smoke test repeats the event read after its expiry events have been popped.
 
+Both top-level testbenches watch every reset at the clock edges. While
+``rst_ni`` is low and in the two cycles after its release that the reset
+synchronizer takes, no AXI4-Lite ready, ``bvalid`` or ``rvalid`` may be
+high, nor ``key_ready_o`` and ``res_valid_o`` of the lookup variant or tx
+and exc ``tvalid`` of the nic, and ``irq_o`` must be low once reset has
+been held for two cycles. The ``reset_mid_traffic`` test of each top
+releases reset at a planned cycle and offers stimulus in exactly the first
+cycle after it, which the testbench confirms at the pins: in the nic a frame
+on each rx port and a register write, beside a register read offered during
+reset, and in the lookup variant a key, a register read and a register
+write. Each access must complete with OKAY, the read must return the reset
+value, and the key must be accepted only after the sweep and within one
+reservation period of the STATUS read that first shows ready. Before the
+reset, registers are moved away from their reset values, completions are
+left unread until a doorbell is refused, so commands are still queued,
+frames or keys are in flight, and in the lookup variant expiry events wait
+in their queue. After the reset every mapped register but CONFIG and STATUS
+must read its reset value (the lookup's key counters are checked against
+the model at the next settle), rules installed or queued before the reset
+must miss, an exact rule inserted before any PROFILE_SET must take every
+key or frame, because every profile is all zero, and new rules must be
+classified as the model says.
+
 Every testbench is module based, with tasks and bus-functional models for
 AXI4-Stream (sources with line-rate pacing and bursts, sinks with random
 backpressure on fixed seeds), AXI4-Lite and the lookup key port. All run in
@@ -90,7 +113,8 @@ fce_nic      Both ports end to end against the model: line rate with 60- to
              parsing corner cases, every rewrite, exception records, late
              bursts, jumbo and oversize frames, VLAN push bursts, hitless
              updates, ternary retire, rule ID reuse, statistics under load,
-             reset in mid-traffic, one rule hit on every cycle, and a delete
+             reset in mid-traffic with frames and a register write in the
+             first cycle after it, one rule hit on every cycle, and a delete
              with hits in flight. Paced rx beats within the timing rules of
              the specification with L4 ports in the second beat (latency
              exactly 43 cycles), one-beat frames on every cycle of both ports
@@ -112,8 +136,10 @@ fce_lookup   The lookup variant: the worked example of the FlowCache thesis
              statistics credit bound, inserts at 85% fill under keys against
              the insert bound and backlog of the specification (mean and
              worst printed), the full-bank insert stream of fce_nic under
-             two keys in three cycles, and the aging pass and STATS_READ
-             latency against their bounds.
+             two keys in three cycles, the aging pass and STATS_READ
+             latency against their bounds, and reset in mid-traffic with a
+             key, a register read and a register write in the first cycle
+             after it.
 lookup       inv_lookup with both match paths: worked example, tie order,
              modify under hits (old or new rule, never a mix), drain before
              a delete completes, random mixed commands, reset mid-command.
