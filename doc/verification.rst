@@ -40,8 +40,8 @@ stay zero, and the commands that follow complete in order) and read
 EVT_HEAD, EVT_RULE and EVT_INFO of the empty event queue (zero). The lookup
 smoke test repeats the event read after its expiry events have been popped.
 
-Both top-level testbenches watch every reset at the clock edges. While
-``rst_ni`` is low and in the two cycles after its release that the reset
+Both top-level testbenches watch every reset at the clock edges, from the
+second edge of the run. While ``rst_ni`` is low and in the two cycles after its release that the reset
 synchronizer takes, no AXI4-Lite ready, ``bvalid`` or ``rvalid`` may be
 high, nor ``key_ready_o`` and ``res_valid_o`` of the lookup variant or tx
 and exc ``tvalid`` of the nic, and ``irq_o`` must be low once reset has
@@ -56,9 +56,11 @@ reservation period of the STATUS read that first shows ready. Before the
 reset, registers are moved away from their reset values, completions are
 left unread until a doorbell is refused, so commands are still queued,
 frames or keys are in flight, and in the lookup variant expiry events wait
-in their queue. After the reset every mapped register but CONFIG and STATUS
-must read its reset value (the lookup's key counters are checked against
-the model at the next settle), rules installed or queued before the reset
+in their queue. After the reset every mapped register must read its reset
+value, CONFIG its build parameters and STATUS zero but for ready, which the
+sweep may already have set. The lookup's key counters are checked against
+the model at the next settle instead, because the key offered in the first
+cycle may be counted by then. Rules installed or queued before the reset
 must miss, an exact rule inserted before any PROFILE_SET must take every
 key or frame, because every profile is all zero, and new rules must be
 classified as the model says.
