@@ -36,6 +36,11 @@ backpressure on fixed seeds), AXI4-Lite and the lookup key port. All run in
 Verilator with assertions on, from random initial state
 (``+verilator+rand+reset+2``), under a cycle watchdog. A test passes only
 when it prints ``TEST PASSED checks=N`` with N above zero and no error.
+The top-level testbenches and the unit testbenches of the exact path,
+ternary path, parser, key arbiter, editor and exception merge take
+``+seed=N``, which moves all their random streams to another fixed seed.
+The other unit testbenches draw their stimulus from
+``+verilator+seed+N``.
 
 2. Parameter points
 ===================

@@ -41,7 +41,7 @@ module inv_axis_sink_bfm #(
   logic         [USER_W-1:0] held_user;
 
   initial begin
-    rng           = new(SEED);
+    rng           = new(stream_seed(SEED));
     ready_percent = 100;
     partial       = null;
     errors        = 0;

@@ -44,7 +44,7 @@ module inv_axis_source_bfm #(
   int unsigned idle_inside;
 
   initial begin
-    rng            = new(SEED);
+    rng            = new(stream_seed(SEED));
     paced          = 1'b0;
     jitter         = 0;
     current        = null;

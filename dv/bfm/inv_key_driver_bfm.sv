@@ -49,7 +49,7 @@ module inv_key_driver_bfm #(
   longint last_offer;
 
   initial begin
-    rng           = new(SEED);
+    rng           = new(stream_seed(SEED));
     offer_mode    = OFFER_ALWAYS;
     offer_percent = 100;
     offer_bits    = '1;

@@ -75,6 +75,14 @@ package inv_model_pkg;
     endfunction
   endclass
 
+  // Every stream keeps its committed seed unless +seed=N is given, which
+  // moves all streams of a run together to another fixed seed.
+  function automatic bit [31:0] stream_seed(bit [31:0] base);
+    int unsigned offset;
+    if (!$value$plusargs("seed=%d", offset)) offset = 0;
+    return base ^ (offset * 32'h9E37_79B9);
+  endfunction
+
   // ===========================================================================
   // Byte helpers
   // ===========================================================================

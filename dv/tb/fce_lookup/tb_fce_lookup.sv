@@ -668,7 +668,7 @@ module tb_fce_lookup #(
     last_low = -1;
     irq_last = 1'b0;
     irq_rise = -1;
-    stim = new(32'hBEEF_0001);
+    stim = new(stream_seed(32'hBEEF_0001));
     rng = stim.rng;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("cycles=%d", watchdog_limit)) watchdog_limit = 6_000_000;

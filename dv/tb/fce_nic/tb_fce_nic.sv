@@ -1194,7 +1194,7 @@ module tb_fce_nic #(
     next_frame_id = 1;
     next_rule_id = 1;
     next_slot = 0;
-    stim = new(32'hC0FF_EE01);
+    stim = new(stream_seed(32'hC0FF_EE01));
     rng = stim.rng;
     check_latency = 1'b0;
     check_checksums = 1'b0;
