@@ -225,15 +225,6 @@ module tb_age
         check(want == rule, $sformatf("expiry offer for rule %0d, expected %0d", rule, want));
         events_exact++;
       end
-    end else begin
-      // offers of wild rules sit in the expected list only when they were
-      // predicted before the rule went wild
-      foreach (expect_offer[idx]) begin
-        if (expect_offer[idx] == rule) begin
-          expect_offer.delete(idx);
-          break;
-        end
-      end
     end
     if (evt_ready) begin
       offers_taken++;
@@ -269,8 +260,13 @@ module tb_age
       op_race  = (visits_out[rule] != 0) || (cycle <= visit_until[rule]);
       // any insert may make the rule active again
       if (op_cur.kind == RULE_PREP) deact_done[rule] = 1'b0;
+      // An expiry predicted from a visit that the op may overtake may not
+      // come, so it is no longer expected.
       if (op_race) begin
         wild[rule] = 1'b1;
+        for (int idx = expect_offer.size() - 1; idx >= 0; idx--) begin
+          if (expect_offer[idx] == rule) expect_offer.delete(idx);
+        end
       end else begin
         case (op_cur.kind)
           RULE_PREP: begin
