@@ -587,6 +587,7 @@ module tb_exact_path
   inv_cmd_t        server_cmd;
   int unsigned     audit_every;
   int unsigned     audit_count;
+  int unsigned     reset_count;
   bit              server_go;
   bit              aborted;
   inv_status_e     server_status;
@@ -610,6 +611,7 @@ module tb_exact_path
   task automatic execute_cmd(input inv_cmd_t command, output inv_status_e status);
     int bank;
     bit status_ok;
+    int unsigned resets_seen;
     bank = int'(command.bank);
     // After a reset the command goes out in the first ready cycle. A command
     // issued in the time step that asserts the reset sees ready before the
@@ -709,11 +711,15 @@ module tb_exact_path
         check(cmd_writes[bank] == 0, $sformatf("%s writes no table row", status.name()));
       end
     end
-    // table audit once the last write has landed
+    // Audit the table once the last write has landed. A reset in those
+    // cycles can cut off the last write, and clears the model anyway.
     audit_count++;
     if ((bank < NUM_BANKS) && (audit_count % audit_every == 0)) begin
+      resets_seen = reset_count;
       repeat (3) @(posedge clk);
-      audit(bank);
+      if ((reset_count == resets_seen) && rst_n) begin
+        audit(bank);
+      end
     end
     if (errors != 0) begin
       $display("TEST FAILED");
@@ -816,6 +822,7 @@ module tb_exact_path
     #3;
     $display("reset at cycle %0d", cycle);
     rst_n = 1'b0;
+    reset_count++;
     if (cur_active) begin
       aborted   = 1'b1;
       done_seen = 1'b1;
@@ -1464,6 +1471,7 @@ module tb_exact_path
     watch_on       = 1'b0;
     resp_max_delay = 6;
     audit_count    = 0;
+    reset_count    = 0;
     stage_checks   = 0;
     profile_cycle  = 0;
     if (!$value$plusargs("audit=%d", audit_every)) begin
