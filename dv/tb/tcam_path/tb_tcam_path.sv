@@ -630,14 +630,20 @@ module tb_tcam_path
   task automatic test_random_ops(input int unsigned ops);
     inv_status_e status;
     int unsigned counts [inv_status_e];
+    int unsigned issued;
     traffic_run = 1'b1;
     key_source  = KEYS_MIXED;
     fork
       traffic_changer();
     join_none
-    for (int op = 0; op < ops; op++) begin
+    // Past ops, commands go on, up to four times as many, until every status
+    // has come, because only 8 commands in 100 have a bad argument.
+    issued = 0;
+    while (issued < ops || (ops >= 40 && issued < 4 * ops && !(counts[ST_BUSY] > 0
+           && counts[ST_NOT_FOUND] > 0 && counts[ST_BAD_ARG] > 0))) begin
       issue(random_command(), status);
       counts[status]++;
+      issued++;
       wait_cycles($urandom_range(30));
     end
     traffic_run = 1'b0;
@@ -653,7 +659,7 @@ module tb_tcam_path
     end
     $display(
         "random_ops: %0d commands (%0d ok, %0d busy, %0d not found, %0d bad), %0d keys, %0d hits, %0d multiple matches, %0d rules left",
-        ops, counts[ST_OK], counts[ST_BUSY], counts[ST_NOT_FOUND], counts[ST_BAD_ARG],
+        issued, counts[ST_OK], counts[ST_BUSY], counts[ST_NOT_FOUND], counts[ST_BAD_ARG],
         keys_checked, keys_hit, keys_multi, model.valid_list.size());
   endtask
 
