@@ -637,7 +637,9 @@ task automatic test_lane_toggle();
   hot.key = random_key();
   hot.rule_id = 7;
   hot.unit = 0;
-  exact_cmd(CMD_EXACT_INSERT, 0, hot.key, 7, 100, random_action(), 0, rec);
+  // Rules added under the stream draw priorities below 1,000 and can match
+  // the hot key, so the hot rule takes the highest priority to keep them off.
+  exact_cmd(CMD_EXACT_INSERT, 0, hot.key, 7, (1 << PRIO_W) - 1, random_action(), 0, rec);
   u_host.wait_done(rec, 5000);
 
   // every other cycle, all on one rule
