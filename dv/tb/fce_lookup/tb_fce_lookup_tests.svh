@@ -975,6 +975,12 @@ task automatic test_counters_directed();
     for (int idx = 0; idx < 2; idx++) begin
       rule_t rule;
       rule.key = random_key();
+      // The second key must differ from the first under the bank's profile,
+      // because random keys are drawn from a small space.
+      while (idx == 1 && model.masked_key(bank, rule.key, model.version)
+             == model.masked_key(bank, rules[$].key, model.version)) begin
+        rule.key = random_key();
+      end
       rule.rule_id = alloc_rule();
       rule.unit = bank;
       rule.slot = 0;
