@@ -652,7 +652,9 @@ task automatic test_lane_toggle();
   hot.key = random_key();
   hot.rule_id = 7;
   hot.unit = 0;
-  exact_cmd(CMD_EXACT_INSERT, 0, hot.key, 7, 100, random_action(), 0, rec);
+  // Rules added under the stream draw priorities below 1,000 and can match
+  // the hot key, so the hot rule takes the highest priority to keep them off.
+  exact_cmd(CMD_EXACT_INSERT, 0, hot.key, 7, (1 << PRIO_W) - 1, random_action(), 0, rec);
   u_host.wait_done(rec, 5000);
 
   // every other cycle, all on one rule
@@ -988,6 +990,12 @@ task automatic test_counters_directed();
     for (int idx = 0; idx < 2; idx++) begin
       rule_t rule;
       rule.key = random_key();
+      // The second key must differ from the first under the bank's profile,
+      // because random keys are drawn from a small space.
+      while (idx == 1 && model.masked_key(bank, rule.key, model.version)
+             == model.masked_key(bank, rules[$].key, model.version)) begin
+        rule.key = random_key();
+      end
       rule.rule_id = alloc_rule();
       rule.unit = bank;
       rule.slot = 0;
