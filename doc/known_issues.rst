@@ -156,11 +156,14 @@ shorter stimulus than at the other points, to bound the run time.
 
 ``make regress`` runs the maximum-point tests that left ``make test`` at
 full length, among them the timed aging pass of
-``fce_lookup/reserve_updates`` (about 2,450 s of CPU time), the insert load
+``fce_lookup/reserve_updates`` (about 4,800 s of CPU time on a loaded machine), the insert load
 over all banks of ``fce_lookup/insert_load``, the 40% fill of
 ``fce_nic/hitless_update`` and the whole pass of
-``fce_nic/stats_under_load``. Its tests were run in parts and all passed;
-``make regress`` has not been run in one go.
+``fce_nic/stats_under_load``. ``make regress`` was run in one go on one
+commit (README, Build and test), with one failure, a fault of the list now
+mended. That commit preceded the mid-traffic reset tests of both tops and
+the tests kept from the seed probe, which have run alone but not inside a
+whole ``make regress``.
 
 4. Weaknesses
 =============

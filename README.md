@@ -105,6 +105,18 @@ the maximum point at full length.
 
 `make test TESTS=regex` runs a subset (the regex matches `tb/test/point`).
 
+make regress was run in one go, with `JOBS=3` on three cores of a machine
+that was running layouts beside it, before the reset tests of both tops and
+the probe-seed tests were added. It took 142 minutes 57 seconds (36
+builds, 321 tests, 13,720 s of test CPU time) and closed with 320 passed
+and 1 failed. The failure was a fault of the list, not of the design:
+dv/regress.txt gave `exact_path/insert_load/max` none of the plusargs of
+its tests.txt line, so the default watchdog of 2,000,000 cycles stopped
+the fill. The line now carries `+cycles=20000000`, and the same binary
+with that setting passed (3,767,284 cycles). Its longest tests were
+`fce_lookup/reserve_updates/max` (7,029 s), `fce_lookup/table_fill_all_banks/max`
+(2,747 s) and `fce_lookup/insert_load/max` (2,159 s).
+
 ## Measured results
 
 Each figure below names the make target that measured it.
@@ -114,7 +126,7 @@ Each figure below names the make target that measured it.
 | first rx beat to first tx beat, sink ready | constant, at most 48 cycles | 43 cycles on both ports, constant over 3,000 frames per port, with beats back to back and paced at wire speed | `make test` (fce_nic/line_rate, fce_nic/line_rate_paced) |
 | ternary update under keys on two cycles of three | within 1,024 cycles | 786 cycles worst with 8-bit slices when the keys leave one half of every slice only the idle cycle, 403 to 405 when they keep both halves busy; 66 and 45 with 4-bit slices | `make test` (tcam_path/update_worst, tcam_path/update_time) |
 | exact bank occupancy at the first FULL | at least 90% | 97.4% to 99.3% in the unit, 97.7% to 98.3% at the top (default point); 97.4% to 97.8% in all eight banks at the top at the maximum point | `make test` (exact_path/table_fill, fce_lookup/table_fill), `make regress` (fce_lookup/table_fill_all_banks) |
-| exact insert at 85% fill, keys on two cycles of three, one insert every 500 cycles | within 500 cycles of the doorbell response, at most two commands queued or executing (specification, section 9.4) | mean 61 and worst 87 cycles from doorbell to completion read at the default point, mean 66 and worst 123 at the maximum point over all eight banks; no other command outstanding at any doorbell, none refused | `make test` (fce_lookup/insert_load), `make regress` at the maximum point |
+| exact insert at 85% fill, keys on two cycles of three, one insert every 500 cycles | within 500 cycles of the doorbell response, at most two commands queued or executing (specification, section 9.4) | mean 61 and worst 87 cycles from doorbell to completion read at the default point, and the same at the maximum point over all eight banks; no other command outstanding at any doorbell, none refused | `make test` (fce_lookup/insert_load), `make regress` at the maximum point |
 | exact insert into a full bank, keys on two cycles of three | FULL within 500 cycles (specification, section 9.4) | in the unit, mean 276.0 to 277.2 and worst 277 to 280 cycles at the minimum, default and maximum points; under random keys mean 273.7 to 274.5, worst 339 to 344 | `make test` (exact_path/full_time) |
 | exact insert into a full bank, one every 500 cycles, nic at line rate and lookup at two keys in three cycles | every insert FULL within 500 cycles of its doorbell response, at most two commands queued or executing, no refused doorbell | every insert FULL, posted 261 cycles worst (nic) and 286 (lookup) at the minimum, default and maximum points, at most one command outstanding, none refused, table unchanged | `make test` (fce_nic/full_insert, fce_lookup/full_insert), `make regress` at the maximum point |
 | STATS_READ result | within the read window with a counting lag of 64 cycles (specification, section 11.1) | every read of the fce_nic and fce_lookup tests within its window, longest counting lag 9 cycles at RESERVE = 0 | `make test` (fce_lookup/credit_window and the counter tests) |
