@@ -205,10 +205,6 @@ by a failing test.
   (age/pass_load).
 - The gate-level reset check cannot catch a control flop without reset
   whose input is known one cycle after reset starts.
-- The default arm of the cuckoo engine's state machine counts as covered
-  only because ``fce_nic/smoke_seed2`` evaluates an unnamed random start
-  state of its register before reset reaches it, at time zero. No test
-  reaches it after reset.
 - The kick search reads the full flag of every bucket from
   ``inv_cuckoo_fill``, which holds one flag per bucket of every bank in
   flops with eight read ports. It takes 67,324 cells at the default point,

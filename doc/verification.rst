@@ -477,8 +477,30 @@ holes.txt next to the merged data.
 dv/coverage_exclusions.txt lists the lines left out of both counts, each with
 its reason. Only unreachable code may be excluded, so the check fails when a
 test reaches an excluded line, when an exclusion matches no point, or when a
-reason is missing. A missing data file of a passing test, a data line that
-does not parse, or a missing cover point table is also a failure.
+reason is missing. A missing data file or reset snapshot of a passing test,
+a data line that does not parse, or a missing cover point table is also a
+failure.
+
+Every test also writes the counts it has reached at its first reset to a
+second file (<test>.reset.dat). A module bound from dv/cover into the unit
+under test of every testbench writes it on the falling clock edge after the
+first rising edge at which the unit is in reset, when every control register
+holds its reset value. A test whose unit is never in reset at a rising
+clock edge ends with an error. For an excluded line or arm, only a count
+that grew after that snapshot means a test reached it. A hit before it
+comes from the random start state, and the report names the exclusion
+without failing. The line and branch figures keep the hits before reset,
+because Verilator 5.052 counts an ``always_comb`` block that holds only
+assignments once, when the model settles at time zero, however often it is
+evaluated later. The report also gives both figures counted from the first
+reset only, for information.
+
+The default arms of the state machines of the ternary update, the cuckoo
+sequencer and the command sequencer are excluded because each state
+register is reset and is only ever assigned named states. A random start
+state can still select such an arm at time zero (the cuckoo sequencer's arm
+at some start seeds of the top-level testbenches), before reset reaches the
+register.
 
 The check also requires every cover point below to be hit at least once.
 The points named in the RTL are ``INV_COVER`` properties of the unit. The

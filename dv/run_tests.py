@@ -18,8 +18,9 @@ its build is done, and the longest chains (build plus longest test) start
 first. Durations come from the last run in the same build folder, else from
 dv/test_durations.txt, else from a guess by point and source size. With
 --coverage every build carries line, branch and cover point instrumentation
-and every test writes <test>.dat next to its log. run.json in the build
-folder records the run for scripts/coverage.py.
+and every test writes <test>.dat next to its log, and <test>.reset.dat with
+the counts at its first reset. run.json in the build folder records the run
+for scripts/coverage.py.
 """
 
 import argparse
@@ -313,8 +314,9 @@ def run(tb, name, plusargs, obj, out, seed_base, timeout, coverage):
     binary = obj / f"tb_{tb}"
     log = out / f"{name}.log"
     data = out / f"{name}.dat"
+    reset_data = out / f"{name}.reset.dat"
     out.mkdir(parents=True, exist_ok=True)
-    for stale in (log, data):
+    for stale in (log, data, reset_data):
         if stale.exists():
             stale.unlink()
     # A test line may name the test and the seed of the random start state
@@ -327,6 +329,7 @@ def run(tb, name, plusargs, obj, out, seed_base, timeout, coverage):
     cmd.append("+verilator+rand+reset+2")
     if coverage:
         cmd.append(f"+verilator+coverage+file+{data.name}")
+        cmd.append(f"+coverage_reset_file={reset_data.name}")
     cmd += plusargs
     code, seconds, cpu = execute(cmd, out, log, timeout)
     text = log.read_text(errors="replace")
@@ -574,7 +577,8 @@ def main():
               f"{': ' + errors[full] if full in errors else ''}")
         records.append({"test": full, "status": status, "seconds": round(seconds, 1),
                         "cpu": round(cpu, 1), "log": str(log),
-                        "data": str(log.with_suffix(".dat")) if args.coverage else None})
+                        "data": str(log.with_suffix(".dat")) if args.coverage else None,
+                        "reset_data": str(log.with_suffix(".reset.dat")) if args.coverage else None})
         # durations are kept as if optimized, so that the choice stays stable
         if ok:
             factor = 1.0 / O0_SLOWDOWN if full in unoptimized_tests else 1.0

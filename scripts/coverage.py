@@ -17,7 +17,10 @@ Lines in dv/coverage_exclusions.txt (file:first[-last] and a reason) are left
 out of both counts; file:line:arm (for example :cond_then) leaves out only
 that kind of branch arm starting on the line. An exclusion that matches no point, lacks a reason or
 covers a line that a test reached is an error, so a stale or wrong
-exclusion cannot hide reachable code.
+exclusion cannot hide reachable code. Every test also leaves the counts it
+had at its first reset (<test>.reset.dat, written by a module bound from
+dv/cover), and an excluded point counts as reached only when its count grew
+after that. A hit before reset comes from the random start state.
 """
 
 import argparse
@@ -124,7 +127,7 @@ def parse_lines(text):
 
 
 def read_data(path):
-    """Points of a Verilator coverage file as (fields, count)."""
+    """Points of a Verilator coverage file as (key, fields, count)."""
     points = []
     for number, line in enumerate(path.read_text(errors="strict").splitlines(), 1):
         if not line or line.startswith("#"):
@@ -138,7 +141,7 @@ def read_data(path):
             fields[key] = value
         if "f" not in fields or "l" not in fields or "t" not in fields:
             raise CheckError(f"{path}:{number} lacks a file, line or type")
-        points.append((fields, int(match.group(2))))
+        points.append((match.group(1), fields, int(match.group(2))))
     if not points:
         raise CheckError(f"{path} holds no coverage point")
     return points
@@ -168,7 +171,7 @@ def read_exclusions():
         if len(reason.split()) < 4:
             raise CheckError(f"{where}: the reason is missing or too short")
         exclusions.append({"where": where, "file": path, "lines": set(range(first, last + 1)),
-                           "arm": arm, "reason": reason, "points": 0, "hit": []})
+                           "arm": arm, "reason": reason, "points": 0, "hit": [], "early": []})
     return exclusions
 
 
@@ -182,14 +185,19 @@ def check(sim, report):
         failures.append(f"coverage data is not from the whole suite on this tree: {problem}")
 
     data = []
+    reset_data = []
     skipped = []
     for test in record["tests"]:
         path = pathlib.Path(test["data"] or "")
+        reset_path = pathlib.Path(test.get("reset_data") or "")
         if test["status"] == "PASS":
             if not test["data"] or not path.exists():
                 failures.append(f"coverage data missing: {test['test']} passed but left no data file")
+            elif not test.get("reset_data") or not reset_path.exists():
+                failures.append(f"coverage data missing: {test['test']} passed but left no reset snapshot")
             else:
                 data.append(path)
+                reset_data.append(reset_path)
         else:
             skipped.append(test["test"])
     if not data:
@@ -198,9 +206,11 @@ def check(sim, report):
     report.mkdir(parents=True, exist_ok=True)
     merged = report / "merged.dat"
     info = report / "merged.info"
-    for args in (["--write", str(merged)], ["--write-info", str(info)]):
+    merged_reset = report / "merged_reset.dat"
+    for args, files in ((["--write", str(merged)], data), (["--write-info", str(info)], data),
+                        (["--write", str(merged_reset)], reset_data)):
         try:
-            result = subprocess.run(["verilator_coverage"] + args + [str(path) for path in data],
+            result = subprocess.run(["verilator_coverage"] + args + [str(path) for path in files],
                                     capture_output=True, text=True, timeout=MERGE_TIMEOUT)
         except subprocess.TimeoutExpired:
             raise CheckError(f"verilator_coverage {args[0]} did not finish in {MERGE_TIMEOUT} s")
@@ -219,10 +229,15 @@ def check(sim, report):
                 return exclusion
         return None
 
+    # counts at the first reset of each test, summed like the final ones
+    at_reset = {key: count for key, _, count in read_data(merged_reset)}
+
     lines = collections.defaultdict(int)
     arms = collections.defaultdict(int)
+    lines_late = collections.defaultdict(int)
+    arms_late = collections.defaultdict(int)
     covers = collections.defaultdict(int)
-    for fields, count in read_data(merged):
+    for key, fields, count in read_data(merged):
         source = (ROOT / fields["f"]).resolve() if not fields["f"].startswith("/") \
             else pathlib.Path(fields["f"]).resolve()
         kind = fields["t"]
@@ -240,30 +255,37 @@ def check(sim, report):
             raise CheckError(f"unexpected coverage type {kind} at {path}:{fields['l']}")
         start = int(fields["l"])
         covered = parse_lines(fields.get("S", "")) or {start}
+        after_reset = count - at_reset.get(key, 0)
         for line in covered:
             exclusion = excluded(path, line)
             if exclusion:
                 exclusion["points"] += 1
-                if count:
+                if after_reset:
                     exclusion["hit"].append(line)
+                elif count:
+                    exclusion["early"].append(line)
                 continue
             lines[(path, line)] = max(lines[(path, line)], count)
+            lines_late[(path, line)] = max(lines_late[(path, line)], after_reset)
         if fields.get("o") in ARM_KINDS:
             exclusion = excluded(path, start, fields["o"])
             if exclusion:
                 exclusion["points"] += 1
-                if count:
+                if after_reset:
                     exclusion["hit"].append(start)
+                elif count:
+                    exclusion["early"].append(start)
                 continue
-            key = (path, start, fields.get("n", ""), fields["o"])
-            arms[key] = max(arms[key], count)
+            arm = (path, start, fields.get("n", ""), fields["o"])
+            arms[arm] = max(arms[arm], count)
+            arms_late[arm] = max(arms_late[arm], after_reset)
 
     for exclusion in exclusions:
         if not exclusion["points"]:
             failures.append(f"exclusion {exclusion['where']} matches no coverage point (stale?)")
         if exclusion["hit"]:
             failures.append(f"exclusion {exclusion['where']} holds line {min(exclusion['hit'])}, "
-                            "which a test reached")
+                            "which a test reached after reset")
     if not lines or not arms:
         raise CheckError("the coverage data holds no RTL line or branch")
 
@@ -286,6 +308,10 @@ def check(sim, report):
         summary.append(f"{path:44} {100.0 * hit / total:5.1f} % {total:5} {arm_text}")
     summary.append(f"line coverage   {line_pct:5.1f} % of {len(lines)} lines")
     summary.append(f"branch coverage {branch_pct:5.1f} % of {len(arms)} branches")
+    late_line_pct = 100.0 * sum(bool(count) for count in lines_late.values()) / len(lines)
+    late_branch_pct = 100.0 * sum(bool(count) for count in arms_late.values()) / len(arms)
+    summary.append(f"counted from the first reset only: {late_line_pct:.1f} % of lines, "
+                   f"{late_branch_pct:.1f} % of branches")
 
     holes = []
     sources = {}
@@ -323,6 +349,10 @@ def check(sim, report):
         print("cover points not in the plan: " + ", ".join(unlisted))
     for test in skipped:
         print(f"not counted (test did not pass): {test}")
+    for exclusion in exclusions:
+        if exclusion["early"] and not exclusion["hit"]:
+            print(f"exclusion {exclusion['where']}: line {min(exclusion['early'])} "
+                  "reached only before reset, from the random start state")
     print(f"{len(data)} data files merged, {len(exclusions)} exclusions; "
           f"report in {report.relative_to(ROOT) if report.is_relative_to(ROOT) else report}")
     if line_pct < TARGET:

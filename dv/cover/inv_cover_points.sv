@@ -1,5 +1,5 @@
 // =============================================================================
-// inv_cover_points.sv : test plan cover points bound into the RTL
+// inv_cover_points.sv : cover points and reset snapshot bound into the RTL
 // =============================================================================
 
 `include "inv_assert.svh"
@@ -235,6 +235,48 @@ module inv_cover_ctrl_seq (
 endmodule
 
 // =============================================================================
+// Reset snapshot
+// =============================================================================
+// The counts are written to a second file on the falling clock edge after
+// the first rising edge at which the unit is in reset, when every control
+// register holds its reset value. scripts/coverage.py subtracts them to tell
+// a line reached after reset from one that only the random start state
+// reached. Only the first instance to get there writes the file.
+package inv_cover_reset_pkg;
+
+  bit taken = 1'b0;
+
+  function automatic void snapshot();
+    string name;
+    if (!taken) begin
+      taken = 1'b1;
+      if (!$value$plusargs("coverage_reset_file=%s", name)) name = "coverage_reset.dat";
+      $c("Verilated::threadContextp()->coveragep()->write(", name, ");");
+    end
+  endfunction
+
+endpackage
+
+module inv_cover_reset (
+    input logic clk_i,
+    input logic rst_ni
+);
+
+  initial begin
+    @(posedge clk_i iff !rst_ni);
+    @(negedge clk_i);
+    inv_cover_reset_pkg::snapshot();
+  end
+
+  final begin
+    if (!inv_cover_reset_pkg::taken) begin
+      $error("%m: no coverage reset snapshot, the unit was not in reset at a clock edge");
+    end
+  end
+
+endmodule
+
+// =============================================================================
 // Binds
 // =============================================================================
 bind inv_key_arb inv_cover_key_arb cover_points (
@@ -297,4 +339,80 @@ bind inv_ctrl_seq inv_cover_ctrl_seq cover_points (
     .rst_ni    (rst_ni),
     .push_i    (push_i),
     .cmd_full_o(cmd_full_o)
+);
+
+// the unit under test of every testbench
+bind inv_fce_nic    inv_cover_reset cover_reset (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni)
+);
+
+bind inv_fce_lookup inv_cover_reset cover_reset (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni)
+);
+
+bind inv_lookup     inv_cover_reset cover_reset (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni)
+);
+
+bind inv_exact_path inv_cover_reset cover_reset (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni)
+);
+
+bind inv_tcam_path  inv_cover_reset cover_reset (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni)
+);
+
+bind inv_ctrl       inv_cover_reset cover_reset (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni)
+);
+
+bind inv_age        inv_cover_reset cover_reset (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni)
+);
+
+bind inv_stats      inv_cover_reset cover_reset (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni)
+);
+
+bind inv_edit       inv_cover_reset cover_reset (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni)
+);
+
+bind inv_excp       inv_cover_reset cover_reset (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni)
+);
+
+bind inv_ingress    inv_cover_reset cover_reset (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni)
+);
+
+bind inv_key_arb    inv_cover_reset cover_reset (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni)
+);
+
+bind inv_fifo       inv_cover_reset cover_reset (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni)
+);
+
+bind inv_ram_sp     inv_cover_reset cover_reset (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni)
+);
+
+bind inv_ram_1r1w   inv_cover_reset cover_reset (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni)
 );
