@@ -94,8 +94,8 @@ below apply to every input except ``clk_i`` and to every output.
      - 4 fF
      - about four cell inputs on every output
 
-Until the runs of section 5.4 the port delays were counted from the ideal
-clock edge. Every input that reaches a register then needed the whole
+The runs of section 5.4.2 counted the port delays from the ideal clock
+edge. Every input that reaches a register then needed about the whole
 unit tree (about 450 ps at BC and 600 ps at WC) as hold delay, and every
 input path had that much more setup time than on the chip.
 
@@ -524,7 +524,7 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_nic_route``
      - nic
      - ``inv_nic_route:inv_fce_nic.f:default``
-     - signed off
+     - signed off (section 5.4.1)
    * - ``inv_fce_lookup``
      - lookup
      - none, its units and the part below (reset synchronizer excepted)
@@ -532,7 +532,7 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_pipe_port``
      - lookup
      - ``inv_pipe_port:inv_fce_lookup.f:default``
-     - signed off
+     - signed off only with the port delays from the ideal edge (section 5.4.2)
    * - ``inv_rst_sync``
      - both
      - none (section 4.1)
@@ -540,15 +540,15 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_ingress``
      - nic
      - ``inv_ingress:inv_fce_nic.f:default``
-     - signed off
+     - signed off only with the port delays from the ideal edge (section 5.4.2)
    * - ``inv_parser``
      - nic
      - ``inv_ingress:inv_fce_nic.f:default``
-     - signed off
+     - signed off only with the port delays from the ideal edge (section 5.4.2)
    * - ``inv_key_arb``
      - nic
      - ``inv_key_arb:inv_fce_nic.f:default``
-     - signed off
+     - signed off only with the port delays from the ideal edge (section 5.4.2)
    * - ``inv_lookup``
      - both
      - none, parts only
@@ -556,20 +556,21 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_lookup_cmd``
      - both
      - ``inv_lookup_cmd:inv_fce_nic.f:default``
-     - signed off
+     - signed off only with the port delays from the ideal edge (section 5.4.2)
    * - ``inv_drain``
      - both
      - ``inv_lookup_cmd:inv_fce_nic.f:default``
-     - signed off
+     - signed off only with the port delays from the ideal edge (section 5.4.2)
    * - ``inv_lookup_action``
      - both
      - ``inv_lookup_action:inv_fce_nic.f:min``
-     - missed, BC hold -64.0 ps in clock tree synthesis on the product RTL
-       (section 5.4)
+     - not finished with the port references (section 5.4.1). With the
+       port delays from the ideal edge it missed BC hold by 64.0 ps in
+       clock tree synthesis (section 5.4.2)
    * - ``inv_resolve``
      - both
      - ``inv_resolve:inv_fce_nic.f:default``
-     - signed off
+     - signed off only with the port delays from the ideal edge (section 5.4.2)
    * - ``inv_exact_path``
      - both
      - none, parts only
@@ -577,15 +578,15 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_exact_issue``
      - both
      - ``inv_exact_issue:inv_fce_nic.f:default``
-     - signed off
+     - signed off (section 5.4.1)
    * - ``inv_profile``
      - both
      - ``inv_profile:inv_fce_nic.f:default``
-     - signed off
+     - signed off only with the port delays from the ideal edge (section 5.4.2)
    * - ``inv_exact``
      - both
      - ``inv_exact:inv_fce_nic.f:min``
-     - not yet run
+     - not yet run with the port references
    * - ``inv_cuckoo``
      - both
      - none, parts only
@@ -593,19 +594,19 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_cuckoo_seq``
      - both
      - ``inv_cuckoo_seq:inv_fce_nic.f:default``
-     - not yet run
+     - not yet run with the port references
    * - ``inv_cuckoo_fill``
      - both
      - ``inv_cuckoo_fill:inv_fce_nic.f:min``
-     - signed off
+     - signed off only with the port delays from the ideal edge (section 5.4.2)
    * - ``inv_cuckoo_search``
      - both
      - ``inv_cuckoo_search:inv_fce_nic.f:default``
-     - not yet run
+     - not yet run with the port references
    * - ``inv_cuckoo_slots``
      - both
      - ``inv_cuckoo_slots:inv_fce_nic.f:default``
-     - not yet run
+     - not yet run with the port references
    * - ``inv_tcam_path``
      - both
      - none, parts only
@@ -617,23 +618,23 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_tcam_match``
      - both
      - ``inv_tcam_match:inv_fce_nic.f:min``
-     - signed off
+     - signed off only with the port delays from the ideal edge (section 5.4.2)
    * - ``inv_tcam_slice``
      - both
      - ``inv_tcam_slice:inv_fce_nic.f:default``
-     - signed off
+     - signed off only with the port delays from the ideal edge (section 5.4.2)
    * - ``inv_tcam_prio``
      - both
      - ``inv_tcam_prio:inv_fce_nic.f:min``
-     - signed off
+     - signed off only with the port delays from the ideal edge (section 5.4.2)
    * - ``inv_tcam_prio_stage``
      - both
      - ``inv_tcam_prio:inv_fce_nic.f:min``
-     - signed off
+     - signed off only with the port delays from the ideal edge (section 5.4.2)
    * - ``inv_tcam_upd``
      - both
      - ``inv_tcam_upd:inv_fce_nic.f:default``
-     - signed off
+     - signed off only with the port delays from the ideal edge (section 5.4.2)
    * - ``inv_edit``
      - nic
      - none, parts only
@@ -641,67 +642,67 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_edit_line``
      - nic
      - ``inv_edit_line:inv_fce_nic.f:default``
-     - signed off
+     - signed off only with the port delays from the ideal edge (section 5.4.2)
    * - ``inv_edit_disp``
      - nic
      - ``inv_edit_disp:inv_fce_nic.f:default``
-     - signed off
+     - signed off only with the port delays from the ideal edge (section 5.4.2)
    * - ``inv_edit_excq``
      - nic
      - ``inv_edit_excq:inv_fce_nic.f:default``
-     - signed off
+     - signed off only with the port delays from the ideal edge (section 5.4.2)
    * - ``inv_edit_shift``
      - nic
      - ``inv_edit_shift:inv_fce_nic.f:default``
-     - not yet run
+     - not yet run with the port references
    * - ``inv_edit_rewrite``
      - nic
      - ``inv_edit_rewrite:inv_fce_nic.f:default``
-     - signed off
+     - signed off only with the port delays from the ideal edge (section 5.4.2)
    * - ``inv_edit_ofifo``
      - nic
      - ``inv_edit_ofifo:inv_fce_nic.f:default``
-     - signed off
+     - signed off only with the port delays from the ideal edge (section 5.4.2)
    * - ``inv_excp``
      - nic
      - ``inv_excp:inv_fce_nic.f:default``
-     - not yet run
+     - not yet run with the port references
    * - ``inv_stats``
      - both
      - ``inv_stats:inv_fce_nic.f:min``
-     - not finished (memory, section 5.4)
+     - not yet run with the port references
    * - ``inv_stats_lane``
      - both
      - ``inv_stats:inv_fce_nic.f:min``
-     - not finished (memory, section 5.4)
+     - not yet run with the port references
    * - ``inv_age``
      - both
      - ``inv_age:inv_fce_nic.f:min``
-     - signed off
+     - signed off only with the port delays from the ideal edge (section 5.4.2)
    * - ``inv_ctrl``
      - both
      - ``inv_ctrl:inv_fce_nic.f:default``
-     - not yet run
+     - not yet run with the port references
    * - ``inv_ctrl_axil``
      - both
      - ``inv_ctrl:inv_fce_nic.f:default``
-     - not yet run
+     - not yet run with the port references
    * - ``inv_ctrl_regs``
      - both
      - ``inv_ctrl:inv_fce_nic.f:default``
-     - not yet run
+     - not yet run with the port references
    * - ``inv_ctrl_seq``
      - both
      - ``inv_ctrl:inv_fce_nic.f:default``
-     - not yet run
+     - not yet run with the port references
    * - ``inv_ctrl_queues``
      - both
      - ``inv_ctrl:inv_fce_nic.f:default``
-     - not yet run
+     - not yet run with the port references
    * - ``inv_ctrl_counters``
      - both
      - ``inv_ctrl:inv_fce_nic.f:default``
-     - not yet run
+     - not yet run with the port references
    * - ``inv_fifo``
      - both
      - the runs of ``inv_ctrl``, ``inv_stats``, ``inv_age``, ``inv_excp``,
@@ -1139,6 +1140,124 @@ unrouted net, a violation or no router report fails ``pnr-one``, and with
 it ``make pnr``. The run time is the sum of the step times in the run's
 logs, from synthesis to the final report. The peak memory is the largest
 resident size of any step, as reported by ``/usr/bin/time -v``.
+
+5.4.1 Runs with the port references
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The runs below use the port model of section 2.2, with every port delay
+referred to the unit's earliest and latest clock pins at each corner. They
+were run with ``NUM_CORES=3``, two at a time, pinned to five of the eight
+cores beside a whole ``make regress``, a two-core CI run and the seed
+probes of the testbench, so their run times are those of a loaded machine.
+The hold buffer count is the number of hold buffers in the routed design,
+and the clock columns give the earliest and latest arrival of ``clk_i`` at
+a register or macro clock pin on the routed wires. The results are given
+below.
+
+.. list-table:: Layout results at 450 MHz with the port references
+   :header-rows: 1
+
+   * - Unit
+     - Point
+     - Cells
+     - Macros
+     - Hold buffers
+     - WC clock min (ps)
+     - WC clock max (ps)
+     - BC clock min (ps)
+     - BC clock max (ps)
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - Unrouted nets
+     - DRC
+     - Run time (min)
+     - Peak memory (GB)
+   * - ``inv_nic_route``
+     - default
+     - 15
+     - 0
+     - 0
+     - 0.0
+     - 0.0
+     - 0.0
+     - 0.0
+     - +779.8
+     - +111.1
+     - +836.7
+     - +82.1
+     - 0
+     - 0
+     - 8
+     - 1.0
+   * - ``inv_exact_issue``
+     - default
+     - 1,297
+     - 0
+     - 0
+     - 0.1
+     - 0.1
+     - 0.1
+     - 0.1
+     - +459.8
+     - +116.0
+     - +678.5
+     - +79.9
+     - 0
+     - 0
+     - 12
+     - 1.3
+
+Both units have one clock sink or a handful behind a short net, so their
+results equal those with the port delays from the ideal edge. The effect of
+the references shows on the units with a real tree. The hold repair of
+``inv_edit_ofifo`` inserted 4 hold buffers after clock tree synthesis,
+where the earlier model needed 10,755 in its signed-off run. The repair of
+``inv_lookup_action`` at the minimum point inserted 90 after clock tree
+synthesis and 107 after global routing, where the earlier model stopped at
+the buffer cap with 14,180 and still missed hold by 64.0 ps. Its clock
+arrives at its pins between 465.5 ps and 632.1 ps at WC and between
+319.6 ps and 460.7 ps at BC after the clock tree, so the earlier model
+asked for about that much hold delay, less the 111 ps of minimum input
+delay, on every input bit that reaches a register.
+
+The attempts with the port references are listed below. A run stopped by
+a fault of the flow scripts counts as an attempt, as in section 5.4.2.
+
+.. list-table:: Layout attempts with the port references
+   :header-rows: 1
+
+   * - Unit
+     - Point
+     - Attempt
+     - Result
+   * - ``inv_nic_route``, ``inv_exact_issue``
+     - default
+     - 1
+     - signed off (table above); the first final report of
+       ``inv_nic_route`` stopped on a fault of the report script and was
+       taken again on the same database
+   * - ``inv_lookup_action``, ``inv_resolve``
+     - min, default for ``inv_resolve``
+     - 1
+     - stopped in global routing, where the timer failed on a port delay
+       whose reference pin had been unset and set again. The reference
+       pins are now only added after the first time (section 2.2), and
+       the runs were taken again from the clock tree
+   * - ``inv_tcam_upd``
+     - default
+     - 1
+     - stopped on purpose in global routing, which ran the same faulty
+       script, and taken again from the clock tree
+
+5.4.2 Runs with the port delays from the ideal edge
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The runs in this section counted the port delays from the ideal clock
+edge. They are superseded and are not sign-off, because every input path
+had the whole unit tree more setup time than on the chip, and every output
+path less. They are kept for comparison until each is laid out again.
 
 The rows with a peak memory were run with ``NUM_CORES=2`` on the current
 RTL, pinned to six of the eight cores and two to four at a time, beside

@@ -40,38 +40,26 @@ fully measured. Measured figures name the make target that measured them.
        synthesized at the maximum point, which would need about three hours
        and more than 10 GB each and could not run beside the layouts.
    * - ``make pnr`` sign-off of every run
-     - Signed off (every net routed, no DRC violation, no negative slack at
-       WC or BC): ``inv_nic_route``, ``inv_exact_issue``, ``inv_resolve``,
-       ``inv_tcam_upd``, ``inv_age``, ``inv_tcam_prio``, ``inv_tcam_match``
-       and ``inv_cuckoo_fill`` (minimum point), ``inv_profile``,
-       ``inv_lookup_cmd``, ``inv_edit_disp``, ``inv_pipe_port``,
-       ``inv_tcam_slice``, ``inv_edit_line``, ``inv_ingress``,
-       ``inv_key_arb``, ``inv_edit_ofifo``, ``inv_edit_excq`` and
-       ``inv_edit_rewrite``, 19 of the 28 runs.
-       ``inv_lookup_action`` (minimum point) misses hold on the product
-       RTL, best figure BC hold -64.0 ps in clock tree synthesis at the
-       hold buffer cap. Two trial changes of its RTL, not kept, are in
-       doc/implementation.rst section 5.4: a register at the port made hold
-       worse, and a falling-edge capture of the command action and resolve
-       winner closed hold after the clock tree but stopped in global
-       routing with 531 overflowed edges. The cause is the port budget in
-       the next row. ``inv_age`` at the default point failed twice and is
-       laid out at the minimum point. ``inv_stats`` (minimum point) has not
-       finished, because its detailed routing needs more than 10.6 GB and
-       cannot run beside other layouts. ``inv_cuckoo_slots``, ``inv_exact``,
+     - The port delays are now referred to each unit's earliest and latest
+       clock pins at each corner (doc/implementation.rst section 2.2), so
+       every run must be laid out again. Signed off with the port
+       references (every net routed, no DRC violation, no negative slack at
+       WC or BC): ``inv_nic_route`` and ``inv_exact_issue``, 2 of the 28
+       runs. ``inv_lookup_action`` (minimum point), which missed hold by
+       64.0 ps at the buffer cap under the earlier model, needs 197 hold
+       buffers and keeps +42.7 ps (WC) and +10.2 ps (BC) of hold slack and
+       +558.6 ps of WC setup slack after global routing (``make -C syn
+       report-one STAGE=grt``); its detailed routing was not finished.
+       ``inv_edit_ofifo`` needs 4 hold buffers after the clock tree, where
+       the earlier model needed 10,755. The other 24 runs have not been
+       laid out with the port references. Sixteen of them were signed
+       off with the port delays from the ideal edge (section 5.4.2 of
+       doc/implementation.rst), which is not sign-off. ``inv_stats`` at the
+       minimum point, ``inv_cuckoo_slots``, ``inv_exact``,
        ``inv_cuckoo_seq``, ``inv_cuckoo_search``, ``inv_ctrl``,
-       ``inv_edit_shift`` and ``inv_excp`` were not started (time, and for
-       the last three about 14 GB and four hours each).
-   * - Port budget of the layouts
-     - The port delays of the shared constraint file are counted from the
-       ideal clock, while the flops and RAM tiles of a unit laid out alone
-       sit behind a clock tree of about 450 ps at BC and 600 ps at WC.
-       Every input bit that reaches a flop directly then needs that much
-       hold delay, which costs thousands of hold buffers in every unit
-       (10,755 in ``inv_edit_ofifo``) and stops ``inv_lookup_action`` at the
-       buffer cap. Counting the port delays from the unit's propagated
-       clock would model a neighbour on the same tree; every signed-off
-       run would then be timed again.
+       ``inv_edit_shift`` and ``inv_excp`` have never finished a layout
+       (time, and for the last three about 14 GB and four hours each under
+       the earlier model).
    * - ``make pnr`` gate-level step
      - ``make pnr`` runs ``gls-top`` once, then the testbenches of
        ``inv_ingress`` and ``inv_stats`` on their routed netlists. On the
@@ -127,16 +115,21 @@ fully measured. Measured figures name the make target that measured them.
        did not finish in 15 minutes and is not run.
    * - CI run time
      - The aims are ten minutes for ``make lint elab test`` and half an
-       hour for the whole CI run. On two cores of this machine, shared at
-       times with other simulations, ``make lint elab test`` took 3,321 s
-       (285 tests) and the whole run 4,306 s, with ``make formal``
-       (1,530 s) beside the tests and ``make mutants`` (976 s) after them
-       (README). C++ compilation of the 34 testbench builds is most of it,
-       2,949 s of the 5,252 s of CPU time of ``make test``. That run was
-       made before the four chain tasks of the relocation proof (about
-       1,400 s of solver CPU time) joined ``make formal``. On eight cores,
-       beside two layouts, ``make lint elab test`` took 833 s and the whole
-       run 1,637 s, bounded by ``make formal`` (1,630 s).
+       hour for the whole CI run, and a CI run must end within 120 minutes
+       on a machine of two cores. On two cores of this machine, with the
+       four chain tasks of the relocation proof in ``make formal`` and the
+       proofs beside the tests, ``make lint elab test`` took 5,165 s (285
+       tests), ``make mutants`` 1,234 s, and the relocation job of
+       ``make formal`` ran past its limit of 3,600 s, so that run failed.
+       .ci/run now runs the proofs on their own after the mutants when it
+       has fewer than four CPUs. A two-core run of that order was started
+       and stopped for lack of memory beside two layouts, so the two-core
+       time of the current CI is not measured. The steps measured without
+       the proofs already add up to about 6,400 s, so the two-core run is
+       likely to pass 100 minutes and may pass 120. C++ compilation of the
+       testbench builds is most of the test time. On eight cores, beside
+       two layouts, ``make lint elab test`` took 833 s and the whole run
+       1,637 s, bounded by ``make formal`` (1,630 s).
 
 3. Reduced checks at the maximum point
 ======================================

@@ -137,7 +137,7 @@ Each figure below names the make target that measured it.
 | synthesis at the slow corner | 2,222 ps period | positive setup slack for every unit at the default point (inv_lookup, 808,813 cells: +697.8 ps; inv_cuckoo with the pipelined search, 153,999 cells: +617.7 ps) and for both tops at the minimum point (+516.2 and +742.2 ps); whole variants at the default point: nic 1,113,401 cells and 1,124 macros, +437.3 ps (61 min, 5.2 GB peak); lookup 863,072 cells and 981 macros, +709.5 ps; maximum point not synthesized (time and memory) | `make synth SYNTH_RUNS=...` (doc/implementation.rst) |
 | layout at 450 MHz, WC and BC | every net routed, no DRC, no negative slack | signed off: 19 of the 28 runs (inv_nic_route, inv_exact_issue, inv_resolve, inv_tcam_upd, inv_age, inv_tcam_prio, inv_tcam_match and inv_cuckoo_fill at the minimum point, inv_profile, inv_lookup_cmd, inv_edit_disp, inv_pipe_port, inv_tcam_slice, inv_edit_line, inv_ingress, inv_key_arb, inv_edit_ofifo, inv_edit_excq, inv_edit_rewrite); inv_lookup_action (minimum point) misses BC hold by 64.0 ps in clock tree synthesis; inv_stats (minimum point) and seven runs not finished or not started (doc/known_issues.rst) | `make -C syn pnr-one RUN=...` (doc/implementation.rst) |
 | gate-level tops, minimum point | reset from X with known control outputs; one top-level test | current RTL: both tops leave reset known (217 checks each), and the flattened nic netlist passes the smoke test (1,520 checks, the same as the RTL run) | `make -C syn gls-top` |
-| CI run time on two cores of this machine | under 90 minutes, and within the 120 minutes of a CI run | 3,321 s for `make lint elab test` (285 tests, 34 builds), then 3 s for `make rewrite`, 976 s for `make mutants` and 6 s for `make coverage`, with `make formal` (1,530 s) beside the tests, 4,306 s in all, on cores shared at times with other simulations; build/ holds 1.4 GB at the end; measured before the four chain tasks of the relocation proof (about 1,400 s of solver CPU time) joined `make formal` | `.ci/run` on a clean clone under `taskset -c 0,1` |
+| CI run time on two cores of this machine | under 90 minutes, and within the 120 minutes of a CI run | not met by the last measured run: with the four chain tasks of the relocation proof in `make formal` beside the tests, 5,165 s for `make lint elab test` (285 tests), 3 s for `make rewrite` and 1,234 s for `make mutants`, and the relocation job ran past its 3,600 s limit, so the run failed; .ci/run now runs the proofs after the mutants on fewer than four CPUs, and that order has not been timed on two cores (doc/known_issues.rst) | `.ci/run` on a clean clone under `taskset -c 0,1` |
 | CI run time on eight cores of this machine | about 10 minutes for `make lint elab test`, half an hour in all | 833 s for `make lint elab test` (285 tests), 3 s for `make rewrite`, 351 s for `make mutants`, 6 s for `make coverage`, with `make formal` (1,630 s, four jobs of 13 tasks) beside them, 1,637 s in all, on a machine shared with two layouts; build/ holds 1.5 GB at the end | `.ci/run` on a clean clone |
 
 The targets not yet met and the known weaknesses are listed in
