@@ -1250,6 +1250,25 @@ a fault of the flow scripts counts as an attempt, as in section 5.4.2.
      - 1
      - stopped on purpose in global routing, which ran the same faulty
        script, and taken again from the clock tree
+   * - ``inv_lookup_action``
+     - min
+     - 2
+     - taken again from the clock tree. After global routing, with wires
+       estimated from placement, it had 197 hold buffers, WC setup
+       +558.6 ps, WC hold +42.7 ps, BC setup +1,019.0 ps and BC hold
+       +10.2 ps. Detailed routing was paused for memory at 60% of its first
+       pass and stopped for time, so it did not finish
+   * - ``inv_edit_ofifo``
+     - default
+     - 1
+     - 4 hold buffers after the clock tree. Detailed routing reached 80%
+       of its second pass with 843 violations left and was stopped for
+       time, so it did not finish
+   * - ``inv_resolve``, ``inv_tcam_upd``
+     - default
+     - 2
+     - taken again from the clock tree and stopped for time before global
+       routing, to leave the memory to the two runs above
 
 5.4.2 Runs with the port delays from the ideal edge
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
