@@ -1267,8 +1267,8 @@ a fault of the flow scripts counts as an attempt, as in section 5.4.2.
    * - ``inv_resolve``, ``inv_tcam_upd``
      - default
      - 2
-     - taken again from the clock tree and stopped for time before global
-       routing, to leave the memory to the two runs above
+     - taken again through the clock tree and not continued, to leave the
+       memory and time to the two runs above
 
 5.4.2 Runs with the port delays from the ideal edge
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
