@@ -128,8 +128,8 @@ fully measured. Measured figures name the make target that measured them.
        the proofs already add up to about 6,400 s, so the two-core run is
        likely to pass 100 minutes and may pass 120. C++ compilation of the
        testbench builds is most of the test time. On eight cores, beside
-       two layouts, ``make lint elab test`` took 833 s and the whole run
-       1,637 s, bounded by ``make formal`` (1,630 s).
+       two layouts, ``make lint elab test`` took 1,232 s (292 tests) and the
+       whole run 2,409 s, bounded by ``make formal`` (2,394 s).
 
 3. Reduced checks at the maximum point
 ======================================

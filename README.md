@@ -134,12 +134,12 @@ Each figure below names the make target that measured it.
 | aging pass under full load | 11 x RULE_IDS cycles (specification, section 11.2) | nic at line rate on both ports: 10,720, 187,700 and 754,569 cycles at the minimum, default and maximum points (5.1, 5.6 and 5.7 x RULE_IDS); lookup under keys: 12,661, 199,757 and 798,797 cycles (6.0 x RULE_IDS) | `make test`, `make regress` at the maximum point (fce_nic/stats_under_load, fce_lookup/reserve_updates) |
 | STATS_READ, doorbell response to completion | 96 cycles | 35 cycles worst under load | `make test` (fce_nic/stats_under_load, fce_lookup/accept_rate) |
 | lookup keys accepted at RESERVE = 3, one hot rule, STATS_READ and aging running | two in every three cycles | exactly two in three | `make test` (fce_lookup/accept_rate) |
-| line and branch coverage of rtl/ | 90% | 99.4% of 2,809 lines and 98.4% of 1,091 branches, every cover point of the test plan hit | `make coverage` (after `make test`) |
+| line and branch coverage of rtl/ | 90% | 99.4% of 2,808 lines and 98.5% of 1,090 branches, every cover point of the test plan hit; an excluded line counts as reached only when a test reaches it after its first reset | `make coverage` (after `make test`) |
 | synthesis at the slow corner | 2,222 ps period | positive setup slack for every unit at the default point (inv_lookup, 808,813 cells: +697.8 ps; inv_cuckoo with the pipelined search, 153,999 cells: +617.7 ps) and for both tops at the minimum point (+516.2 and +742.2 ps); whole variants at the default point: nic 1,113,401 cells and 1,124 macros, +437.3 ps (61 min, 5.2 GB peak); lookup 863,072 cells and 981 macros, +709.5 ps; maximum point not synthesized (time and memory) | `make synth SYNTH_RUNS=...` (doc/implementation.rst) |
 | layout at 450 MHz, WC and BC, port delays referred to the unit's own clock pins | every net routed, no DRC, no negative slack | signed off: 2 of the 28 runs (inv_nic_route, inv_exact_issue); inv_lookup_action (minimum point) keeps +42.7 ps and +10.2 ps of WC and BC hold slack with 197 hold buffers after global routing, where the earlier port model missed by 64.0 ps at 14,180; the other runs are not yet laid out with this port model, 16 of them signed off only with the port delays from the ideal clock edge (doc/implementation.rst section 5.4) | `make -C syn pnr-one RUN=...`, `make -C syn report-one STAGE=grt` |
 | gate-level tops, minimum point | reset from X with known control outputs; one top-level test | current RTL: both tops leave reset known (217 checks each), and the flattened nic netlist passes the smoke test (1,520 checks, the same as the RTL run) | `make -C syn gls-top` |
 | CI run time on two cores of this machine | under 90 minutes, and within the 120 minutes of a CI run | not met by the last measured run: with the four chain tasks of the relocation proof in `make formal` beside the tests, 5,165 s for `make lint elab test` (285 tests), 3 s for `make rewrite` and 1,234 s for `make mutants`, and the relocation job ran past its 3,600 s limit, so the run failed; .ci/run now runs the proofs after the mutants on fewer than four CPUs, and that order has not been timed on two cores (doc/known_issues.rst) | `.ci/run` on a clean clone under `taskset -c 0,1` |
-| CI run time on eight cores of this machine | about 10 minutes for `make lint elab test`, half an hour in all | 833 s for `make lint elab test` (285 tests), 3 s for `make rewrite`, 351 s for `make mutants`, 6 s for `make coverage`, with `make formal` (1,630 s, four jobs of 13 tasks) beside them, 1,637 s in all, on a machine shared with two layouts; build/ holds 1.5 GB at the end | `.ci/run` on a clean clone |
+| CI run time on eight cores of this machine | about 10 minutes for `make lint elab test`, half an hour in all | 1,232 s for `make lint elab test` (292 tests), 5 s for `make rewrite`, 474 s for `make mutants`, 15 s for `make coverage`, with `make formal` (2,394 s, four jobs of 13 tasks) beside them, 2,409 s in all, on a machine shared with two layouts; build/ holds 1.6 GB at the end | `.ci/run` on a clean clone |
 
 The targets not yet met and the known weaknesses are listed in
 doc/known_issues.rst.
