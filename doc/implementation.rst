@@ -407,7 +407,7 @@ assertions. The parts are listed below with their size at synthesis
    * -
      - ``inv_exact`` (one per bank)
      - min
-     - 19,455
+     - 19,509
    * -
      - the parts of ``inv_cuckoo``
      -
@@ -419,11 +419,11 @@ assertions. The parts are listed below with their size at synthesis
    * -
      - ``inv_cuckoo_slots``
      - default
-     - 18,364
+     - 18,280
    * -
      - ``inv_cuckoo_seq``
      - default
-     - 25,145
+     - 26,070
    * -
      - ``inv_cuckoo_fill``
      - min
@@ -490,7 +490,7 @@ valid (7 cells), but it is the only logic of the nic top besides the reset
 synchronizer, so it has a run of its own.
 
 The command sequencer of ``inv_cuckoo`` is the module ``inv_cuckoo_seq``
-(25,145 cells at the default point), so ``inv_cuckoo`` holds only the
+(26,070 cells at the default point), so ``inv_cuckoo`` holds only the
 connections of its four parts. The full flags of the kick search,
 ``inv_cuckoo_fill``, hold one flag per bucket of every bank and have 67,324
 cells at the default point, so they are laid out at the minimum point. The
@@ -498,8 +498,14 @@ reset synchronizer (``inv_rst_sync``, two flops) is the only logic of each
 top in no run, and every unit laid out alone receives an already
 synchronized reset (section 2.3).
 
-``inv_excp`` is laid out whole, although its synthesis at the default
-point gives 40,408 cells, 1% past the limit.
+``inv_excp`` is laid out whole, and its synthesis at the default point
+gives 39,222 cells (section 5.1). Its body holds the token buckets and the
+record merge beside four FIFOs, and the body of ``inv_edit_shift`` holds
+the shifter beside two. A FIFO takes its depth and width from its
+instance, which a run of the FIFO alone would not receive, so each of
+these units is one run. ``inv_stats`` and ``inv_exact`` at the minimum
+point and the parts of ``inv_cuckoo`` are single runs for the same reason,
+with their logic and RAM wrappers in one body.
 
 4.2 Run of every module
 -----------------------
@@ -710,8 +716,8 @@ instantiates them. The packages hold no logic of their own.
      - as those runs
    * - ``inv_ram_sp``, ``inv_ram_sp_asap7``
      - both
-     - the runs of ``inv_tcam_slice``, ``inv_exact``, ``inv_cuckoo_search``,
-       ``inv_lookup_action``, ``inv_stats`` and ``inv_age``
+     - the runs of ``inv_tcam_slice``, ``inv_exact``, ``inv_lookup_action``,
+       ``inv_stats`` and ``inv_age``
      - as those runs
    * - ``inv_ram_1r1w``, ``inv_ram_1r1w_asap7``
      - both
@@ -885,6 +891,12 @@ the cuckoo engine is laid out in parts at every point.
      - Macros
      - Macro area (um2)
      - Worst setup slack (ps)
+   * - ``inv_ctrl``
+     - default
+     - 38,066
+     - 20
+     - 2,042.9
+     - +320.5
    * - ``inv_cuckoo``
      - min
      - 83,799
@@ -893,16 +905,22 @@ the cuckoo engine is laid out in parts at every point.
      - +661.6
    * - ``inv_cuckoo_search``
      - default
-     - 28,041
-     - 4
-     - 314.6
-     - +804.8
-   * - ``inv_cuckoo_slots``
-     - default
-     - 18,364
+     - 30,535
      - 0
      - 0.0
-     - +596.5
+     - +822.3
+   * - ``inv_cuckoo_seq``
+     - default
+     - 26,070
+     - 0
+     - 0.0
+     - +534.6
+   * - ``inv_cuckoo_slots``
+     - default
+     - 18,280
+     - 0
+     - 0.0
+     - +600.9
    * - ``inv_edit_disp``
      - default
      - 6,427
@@ -941,10 +959,22 @@ the cuckoo engine is laid out in parts at every point.
      - +1,170.0
    * - ``inv_exact``
      - min
-     - 19,455
+     - 19,509
      - 38
      - 13,723.8
      - +440.6
+   * - ``inv_excp``
+     - default
+     - 39,222
+     - 26
+     - 2,655.7
+     - +552.4
+   * - ``inv_stats``
+     - min
+     - 16,575
+     - 72
+     - 27,004.3
+     - +698.0
    * - ``inv_tcam_prio``
      - default
      - 61,313
@@ -970,11 +1000,19 @@ the cuckoo engine is laid out in parts at every point.
      - 0.0
      - +781.8
 
-The runs with RAM tiles among these, ``inv_exact``, ``inv_tcam_slice``,
-``inv_cuckoo_search`` and the first three parts of ``inv_edit``, were
-synthesized before the RAM wrapper change of section 5.2, which adds one
-gate per tile row but keeps the tiles. Their layouts synthesize them again
-on the current RTL, and section 5.4 gives the cell counts of the layouts.
+The rows of ``inv_ctrl``, the three parts of ``inv_cuckoo`` named above,
+``inv_edit_shift``, ``inv_exact``, ``inv_excp`` and ``inv_stats`` were taken
+on the current RTL by ``make -C syn synth-one RUN=run``, one at a time with
+``NUM_CORES=4`` beside two layouts. Each took between 38 seconds and
+5 minutes, and none had a peak resident size above 0.5 GB
+(``/usr/bin/time -v``). ``inv_ctrl`` and ``inv_excp`` had 38,583 and 40,408
+cells in the unit synthesis above, on older RTL.
+
+The runs with RAM tiles among the other rows, ``inv_tcam_slice`` and the
+first three parts of ``inv_edit``, were synthesized before the RAM wrapper
+change of section 5.2, which adds one gate per tile row but keeps the
+tiles. Their layouts synthesize them again on the current RTL, and section
+5.4 gives the cell counts of the layouts.
 
 5.2 Failing paths
 -----------------
@@ -1566,7 +1604,7 @@ not finished, for the reasons below.
    * - ``inv_ctrl``, ``inv_edit_shift``, ``inv_excp``
      - default
      - not started
-     - 38,600 to 40,400 cells at synthesis. At the memory and run time per
+     - 38,066 to 39,222 cells at synthesis. At the memory and run time per
        cell of the runs above, each needs about 14 GB and more than four
        hours, and could not share the machine with the whole syntheses
 

@@ -72,8 +72,7 @@ fully measured. Measured figures name the make target that measured them.
        because every unit laid out alone receives an already synchronized
        reset. ``inv_tcam_prio``, ``inv_tcam_match``, ``inv_lookup_action``
        and ``inv_cuckoo_fill`` grow with the table sizes and are laid out at
-       the minimum point only. ``inv_excp`` is laid out whole at 40,408
-       cells, 1% past the 40,000-cell limit.
+       the minimum point only.
    * - Relocation proof
      - Bounded, depth 30 from reset at two banks of 16 entries (task
        ``reset``), depth 27 from an insert waiting for the kick search over

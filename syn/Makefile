@@ -46,8 +46,8 @@ PNR_RUNS   ?= inv_nic_route:inv_fce_nic.f:default \
               inv_edit_rewrite:inv_fce_nic.f:default \
               inv_cuckoo_slots:inv_fce_nic.f:default \
               inv_exact:inv_fce_nic.f:min \
-              inv_cuckoo_search:inv_fce_nic.f:default \
               inv_cuckoo_seq:inv_fce_nic.f:default \
+              inv_cuckoo_search:inv_fce_nic.f:default \
               inv_ctrl:inv_fce_nic.f:default \
               inv_edit_shift:inv_fce_nic.f:default \
               inv_excp:inv_fce_nic.f:default
