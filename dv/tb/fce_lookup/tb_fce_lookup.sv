@@ -734,11 +734,14 @@ module tb_fce_lookup #(
     if (test_exists(test_name)) begin
       start_test = 1'b1;
       wait (test_finished);
-      // reads after the last settle, when no key is left unmatched
-      if (u_keys.accepted.size() == 0 && u_keys.idle()) check_reads(cycle);
-      note($sformatf({"STATS_READ windows: %0d results checked, %0d after the last settle not ",
-                      "checked, longest counting lag %0d cycles"}, reads_checked,
-                     model.reads_left(), model.worst_lag()));
+      // Reads after the last settle. Keys still unmatched are settled
+      // first, so every read can be checked against its window.
+      if (model.reads_left() != 0 && (u_keys.accepted.size() != 0 || !u_keys.idle())) settle();
+      check_reads(cycle);
+      check(model.reads_left() == 0, $sformatf(
+            "%0d STATS_READ results left unchecked at the end", model.reads_left()));
+      note($sformatf("STATS_READ windows: %0d results checked, longest counting lag %0d cycles",
+                     reads_checked, model.worst_lag()));
       note($sformatf({"empty completion queue: data registers checked %0d times, %0d after a ",
                       "completion with data"}, u_host.empty_checks, u_host.stale_checks));
     end else begin

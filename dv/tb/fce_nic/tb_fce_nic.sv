@@ -765,6 +765,12 @@ module tb_fce_nic #(
     );
   endfunction
 
+  // cycle by which a classified frame has raised its completion
+  function automatic longint completion_cycle(inv_frame frame);
+    if (frame.last_cycle - frame.first_cycle <= CUT_SPAN) return frame.first_cycle + PASS_LATENCY;
+    return frame.last_cycle;
+  endfunction
+
   // bookkeeping of one classified frame whose possible outcomes are known
   function automatic void realize(int port, inv_frame frame, inv_outcome set[$], bit delivered,
                                   bit may_late, bit may_not_ready);
@@ -839,12 +845,13 @@ module tb_fce_nic #(
       rec_expect[port].push_back(expect_rec);
     end
 
-    // Rule counters. A frame completion comes at the end of the delay line or
-    // at the last beat, so PASS_LATENCY after the last beat it has surely
-    // been raised.
+    // Rule counters. The hit leaves with the frame completion: at the last
+    // beat of a store-and-forward frame, and for a cut-through frame at the
+    // end of the delay line, which its first beat passes before it is due on
+    // tx PASS_LATENCY cycles after it came in.
     foreach (counters[idx]) begin
       counters[idx].count(frame.data.size(), counters.size() == 1 && all_hit && !vanish);
-      counters[idx].log_hit(frame.first_cycle, frame.last_cycle + PASS_LATENCY, frame.data.size(),
+      counters[idx].log_hit(frame.first_cycle, completion_cycle(frame), frame.data.size(),
                             counters.size() == 1 && all_hit && !vanish);
     end
   endfunction
@@ -1247,13 +1254,17 @@ module tb_fce_nic #(
     if (test_exists(test_name)) begin
       start_test = 1'b1;
       wait (test_finished);
-      // reads after the last settle, when no frame is left unmatched
-      if (frames[0].size() == 0 && frames[1].size() == 0 && u_rx0.idle() && u_rx1.idle()) begin
-        check_reads(cycle);
+      // Reads after the last settle. Frames still unmatched are settled
+      // first, so every read can be checked against its window.
+      if (model.reads_left() != 0 &&
+          (frames[0].size() != 0 || frames[1].size() != 0 || !u_rx0.idle() || !u_rx1.idle())) begin
+        settle();
       end
-      note($sformatf({"STATS_READ windows: %0d results checked, %0d after the last settle not ",
-                      "checked, longest counting lag %0d cycles"}, reads_checked,
-                     model.reads_left(), model.worst_lag()));
+      check_reads(cycle);
+      check(model.reads_left() == 0, $sformatf(
+            "%0d STATS_READ results left unchecked at the end", model.reads_left()));
+      note($sformatf("STATS_READ windows: %0d results checked, longest counting lag %0d cycles",
+                     reads_checked, model.worst_lag()));
       note($sformatf({"empty completion queue: data registers checked %0d times, %0d after a ",
                       "completion with data"}, u_host.empty_checks, u_host.stale_checks));
     end else begin
