@@ -196,8 +196,17 @@ module inv_host_bfm (
         // keep the command FIFO from filling, unless a refusal is wanted
         while (rec.expect_ok && outstanding.size() >= max_outstanding) @(posedge clk_i);
         stage_command(rec.cmd);
-        rec.doorbell_cycle = cycle_i;
-        u_master.write_timed(REG_DOORBELL, 32'h1, resp, accepted, done);
+        if (rec.ring_at >= 0) begin
+          inv_bus_req req;
+          u_master.write_from(REG_DOORBELL, 32'h1, rec.ring_at, req);
+          rec.doorbell_cycle = req.offered;
+          resp               = req.resp;
+          accepted           = req.accepted;
+          done               = req.done;
+        end else begin
+          rec.doorbell_cycle = cycle_i;
+          u_master.write_timed(REG_DOORBELL, 32'h1, resp, accepted, done);
+        end
         rec.accept_cycle   = accepted;
         rec.response_cycle = done;
         if (resp == RESP_OKAY) begin
@@ -241,6 +250,14 @@ module inv_host_bfm (
   task automatic send(input inv_cmd_t command, output inv_cmd_rec rec);
     rec = queue_command(command, 1'b1);
     wait (rec.rung);
+  endtask
+
+  // a command whose doorbell write is offered in a given cycle, or as soon
+  // after it as staging allows
+  task automatic run_at(input inv_cmd_t command, input longint ring_at, output inv_cmd_rec rec);
+    rec = queue_command(command, 1'b1);
+    rec.ring_at = ring_at;
+    wait (rec.finished);
   endtask
 
   task automatic wait_done(input inv_cmd_rec rec, input longint limit);

@@ -1032,10 +1032,12 @@ package inv_model_pkg;
     bit                    finished;  // completed, refused or timed out
     bit                    timed_out;
     longint                limit;  // cycles allowed from doorbell to completion
+    longint                ring_at;  // first cycle of the doorbell write, -1 for at once
 
     function new(inv_cmd_t command);
       cmd            = command;
       version        = 0;
+      ring_at        = -1;
       doorbell_cycle = -1;
       accept_cycle   = -1;
       response_cycle = -1;

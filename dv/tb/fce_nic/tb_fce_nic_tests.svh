@@ -1830,6 +1830,213 @@ task automatic test_rule_hit_every_cycle();
 endtask
 
 // =============================================================================
+// stats_edge
+// =============================================================================
+// A STATS_READ whose doorbell response comes COUNT_LAG cycles after a frame
+// completion must return that frame's hit. Each frame below is the only one
+// in flight, and its read is aimed so that the response lands at a chosen
+// offset from the completion, mostly exactly COUNT_LAG. The write response
+// latency of the doorbell is taken from the read before.
+localparam int unsigned EDGE_FLOWS = 3;
+
+typedef enum int {
+  EDGE_CUT,      // cut through, beats back to back
+  EDGE_NEAR,     // store-and-forward, last beat 30 to 42 cycles after the first
+  EDGE_LONG,     // store-and-forward, back to back, last beat 44 or more after
+  EDGE_PACED,    // store-and-forward, paced at line rate
+  EDGE_KINDS
+} edge_kind_e;
+
+function automatic int unsigned edge_length(edge_kind_e kind);
+  case (kind)
+    EDGE_CUT:  return rng.range(60, 30 * KEEP_W);
+    EDGE_NEAR: return rng.range(30 * KEEP_W + 1, 43 * KEEP_W);
+    EDGE_LONG: return rng.range(44 * KEEP_W + 1, 9216);
+    default:   return rng.range(1024, 9216);
+  endcase
+endfunction
+
+task automatic test_stats_edge();
+  flow_t flows[EDGE_FLOWS];
+  inv_cmd_rec rec;
+  inv_action_t action;
+  longint unsigned total[EDGE_FLOWS];
+  longint response_delay;
+  int unsigned rounds;
+  int unsigned at_edge[EDGE_KINDS];
+  int unsigned counted_at_edge[EDGE_KINDS];
+  longint latest_missing[EDGE_KINDS];
+  longint earliest_counted[EDGE_KINDS];
+  int offsets[$];
+  string kind_names[EDGE_KINDS];
+  bit traffic_done;
+  longint unsigned cleared[EDGE_FLOWS];
+  kind_names = '{"cut-through", "store-and-forward near the cut span",
+                 "store-and-forward back to back", "store-and-forward paced"};
+  start_up();
+  setup_profiles();
+  rounds = frames_or(64);
+
+  // one rule that forwards, one that drops and one sent to the host, all
+  // in bank 0, whose profile leaves out in_port
+  for (int idx = 0; idx < EDGE_FLOWS; idx++) begin
+    flows[idx].spec = random_flow(30);
+    flows[idx].spec.ip_src[23:16] = 8'(idx);
+    flows[idx].spec.ip_dst[23:8] = {8'(8 + idx), 8'(idx)};
+    flows[idx].unit = 0;
+    flows[idx].rule_id = alloc_rule();
+    action = forward_to(idx + 1);
+    if (idx == 1) action.kind = ACT_DROP;
+    if (idx == 2) action.kind = ACT_TO_HOST;
+    exact_insert(flows[idx].unit, key_of(flows[idx].spec, 0), flows[idx].rule_id, 50, action, 0,
+                 rec);
+    u_host.wait_done(rec, 5000);
+    check(rec.status == ST_OK, $sformatf("insert of rule %0d: %s", flows[idx].rule_id,
+                                         rec.status.name()));
+    flow_pool.push_back(flows[idx]);
+    total[idx] = 0;
+    cleared[idx] = 0;
+  end
+  for (int kind = 0; kind < EDGE_KINDS; kind++) begin
+    at_edge[kind] = 0;
+    counted_at_edge[kind] = 0;
+    latest_missing[kind] = -1;
+    earliest_counted[kind] = -1;
+  end
+
+  // doorbell response latency, from a first read of each rule
+  response_delay = 0;
+  for (int idx = 0; idx < EDGE_FLOWS; idx++) begin
+    stats_read(flows[idx].rule_id, 1'b0, rec);
+    if (rec.response_cycle - rec.doorbell_cycle > response_delay) begin
+      response_delay = rec.response_cycle - rec.doorbell_cycle;
+    end
+  end
+
+  // Offsets of the response from the edge, taken in turn by the rounds of
+  // each kind: on the edge in half of them, one cycle either side of it,
+  // and down to the completion itself, which shows the lag of the design.
+  offsets = '{0, -1, 0, 1, 0, -16, 0, -32, 0, -48, 0, -56, 0, -60, 0, -64};
+
+  // one frame at a time, each read at its aimed offset
+  for (int unsigned round = 0; round < rounds; round++) begin
+    edge_kind_e kind;
+    int which;
+    int port;
+    int offset;
+    inv_frame frame;
+    inv_frame_spec_t spec;
+    inv_cmd_t cmd;
+    longint done_at;
+    longint target;
+    longint reached;
+    bit clear;
+    kind  = edge_kind_e'(round % EDGE_KINDS);
+    which = int'(rng.below(EDGE_FLOWS));
+    port  = int'(rng.below(2));
+    clear = rng.chance(50);
+    offset = offsets[(round / EDGE_KINDS) % offsets.size()];
+    spec = flows[which].spec;
+    spec.length = int'(edge_length(kind));
+    if (port == 0) u_rx0.set_paced(kind == EDGE_PACED, PACE_JITTER);
+    else u_rx1.set_paced(kind == EDGE_PACED, PACE_JITTER);
+    frame = make_frame(port, spec);
+    send_frame(frame);
+
+    // Beats back to back end frame.beats() - 1 cycles after the first, so
+    // the read is aimed as soon as the frame starts and staged while it
+    // comes in. A paced frame is aimed once its last beat is known.
+    while (frame.first_cycle < 0) @(posedge clk);
+    if (kind == EDGE_PACED) while (!frame.sent) @(posedge clk);
+    if (kind == EDGE_PACED) done_at = completion_cycle(frame);
+    else if (frame.beats() - 1 <= CUT_SPAN) done_at = frame.first_cycle + PASS_LATENCY;
+    else done_at = frame.first_cycle + longint'(frame.beats()) - 1;
+    target = done_at + longint'(COUNT_LAG) + longint'(offset);
+    cmd = blank_cmd(CMD_STATS_READ);
+    cmd.rule_id = RULE_ID_W'(flows[which].rule_id);
+    cmd.clear = clear;
+    u_host.run_at(cmd, target - response_delay, rec);
+    check(rec.status == ST_OK, $sformatf("STATS_READ of rule %0d: %s", flows[which].rule_id,
+                                         rec.status.name()));
+    while (!frame.sent) @(posedge clk);
+    total[which]++;
+    check((frame.last_cycle - frame.first_cycle > CUT_SPAN) == (kind != EDGE_CUT), $sformatf(
+          "frame %0d of %0d bytes spans %0d cycles, not %s", frame.id, frame.data.size(),
+          frame.last_cycle - frame.first_cycle, kind_names[kind]));
+    done_at = completion_cycle(frame);
+    response_delay = rec.response_cycle - rec.doorbell_cycle;
+
+    // the frame is the last hit of the rule, and every other hit is long out
+    reached = rec.response_cycle - done_at;
+    if (rec.data0 + cleared[which] == total[which]) begin
+      if (earliest_counted[kind] < 0 || reached < earliest_counted[kind]) begin
+        earliest_counted[kind] = reached;
+      end
+    end else if (reached > latest_missing[kind]) begin
+      latest_missing[kind] = reached;
+    end
+    if (reached == longint'(COUNT_LAG)) begin
+      at_edge[kind]++;
+      if (rec.data0 + cleared[which] == total[which]) counted_at_edge[kind]++;
+    end
+    if (clear) cleared[which] += rec.data0;
+    repeat (20) @(posedge clk);
+  end
+  u_rx0.set_paced(1'b0, 0);
+  u_rx1.set_paced(1'b0, 0);
+  settle();
+
+  // every kind was read exactly at the edge
+  for (int kind = 0; kind < EDGE_KINDS; kind++) begin
+    check(at_edge[kind] > 0, $sformatf("no read of a %s frame at the edge", kind_names[kind]));
+    note($sformatf({"%s: %0d of %0d reads at the edge counted the frame, counted from %0d ",
+                    "cycles after the completion, missing up to %0d"}, kind_names[kind],
+                   counted_at_edge[kind], at_edge[kind], earliest_counted[kind],
+                   latest_missing[kind]));
+  end
+
+  // Long frames on both ports for the forwarding and TO_HOST rules, with
+  // reads back to back, so that reads meet completions at every offset
+  traffic_done = 1'b0;
+  fork
+    begin
+      for (int idx = 0; idx < int'(rounds); idx++) begin
+        for (int port = 0; port < 2; port++) begin
+          inv_frame_spec_t spec;
+          int which;
+          which = (idx + port) % 2 == 0 ? 0 : 2;
+          spec = flows[which].spec;
+          spec.length = int'(edge_length(edge_kind_e'(rng.below(EDGE_PACED))));
+          send_frame(make_frame(port, spec));
+          total[which]++;
+        end
+      end
+      wait_sources();
+      traffic_done = 1'b1;
+    end
+    begin
+      while (!traffic_done) begin
+        int which;
+        bit clear;
+        which = rng.chance(50) ? 0 : 2;
+        clear = rng.chance(50);
+        stats_read(flows[which].rule_id, clear, rec);
+        if (clear) cleared[which] += rec.data0;
+      end
+    end
+  join
+  settle();
+
+  // nothing lost or counted twice
+  for (int idx = 0; idx < EDGE_FLOWS; idx++) begin
+    stats_read(flows[idx].rule_id, 1'b0, rec);
+    check(rec.data0 + cleared[idx] == total[idx], $sformatf(
+          "rule %0d: %0d cleared + %0d left, %0d frames hit it", flows[idx].rule_id,
+          cleared[idx], rec.data0, total[idx]));
+  end
+endtask
+
+// =============================================================================
 // delete_in_flight
 // =============================================================================
 task automatic test_delete_in_flight();
@@ -2497,7 +2704,8 @@ function automatic bit test_exists(string name);
       "rewrite_paced",
       "overload",
       "token_refill",
-      "full_insert":
+      "full_insert",
+      "stats_edge":
     return 1'b1;
     default: return 1'b0;
   endcase
@@ -2707,6 +2915,14 @@ initial begin
   wait (start_test);
   if (test_name == "full_insert") begin
     test_full_insert();
+    test_finished = 1'b1;
+  end
+end
+
+initial begin
+  wait (start_test);
+  if (test_name == "stats_edge") begin
+    test_stats_edge();
     test_finished = 1'b1;
   end
 end
