@@ -221,15 +221,22 @@ by a failing test.
   the rise of ``irq_o``, or from the completion read where no rise is seen.
 - The counting lag of 64 cycles in the STATS_READ window is argued from
   the credit and lane rules and not proved. The longest lag seen is 9
-  cycles (``fce_lookup/credit_window``, RESERVE = 0).
-- In the nic the STATS_READ window check takes a hit as surely left
-  PASS_LATENCY cycles after the last beat of its frame. For
-  store-and-forward frames this is later than the frame completion, so the
-  lower bound checked there is looser than the specification's.
-- A STATS_READ completed after the last settle of a test is checked
-  against its window only when no frame or key is left unmatched at the
-  end. Each test prints the number left unchecked, which was 0 in every run
-  made so far.
+  cycles (``fce_lookup/credit_window``, RESERVE = 0). In the nic a
+  store-and-forward hit was missing from a read answered in the cycle of
+  its last rx beat and present in one answered 4 cycles later
+  (``fce_nic/stats_edge``).
+- The end of the delay line is not visible at the nic ports, so the
+  STATS_READ window check takes a cut-through frame as completed
+  PASS_LATENCY cycles after its first beat. For these frames the lower
+  bound checked is looser than the specification's by the time from the
+  end of the delay line to the first tx beat, and a count that comes late
+  by up to that time beyond the counting lag is not caught.
+- The specification places the completion of a store-and-forward frame at
+  its last beat, and does not say what happens when that beat arrives
+  before the frame's lookup result, which is needed only at the end of the
+  delay line. The testbench takes the last beat in every case. Frames whose
+  last beat comes 30 to 42 cycles after the first met that bound in
+  ``fce_nic/stats_edge``.
 - The tiler picks, for each array, the macro of least placed area (outline
   plus its pin channel and halo), not of least outline area. On outline
   area alone deep arrays would take hundreds of small macros for about 15%
