@@ -220,8 +220,9 @@ by a failing test.
   read, which is high by the polling delay. The FULL latency is taken from
   the rise of ``irq_o``, or from the completion read where no rise is seen.
 - The counting lag of 64 cycles in the STATS_READ window is argued from
-  the credit and lane rules and not proved. The longest lag seen is 9
-  cycles (``fce_lookup/credit_window``, RESERVE = 0). In the nic a
+  the credit and lane rules and not proved. The longest lag seen is 19
+  cycles at the minimum point and 9 at the default point
+  (``fce_lookup/credit_window``, RESERVE = 0). In the nic a
   store-and-forward hit was missing from a read answered in the cycle of
   its last rx beat and present in one answered 4 cycles later
   (``fce_nic/stats_edge``).
