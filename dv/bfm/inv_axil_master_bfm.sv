@@ -92,10 +92,10 @@ module inv_axil_master_bfm #(
         write_open <= 1'b1;
         awvalid_o <= 1'b1;
         awaddr_o <= ADDR_W'(req.addr);
-        awprot_o <= 3'b000;
+        awprot_o <= req.prot;
         wvalid_o <= 1'b1;
         wdata_o <= req.data;
-        wstrb_o <= 4'hF;
+        wstrb_o <= req.strb;
         bready_o <= 1'b1;
         aw_done = 1'b0;
         w_done  = 1'b0;
@@ -135,7 +135,7 @@ module inv_axil_master_bfm #(
         read_open <= 1'b1;
         arvalid_o <= 1'b1;
         araddr_o  <= ADDR_W'(req.addr);
-        arprot_o  <= 3'b000;
+        arprot_o  <= req.prot;
         rready_o  <= 1'b1;
         do @(posedge clk_i); while (!arready_i);
         req.accepted = cycle_i;
@@ -192,6 +192,30 @@ module inv_axil_master_bfm #(
                            output logic [1:0] resp);
     longint done;
     read_timed(addr, data, resp, done);
+  endtask
+
+  // accesses with the strobes, protection bits and address as given
+  task automatic write_attr(input logic [ADDR_W-1:0] addr, input logic [31:0] data,
+                            input logic [3:0] strb, input logic [2:0] prot,
+                            output logic [1:0] resp);
+    inv_model_pkg::inv_bus_req req;
+    req = new(1'b1, 12'(addr), data);
+    req.strb = strb;
+    req.prot = prot;
+    write_queue.push_back(req);
+    wait (req.finished);
+    resp = req.resp;
+  endtask
+
+  task automatic read_attr(input logic [ADDR_W-1:0] addr, input logic [2:0] prot,
+                           output logic [31:0] data, output logic [1:0] resp);
+    inv_model_pkg::inv_bus_req req;
+    req = new(1'b0, 12'(addr), '0);
+    req.prot = prot;
+    read_queue.push_back(req);
+    wait (req.finished);
+    data = req.data;
+    resp = req.resp;
   endtask
 
   // accesses whose valid rises in a given cycle, or as soon as the channel

@@ -515,6 +515,365 @@ module inv_host_bfm (
   endtask
 
   // ---------------------------------------------------------------------------
+  // Register map rules
+  // ---------------------------------------------------------------------------
+  typedef enum int unsigned {
+    ACCESS_NONE,
+    ACCESS_RO,
+    ACCESS_RW,
+    ACCESS_W1C,
+    ACCESS_WO
+  } access_e;
+
+  typedef struct {
+    string           name;
+    access_e access;
+    logic [31:0]     fields;  // bits that are not reserved
+  } reg_info_t;
+
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam int unsigned ADDR_SPAN = 4096;
+  localparam logic [31:0] ID_READ = 32'h494E_5601;
+
+  function automatic reg_info_t info_of(string name, access_e access, logic [31:0] fields);
+    reg_info_t info;
+    info.name   = name;
+    info.access = access;
+    info.fields = fields;
+    return info;
+  endfunction
+
+  // The register summary of the specification, offset by offset. ports is
+  // the number of counter blocks, 2 in the nic and 1 in the lookup variant.
+  function automatic reg_info_t reg_info(input logic [ADDR_W-1:0] addr, input int unsigned ports);
+    string counters[NUM_COUNTERS] = '{
+        "FRAMES_IN",
+        "BYTES_IN",
+        "HITS",
+        "MISSES",
+        "DROP_RUNT",
+        "DROP_MAC_ERR",
+        "DROP_OVERSIZE",
+        "DROP_NOT_READY",
+        "DROP_LATE",
+        "DROP_OUT_FULL",
+        "DROP_ACTION",
+        "DROP_TTL",
+        "DROP_MISS",
+        "EXC_SENT",
+        "EXC_REFUSED"
+    };
+    int unsigned word;
+    word = int'(addr[ADDR_W-1:2]);
+
+    // global
+    case (addr)
+      12'h000: return info_of("ID", ACCESS_RO, 32'hFFFF_FFFF);
+      12'h004: return info_of("CONFIG", ACCESS_RO, 32'h0001_FFFF);
+      12'h008: return info_of("STATUS", ACCESS_RO, 32'h001F_1F07);
+      12'h00C: return info_of("IRQ_STATUS", ACCESS_RO, 32'h0000_0007);
+      12'h010: return info_of("IRQ_ENABLE", ACCESS_RW, 32'h0000_0007);
+      12'h014: return info_of("ERROR", ACCESS_W1C, 32'h0000_0003);
+      12'h018: return info_of("DB_REFUSED", ACCESS_RO, 32'hFFFF_FFFF);
+      12'h01C: return info_of("AGE_TICK", ACCESS_RW, 32'hFFFF_FFFF);
+      12'h020: return info_of("RESERVE", ACCESS_RW, 32'h0000_000F);
+      12'h024: return info_of("MISS_CFG", ACCESS_RW, 32'h01FF_01FF);
+      12'h028: return info_of("TOKEN_CFG0", ACCESS_RW, 32'h000F_FFFF);
+      12'h02C: return info_of("TOKEN_CFG1", ACCESS_RW, 32'h000F_FFFF);
+      12'h030: return info_of("EVT_DROPS", ACCESS_RO, 32'hFFFF_FFFF);
+
+      // command staging
+      12'h040: return info_of("CMD_CTRL", ACCESS_RW, 32'hFFFF_00FF);
+      12'h044: return info_of("CMD_RULE", ACCESS_RW, 32'h0003_FFFF);
+      12'h048: return info_of("CMD_PRIO", ACCESS_RW, 32'hFFFF_FFFF);
+      12'h04C: return info_of("CMD_SLOT", ACCESS_RW, 32'h87FF_07FF);
+      12'h050: return info_of("CMD_PROF", ACCESS_RW, 32'h3F3F_1FFF);
+      12'h054: return info_of("CMD_SEED", ACCESS_RW, 32'hFFFF_FFFF);
+      12'h058: return info_of("DOORBELL", ACCESS_WO, 32'h0);
+
+      // queues
+      12'h0C0: return info_of("CPL_HEAD", ACCESS_RO, 32'hFFFF_0FF1);
+      12'h0C4: return info_of("CPL_DATA0_L", ACCESS_RO, 32'hFFFF_FFFF);
+      12'h0C8: return info_of("CPL_DATA0_H", ACCESS_RO, 32'hFFFF_FFFF);
+      12'h0CC: return info_of("CPL_DATA1_L", ACCESS_RO, 32'hFFFF_FFFF);
+      12'h0D0: return info_of("CPL_DATA1_H", ACCESS_RO, 32'hFFFF_FFFF);
+      12'h0D4: return info_of("CPL_POP", ACCESS_WO, 32'h0);
+      12'h0E0: return info_of("EVT_HEAD", ACCESS_RO, 32'h0000_00F1);
+      12'h0E4: return info_of("EVT_RULE", ACCESS_RO, 32'h0003_FFFF);
+      12'h0E8: return info_of("EVT_INFO", ACCESS_RO, 32'hFFFF_FFFF);
+      12'h0EC: return info_of("EVT_POP", ACCESS_WO, 32'h0);
+      default: ;
+    endcase
+
+    // key, mask and action words; ACT7 holds action bits 233:224
+    if (addr[1:0] == 2'b00 && addr >= 12'h060 && addr <= 12'h0BC) begin
+      int unsigned index;
+      index = (word - 12'h060 / 4) % 8;
+      if (addr < 12'h080) return info_of($sformatf("CMD_KEY%0d", index), ACCESS_RW, 32'hFFFF_FFFF);
+      if (addr < 12'h0A0) return info_of($sformatf("CMD_MASK%0d", index), ACCESS_RW, 32'hFFFF_FFFF);
+      return info_of(
+          $sformatf("CMD_ACT%0d", index), ACCESS_RW, (index == 7) ? 32'h0000_03FF : 32'hFFFF_FFFF
+      );
+    end
+
+    // counter blocks of 15 words at 0x100 and 0x140
+    if (addr[1:0] == 2'b00 && addr >= 12'h100 && addr < 12'h100 + 12'(ports) * 12'h040) begin
+      int unsigned port;
+      int unsigned index;
+      port  = (word - 12'h100 / 4) / 16;
+      index = (word - 12'h100 / 4) % 16;
+      if (index < NUM_COUNTERS) begin
+        return
+            info_of($sformatf("%s of port %0d", counters[index], port), ACCESS_RO, 32'hFFFF_FFFF);
+      end
+    end
+    return info_of($sformatf("unmapped %h", addr), ACCESS_NONE, 32'h0);
+  endfunction
+
+  function automatic bit mapped(input logic [ADDR_W-1:0] addr, input int unsigned ports);
+    return reg_info(addr, ports).access != ACCESS_NONE;
+  endfunction
+
+  // every mapped offset with the value of the specification after reset
+  // and the sweep, with no command, completion or event in the block
+  function automatic inv_reg_map_t idle_values(input int unsigned ports,
+                                               input logic [31:0] config_value);
+    inv_reg_map_t values;
+    for (int offset = 0; offset < ADDR_SPAN; offset += 4) begin
+      if (mapped(ADDR_W'(offset), ports)) values[ADDR_W'(offset)] = 32'h0;
+    end
+    values[12'h000] = ID_READ;
+    values[12'h004] = config_value;
+    values[12'h008] = 32'h0000_0001;
+    values[12'h020] = 32'h0000_0003;
+    values[12'h024] = 32'h0100_0100;
+    values[12'h028] = 32'h0008_0010;
+    values[12'h02C] = 32'h0008_0010;
+    return values;
+  endfunction
+
+  // Accesses marked odd carry random address bits 1:0, strobes and
+  // protection bits, never all three as usual. The others are aligned,
+  // with every strobe set and the protection bits 0.
+  task automatic odd_attributes(input bit odd, input inv_rng rng, output logic [1:0] low,
+                                output logic [3:0] strb, output logic [2:0] prot);
+    low  = 2'b00;
+    strb = 4'hF;
+    prot = 3'b000;
+    if (odd) begin
+      low  = 2'(rng.next());
+      strb = 4'(rng.next());
+      prot = 3'(rng.next());
+      if (low == 2'b00 && strb == 4'hF && prot == 3'b000) begin
+        low  = 2'b11;
+        strb = 4'h0;
+      end
+    end
+  endtask
+
+  task automatic rule_write(input logic [ADDR_W-1:0] addr, input logic [31:0] data, input bit odd,
+                            input inv_rng rng, input logic [1:0] want, input string what);
+    logic [1:0] low;
+    logic [3:0] strb;
+    logic [2:0] prot;
+    logic [1:0] resp;
+    odd_attributes(odd, rng, low, strb, prot);
+    u_master.write_attr(addr | ADDR_W'(low), data, strb, prot, resp);
+    check(resp == want, $sformatf(
+          "%s: write %h to %h, wstrb %h awprot %0d: response %0d, %0d expected",
+          what,
+          data,
+          addr | ADDR_W'(low),
+          strb,
+          prot,
+          resp,
+          want
+          ));
+  endtask
+
+  task automatic rule_read(input logic [ADDR_W-1:0] addr, input bit odd, input inv_rng rng,
+                           output logic [31:0] data, output logic [1:0] resp,
+                           output logic [ADDR_W-1:0] sent, output logic [2:0] prot);
+    logic [1:0] low;
+    logic [3:0] strb;
+    odd_attributes(odd, rng, low, strb, prot);
+    sent = addr | ADDR_W'(low);
+    u_master.read_attr(sent, prot, data, resp);
+  endtask
+
+  // Every offset of the 12-bit space is read once. A mapped offset returns
+  // its expected value with OKAY, an unmapped one 0 with SLVERR.
+  task automatic sweep_reads(input inv_reg_map_t expected, input int unsigned ports, input bit odd,
+                             input inv_rng rng, input string what);
+    for (int offset = 0; offset < ADDR_SPAN; offset += 4) begin
+      reg_info_t info;
+      logic [ADDR_W-1:0] addr;
+      logic [ADDR_W-1:0] sent;
+      logic [31:0] data;
+      logic [1:0] resp;
+      logic [2:0] prot;
+      addr = ADDR_W'(offset);
+      info = reg_info(addr, ports);
+      rule_read(addr, odd, rng, data, resp, sent, prot);
+      if (info.access == ACCESS_NONE) begin
+        check(resp == RESP_SLVERR && data == 32'h0, $sformatf(
+              "%s: read of unmapped %h, arprot %0d: %h with response %0d, 0 with SLVERR expected",
+              what,
+              sent,
+              prot,
+              data,
+              resp
+              ));
+      end else begin
+        check(resp == RESP_OKAY && data == expected[addr], $sformatf(
+              "%s: read of %s at %h, arprot %0d: %h with response %0d, %h with OKAY expected",
+              what,
+              info.name,
+              sent,
+              prot,
+              data,
+              resp,
+              expected[addr]
+              ));
+      end
+    end
+  endtask
+
+  // every mapped offset, read aligned; reserved bits must read 0
+  task automatic read_mapped(input int unsigned ports, output inv_reg_map_t values,
+                             input string what);
+    values.delete();
+    for (int offset = 0; offset < ADDR_SPAN; offset += 4) begin
+      reg_info_t info;
+      logic [31:0] data;
+      info = reg_info(ADDR_W'(offset), ports);
+      if (info.access == ACCESS_NONE) continue;
+      reg_read(ADDR_W'(offset), data);
+      check((data & ~info.fields) == 0, $sformatf(
+            "%s: %s reads %h, reserved bits set", what, info.name, data));
+      values[ADDR_W'(offset)] = data;
+    end
+  endtask
+
+  task automatic compare_mapped(input inv_reg_map_t expected, input int unsigned ports,
+                                input string what);
+    inv_reg_map_t values;
+    read_mapped(ports, values, what);
+    foreach (expected[addr]) begin
+      string name;
+      name = reg_info(addr, ports).name;
+      check(values.exists(addr) && values[addr] == expected[addr], $sformatf(
+            "%s: %s reads %h, %h expected", what, name, values[addr], expected[addr]));
+    end
+  endtask
+
+  // Each read-write register takes a set of patterns, written and read back
+  // with random low address bits, strobes and protection bits. It must keep
+  // exactly its field bits, and no other register may change.
+  task automatic check_read_write(input int unsigned ports, input inv_rng rng,
+                                  ref inv_reg_map_t expected);
+    for (int offset = 0; offset < ADDR_SPAN; offset += 4) begin
+      reg_info_t info;
+      logic [ADDR_W-1:0] addr;
+      logic [31:0] patterns[$];
+      addr = ADDR_W'(offset);
+      info = reg_info(addr, ports);
+      if (info.access != ACCESS_RW) continue;
+      patterns.push_back(32'hFFFF_FFFF);
+      patterns.push_back(32'h0000_0000);
+      patterns.push_back(32'hA5A5_A5A5);
+      patterns.push_back(32'h5A5A_5A5A);
+      patterns.push_back(rng.next());
+      patterns.push_back(rng.next());
+      foreach (patterns[idx]) begin
+        logic [ADDR_W-1:0] sent;
+        logic [31:0] data;
+        logic [1:0] resp;
+        logic [2:0] prot;
+        rule_write(addr, patterns[idx], idx != 0, rng, RESP_OKAY, info.name);
+        rule_read(addr, idx != 0, rng, data, resp, sent, prot);
+        check(resp == RESP_OKAY && data == (patterns[idx] & info.fields), $sformatf(
+              "%s at %h, arprot %0d, after a write of %h: %h with response %0d, %h expected",
+              info.name,
+              sent,
+              prot,
+              patterns[idx],
+              data,
+              resp,
+              patterns[idx] & info.fields
+              ));
+        expected[addr] = patterns[idx] & info.fields;
+      end
+      compare_mapped(expected, ports, $sformatf("after writes to %s", info.name));
+    end
+  endtask
+
+  // Writes to read-only registers answer OKAY and change nothing. Each
+  // takes the complement of its value, then all ones.
+  task automatic check_read_only(input int unsigned ports, input inv_rng rng,
+                                 input inv_reg_map_t expected);
+    for (int offset = 0; offset < ADDR_SPAN; offset += 4) begin
+      reg_info_t info;
+      logic [ADDR_W-1:0] addr;
+      addr = ADDR_W'(offset);
+      info = reg_info(addr, ports);
+      if (info.access != ACCESS_RO) continue;
+      rule_write(addr, ~expected[addr], 1'b1, rng, RESP_OKAY, info.name);
+      rule_write(addr, 32'hFFFF_FFFF, 1'b0, rng, RESP_OKAY, info.name);
+      compare_mapped(expected, ports, $sformatf("after writes to %s", info.name));
+    end
+  endtask
+
+  // Writes to unmapped offsets answer SLVERR and change nothing.
+  task automatic check_unmapped_writes(input int unsigned ports, input inv_rng rng,
+                                       input inv_reg_map_t expected);
+    int unsigned count;
+    count = 0;
+    for (int offset = 0; offset < ADDR_SPAN; offset += 4) begin
+      if (mapped(ADDR_W'(offset), ports)) continue;
+      rule_write(ADDR_W'(offset), rng.next(), rng.chance(50), rng, RESP_SLVERR, "unmapped");
+      count++;
+      if (count % 64 == 0) begin
+        compare_mapped(expected, ports, $sformatf("after unmapped writes up to %h", offset));
+      end
+    end
+    compare_mapped(expected, ports, "after every unmapped write");
+  endtask
+
+  // The staging registers keep their values after a doorbell. Opcode 15,
+  // with random tag, bank and clear, completes BAD_ARG and changes nothing.
+  // The doorbell and the pop carry random low address bits, strobes and
+  // protection bits. The poller must be off and no command outstanding.
+  task automatic check_doorbell_staging(input int unsigned ports, input inv_rng rng,
+                                        ref inv_reg_map_t expected);
+    logic [31:0] ctrl;
+    logic [31:0] head;
+    logic [31:0] want;
+    logic [31:0] data;
+    longint start;
+    ctrl = (rng.next() & 32'hFFFF_00F0) | 32'h0000_000F;
+    rule_write(12'h040, ctrl | 32'h0000_FF00, 1'b1, rng, RESP_OKAY, "CMD_CTRL");
+    expected[12'h040] = ctrl;
+    rule_write(12'h058, rng.next(), 1'b1, rng, RESP_OKAY, "DOORBELL");
+    start = cycle_i;
+    do reg_read(12'h0C0, head); while (!head[0] && cycle_i - start < 4000);
+    want = {ctrl[31:16], 4'h0, 4'd5, 4'hF, 4'h1};
+    check(head == want, $sformatf(
+          "CPL_HEAD after a doorbell of opcode 15: %h, %h expected", head, want));
+    for (logic [ADDR_W-1:0] addr = 12'h0C4; addr <= 12'h0D0; addr += 4) begin
+      reg_read(addr, data);
+      check(data == 32'h0, $sformatf(
+            "%s of a BAD_ARG completion: %h", reg_info(addr, ports).name, data));
+    end
+    reg_read(12'h008, data);
+    check(data == 32'h0000_0101, $sformatf("STATUS %h with one completion queued", data));
+    rule_write(12'h0D4, rng.next(), 1'b1, rng, RESP_OKAY, "CPL_POP");
+    reg_read(12'h0C0, head);
+    check(head == 32'h0, $sformatf("CPL_HEAD %h after the pop", head));
+    compare_mapped(expected, ports, "after a doorbell");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Counters
   // ---------------------------------------------------------------------------
   task automatic read_counters(input int unsigned port, output logic [31:0] values[NUM_COUNTERS]);

@@ -993,6 +993,8 @@ package inv_model_pkg;
     bit            write;
     logic   [11:0] addr;
     logic   [31:0] data;
+    logic   [ 3:0] strb;
+    logic   [ 2:0] prot;
     logic   [ 1:0] resp;
     longint        start;  // first cycle in which valid may be offered
     longint        offered;  // cycle in which valid was first high
@@ -1004,6 +1006,8 @@ package inv_model_pkg;
       write    = is_write;
       addr     = address;
       data     = value;
+      strb     = 4'hF;
+      prot     = 3'b000;
       resp     = 2'b00;
       start    = -1;
       offered  = -1;

@@ -2464,6 +2464,280 @@ task automatic test_full_insert();
 endtask
 
 // =============================================================================
+// register_map
+// =============================================================================
+// Every offset of the 12-bit space is read at the reset values and again
+// with the queues full, a completion and an event at their heads, an error
+// latched and the counters moved. Every read-write register is written with
+// patterns, and every read-only and unmapped offset is written. Most
+// accesses carry random address bits 1:0, strobes and protection bits.
+task automatic test_register_map();
+  inv_reg_map_t expected;
+  inv_reg_map_t held;
+  inv_cmd_rec stats;
+  inv_cmd_rec idle;
+  inv_cmd_rec rec;
+  inv_cmd_t cmd;
+  logic [31:0] config_value;
+  logic [31:0] value;
+  logic [1:0] resp;
+  int unsigned idle_id;
+  int unsigned rung;
+  int hot;
+  longint start;
+  config_value = {
+    15'h0, 1'b0, 4'(TCAM_SLICE_BITS), 4'($clog2(TCAM_ENTRIES)), 4'($clog2(BANK_ENTRIES)),
+    4'(NUM_BANKS)
+  };
+  start_up();
+  u_host.poll_enable = 1'b0;
+
+  // reset values
+  expected = u_host.idle_values(2, config_value);
+  u_host.sweep_reads(expected, 2, 1'b0, rng, "after reset");
+  u_host.sweep_reads(expected, 2, 1'b1, rng, "after reset, odd accesses");
+
+  // read-write and staging registers
+  u_host.check_read_write(2, rng, expected);
+  u_host.check_doorbell_staging(2, rng, expected);
+  u_host.sweep_reads(expected, 2, 1'b1, rng, "after the read-write checks");
+
+  // reset values again for the traffic below
+  u_host.reg_write(REG_IRQ_ENABLE, 32'h0);
+  u_host.reg_write(REG_AGE_TICK, 32'h0);
+  u_host.reg_write(REG_RESERVE, 32'h3);
+  set_miss_cfg(1'b1, 8'h00, 1'b1, 8'h00);
+  set_tokens(0, 16, 8);
+  set_tokens(1, 16, 8);
+  u_host.staged.delete();
+  u_host.poll_enable = 1'b1;
+
+  // counters moved by frames, and one idle rule that reports its expiry
+  setup_profiles();
+  install_flows(2 * NUM_BANKS, 1'b1, 25);
+  offer_traffic(0, 100, '{60, 64, 200}, 20);
+  offer_traffic(1, 100, '{60, 64, 200}, 20);
+  settle();
+  idle_id = alloc_rule();
+  idle_rule(alloc_slot(), idle_id, 1, idle);
+  u_host.reg_write(REG_AGE_TICK, 32'h1);
+  start = cycle;
+  do begin
+    repeat (100) @(posedge clk);
+    u_host.reg_read(REG_STATUS, value);
+  end while (value[STATUS_EVT_LEVEL+:5] == 0 && cycle - start < 3 * age_pass_bound() + 1000);
+  check(value[STATUS_EVT_LEVEL+:5] == 1, $sformatf("STATUS %h waiting for one expiry event", value
+        ));
+  u_host.reg_write(REG_AGE_TICK, 32'h0);
+
+  // a STATS_READ of a hit rule at the head of a full completion queue, the
+  // command FIFO full behind it and one doorbell refused
+  hot = -1;
+  foreach (flow_pool[idx]) begin
+    if (hot < 0 && flow_pool[idx].rec.status == ST_OK &&
+        model.counter_of(flow_pool[idx].rule_id).packets_low > 0) begin
+      hot = idx;
+    end
+  end
+  check(hot >= 0, "no rule was hit");
+  if (hot < 0) hot = 0;
+  u_host.wait_all(20000);
+  u_host.poll_enable = 1'b0;
+  cmd = blank_cmd(CMD_STATS_READ);
+  cmd.rule_id = RULE_ID_W'(flow_pool[hot].rule_id);
+  u_host.issue(cmd, stats, resp);
+  rung = 1;
+  do begin
+    u_host.issue(blank_cmd(CMD_NOP), rec, resp);
+    if (resp == 2'b00) rung++;
+  end while (resp == 2'b00 && rung < 40);
+  check(resp == 2'b10 && (rung == 24 || rung == 25), $sformatf(
+        "doorbell %0d answered %0d with the queues full", rung + 1, resp));
+  repeat (100) @(posedge clk);
+
+  // the state every later check compares against
+  u_host.read_mapped(2, held, "queues full");
+  check(held[REG_STATUS] == 32'h0001_1007, $sformatf(
+        "STATUS %h with both queues holding entries and the command FIFO full",
+        held[REG_STATUS]));
+  check(held[REG_IRQ_STATUS] == 32'h7 && held[REG_ERROR] == 32'h1 &&
+            held[REG_DB_REFUSED] == 32'h1 && held[REG_EVT_DROPS] == 32'h0, $sformatf(
+        "IRQ_STATUS %h ERROR %h DB_REFUSED %h EVT_DROPS %h", held[REG_IRQ_STATUS],
+        held[REG_ERROR], held[REG_DB_REFUSED], held[REG_EVT_DROPS]));
+  check(held[REG_CPL_HEAD] == {stats.cmd.tag, 4'h0, 4'd0, 4'd8, 4'h1} &&
+            held[REG_CPL_DATA0_L] != 0, $sformatf(
+        "CPL_HEAD %h CPL_DATA0_L %h for the STATS_READ of a hit rule, tag %h",
+        held[REG_CPL_HEAD], held[REG_CPL_DATA0_L], stats.cmd.tag));
+  check(held[REG_EVT_HEAD] == 32'h11 && held[REG_EVT_RULE] == idle_id &&
+            held[REG_EVT_INFO] == 0, $sformatf(
+        "EVT_HEAD %h EVT_RULE %h EVT_INFO %h for the expiry of rule %0d", held[REG_EVT_HEAD],
+        held[REG_EVT_RULE], held[REG_EVT_INFO], idle_id));
+  check(held[REG_CNT_BASE] != 0 && held[REG_CNT_BASE+REG_CNT_STRIDE] != 0,
+        "frame counters still zero");
+
+  // reads, then writes to every read-only and unmapped offset
+  u_host.sweep_reads(held, 2, 1'b1, rng, "queues full, odd accesses");
+  u_host.check_read_only(2, rng, held);
+  u_host.check_unmapped_writes(2, rng, held);
+  u_host.sweep_reads(held, 2, 1'b0, rng, "queues full, after the writes");
+
+  // ERROR clears by a one, whatever the strobes
+  u_host.rule_write(REG_ERROR, 32'h0, 1'b1, rng, 2'b00, "ERROR");
+  reg_check(REG_ERROR, 32'h1, "ERROR after a write of 0");
+  u_host.rule_write(REG_ERROR, 32'hFFFF_FFFE, 1'b1, rng, 2'b00, "ERROR");
+  reg_check(REG_ERROR, 32'h1, "ERROR after a write of ones but bit 0");
+  u_host.u_master.write_attr(REG_ERROR | 12'h3, 32'h1, 4'h0, 3'h7, resp);
+  check(resp == 2'b00, $sformatf("ERROR write without strobes: response %0d", resp));
+  reg_check(REG_ERROR, 32'h0, "ERROR after a write of 1 without strobes");
+  reg_check(REG_IRQ_STATUS, 32'h3, "IRQ_STATUS with the error cleared");
+
+  // a pop without strobes
+  u_host.u_master.write_attr(REG_EVT_POP | 12'h1, 32'h0, 4'h0, 3'h5, resp);
+  check(resp == 2'b00, $sformatf("EVT_POP write without strobes: response %0d", resp));
+  reg_check(REG_EVT_HEAD, 32'h0, "EVT_HEAD after the pop");
+  reg_check(REG_IRQ_STATUS, 32'h1, "IRQ_STATUS with the event popped");
+
+  // the poller takes every completion, the STATS_READ against its window
+  u_host.poll_enable = 1'b1;
+  u_host.wait_all(200000);
+  reg_check(REG_STATUS, 32'h1, "STATUS after every completion was taken");
+  reg_check(REG_DB_REFUSED, 32'h1, "DB_REFUSED at the end");
+  offer_traffic(0, 100, '{60, 64, 200}, 20);
+  offer_traffic(1, 100, '{60, 64, 200}, 20);
+  settle();
+  check_flow_stats();
+  u_host.check_idle_queues();
+endtask
+
+// =============================================================================
+// reset_doorbell
+// =============================================================================
+// Reset in mid-frame with commands queued, then a doorbell in the first
+// cycle after the release. The staging registers hold their reset value
+// then, so the command is a NOP with tag 0 and completes BAD_ARG once the
+// sweep has ended. A second doorbell, rung during the sweep, completes after
+// it. Commands queued before the reset leave no completion.
+task automatic test_reset_doorbell();
+  inv_cmd_rec rec;
+  logic [31:0] value;
+  logic [1:0] resp;
+  logic [15:0] second_tag;
+  int unsigned rung;
+  longint rise;
+  longint ready_done;
+  longint busy_offered;
+  longint first_irq;
+  longint start;
+  inv_bus_req first_write;
+  inv_bus_req head_read;
+  inv_bus_req status_read;
+  start_up();
+  setup_profiles();
+  install_flows(2 * NUM_BANKS, 1'b1, 25);
+  offer_traffic(0, frames_or(400), '{60, 64, 200, 1500}, 10);
+  offer_traffic(1, frames_or(400), '{60, 64, 200, 1500}, 10);
+
+  // completions left in their queue until a doorbell is refused
+  u_host.poll_enable = 1'b0;
+  rung = 0;
+  do begin
+    u_host.issue(blank_cmd(CMD_NOP), rec, resp);
+    if (resp == 2'b00) rung++;
+  end while (resp == 2'b00 && rung < 40);
+  check(resp == 2'b10, $sformatf("doorbell %0d answered %0d with the queues full", rung + 1, resp));
+
+  // reset in mid-frame on both ports
+  while (!(rx_tvalid[0] && !rx_tlast[0] && rx_tvalid[1] && u_host.u_master.idle())) begin
+    @(posedge clk);
+  end
+  u_rx0.flush();
+  u_rx1.flush();
+  rst_n <= 1'b0;
+  repeat (5) @(posedge clk);
+  wait_sources();
+  scoreboard_reset();
+
+  // the doorbell in the first cycle after the release
+  release_request = 1'b1;
+  wait (release_pending);
+  rise = release_cycle;
+  u_host.u_master.write_from(REG_DOORBELL, rng.next(), rise, first_write);
+  check(reset_rise_cycle == rise && first_offers[1:0] == 2'b11, $sformatf(
+        "reset rose at %0d, planned %0d, with awvalid, wvalid %b", reset_rise_cycle, rise,
+        first_offers[1:0]));
+  check(first_write.offered == rise && first_write.accepted >= rise + 2 &&
+            first_write.resp == 2'b00, $sformatf(
+        "DOORBELL write offered at %0d, accepted at %0d, response %0d, reset rose at %0d",
+        first_write.offered, first_write.accepted, first_write.resp, rise));
+
+  // the cpl cause and a second command, rung during the sweep
+  second_tag = 16'(rng.next()) | 16'h1;
+  u_host.reg_write(REG_IRQ_ENABLE, 32'h1);
+  u_host.reg_write(REG_CMD_CTRL, {second_tag, 8'h00, 8'h09});
+  u_host.reg_write(REG_DOORBELL, rng.next());
+
+  // no completion while the sweep runs; CPL_HEAD is read before STATUS
+  busy_offered = -1;
+  ready_done = -1;
+  start = cycle;
+  do begin
+    u_host.u_master.read_from(REG_CPL_HEAD, 0, head_read);
+    u_host.u_master.read_from(REG_STATUS, 0, status_read);
+    if (status_read.data[STATUS_READY]) begin
+      ready_done = status_read.done;
+    end else begin
+      busy_offered = status_read.offered;
+      check(head_read.data == 32'h0 && status_read.data == 32'h4, $sformatf(
+            "CPL_HEAD %h then STATUS %h during the sweep with two commands queued",
+            head_read.data, status_read.data));
+    end
+  end while (ready_done < 0 && cycle - start < 4 * RULE_IDS + 1000);
+  check(busy_offered >= 0 && ready_done >= 0 && ready_done - rise <= 2 + RULE_IDS + 64 + 64,
+        $sformatf("STATUS.ready read 0 until %0d and 1 at %0d, reset rose at %0d", busy_offered,
+                  ready_done, rise));
+
+  // both complete BAD_ARG in doorbell order, after the sweep
+  start = cycle;
+  do u_host.reg_read(REG_STATUS, value); while (value[STATUS_CPL_LEVEL+:5] < 2 &&
+                                                  cycle - start < 4000);
+  check(value == 32'h0000_0201, $sformatf("STATUS %h with both completions posted", value));
+  reg_check(REG_CPL_HEAD, 32'h0000_0501, "completion of the doorbell of the first cycle");
+  for (int word = 0; word < 4; word++) begin
+    reg_check(REG_CPL_DATA0_L + ADDR_W'(4 * word), 32'h0, "data of a BAD_ARG completion");
+  end
+  u_host.reg_write(REG_CPL_POP, 32'h1);
+  reg_check(REG_CPL_HEAD, {second_tag, 4'h0, 4'd5, 4'd9, 4'h1},
+            "completion of the doorbell rung during the sweep");
+  u_host.reg_write(REG_CPL_POP, 32'h1);
+  first_irq = -1;
+  foreach (irq_rises[idx]) if (first_irq < 0 && irq_rises[idx] > rise) first_irq = irq_rises[idx];
+  check(first_irq > busy_offered, $sformatf(
+        "irq_o rose at %0d, STATUS.ready read 0 at %0d", first_irq, busy_offered));
+  note($sformatf("reset rose at %0d, doorbell accepted at %0d, ready by %0d, irq_o at %0d", rise,
+                 first_write.accepted, ready_done, first_irq));
+
+  // nothing queued before the reset completes later
+  repeat (2000) @(posedge clk);
+  reg_check(REG_CPL_HEAD, 32'h0, "CPL_HEAD after both completions were popped");
+  reg_check(REG_STATUS, 32'h1, "STATUS after both completions were popped");
+  reg_check(REG_ERROR, 32'h0, "ERROR after the reset");
+  reg_check(REG_DB_REFUSED, 32'h0, "DB_REFUSED after the reset");
+
+  // normal operation with new rules
+  u_host.reg_write(REG_IRQ_ENABLE, 32'h0);
+  u_host.poll_enable = 1'b1;
+  resync_ports();
+  setup_profiles();
+  flow_pool.delete();
+  install_flows(2 * NUM_BANKS, 1'b1, 25);
+  offer_traffic(0, 200, '{60, 64, 200, 1500}, 10);
+  offer_traffic(1, 200, '{60, 64, 200, 1500}, 10);
+  settle();
+  check_flow_stats();
+  u_host.check_idle_queues();
+endtask
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 // Each test runs in a process of its own, which keeps every compiled
@@ -2497,7 +2771,9 @@ function automatic bit test_exists(string name);
       "rewrite_paced",
       "overload",
       "token_refill",
-      "full_insert":
+      "full_insert",
+      "register_map",
+      "reset_doorbell":
     return 1'b1;
     default: return 1'b0;
   endcase
@@ -2707,6 +2983,22 @@ initial begin
   wait (start_test);
   if (test_name == "full_insert") begin
     test_full_insert();
+    test_finished = 1'b1;
+  end
+end
+
+initial begin
+  wait (start_test);
+  if (test_name == "register_map") begin
+    test_register_map();
+    test_finished = 1'b1;
+  end
+end
+
+initial begin
+  wait (start_test);
+  if (test_name == "reset_doorbell") begin
+    test_reset_doorbell();
     test_finished = 1'b1;
   end
 end
