@@ -154,9 +154,9 @@ over all banks of ``fce_lookup/insert_load``, the 40% fill of
 ``fce_nic/hitless_update`` and the whole pass of
 ``fce_nic/stats_under_load``. ``make regress`` was run in one go on one
 commit (README, Build and test), with one failure, a fault of the list now
-mended. That commit preceded the mid-traffic reset tests of both tops and
-the tests kept from the seed probe, which have run alone but not inside a
-whole ``make regress``.
+mended. That commit preceded the mid-traffic reset tests of both tops, the
+register map and first-cycle doorbell tests and the tests kept from the
+seed probe, which have run alone but not inside a whole ``make regress``.
 
 4. Weaknesses
 =============
@@ -190,16 +190,11 @@ by a failing test.
   starts low sees no falling reset edge in simulation and keeps its random
   start value until that edge, although in silicon the asynchronous clear
   acts on the level. From the second edge on every check applies.
-- Some register rules are checked only in the control unit's testbench and
-  not at the tops: address bits 1:0, ``wstrb`` and the protection bits are
-  ignored, reserved bits read 0, the staging registers read back as
-  written, and a write to a read-only register other than ID is ignored.
-  Of the unmapped offsets only 0x034 and 0x140 are read at the tops.
-- At the tops an access in the first cycle after reset is offered only by
-  ``reset_mid_traffic``, after one reset in mid-traffic of each top: a
+- At the tops an access in the first cycle after reset is offered only
+  after one reset in mid-traffic of each top, by ``reset_mid_traffic`` (a
   register write in the nic, whose read is offered during reset, and a
-  read and a write in the lookup variant. No doorbell is offered in that
-  cycle. The reset window is sampled at clock edges only.
+  read and a write in the lookup variant) and by ``reset_doorbell`` (a
+  doorbell in both). The reset window is sampled at clock edges only.
 - At the maximum point the write-data flop of each counter lane drives 65
   macro pins and the forward select of stage 3. Its register path keeps
   +779 ps at synthesis.

@@ -40,6 +40,34 @@ stay zero, and the commands that follow complete in order) and read
 EVT_HEAD, EVT_RULE and EVT_INFO of the empty event queue (zero). The lookup
 smoke test repeats the event read after its expiry events have been popped.
 
+The ``register_map`` test of each top checks the access rules of the
+register map at the AXI4-Lite port. The host bus model holds the offset,
+access type and field bits of every register, taken from the register
+summary and field tables of the specification. AGE_TICK, DB_REFUSED and
+EVT_DROPS have no field table there and are taken as 32-bit values. After
+reset every offset of the 12-bit address space is read twice, once aligned
+with every strobe set and the protection bits 0, and once with random
+address bits 1:0 and protection bits. A mapped offset must return its
+reset value with OKAY and an unmapped offset 0 with SLVERR. Each read-write
+register, the staging registers included, is then written with six
+patterns and read back, all but the first write and read with random
+address bits 1:0, strobes and protection bits. It must hold exactly its
+field bits, and after each register every mapped register is read and
+compared. A doorbell of opcode 15, rung and popped with random attributes,
+must complete BAD_ARG and leave the staging registers as written.
+
+The test then installs rules, moves the counters with traffic, leaves one
+expiry event and a STATS_READ completion with data at the heads of their
+queues, and fills the command FIFO until a doorbell is refused. In that
+state every offset is read again, every read-only register is written with
+the complement of its value and with all ones, and every unmapped offset is
+written. Writes to read-only registers must answer OKAY, writes to unmapped
+offsets SLVERR, and every mapped register must keep its value. Reserved bits
+must read 0 in every register read. ERROR must stay set after a write of 0
+and after a write of ones in every other bit, and must clear when a 1 is
+written without strobes. A write to EVT_POP without strobes must pop the
+event.
+
 Both top-level testbenches watch every reset at the clock edges, from the
 second edge of the run. While ``rst_ni`` is low and in the two cycles after its release that the reset
 synchronizer takes, no AXI4-Lite ready, ``bvalid`` or ``rvalid`` may be
@@ -64,6 +92,17 @@ cycle may be counted by then. Rules installed or queued before the reset
 must miss, an exact rule inserted before any PROFILE_SET must take every
 key or frame, because every profile is all zero, and new rules must be
 classified as the model says.
+
+The ``reset_doorbell`` test of each top resets the block in mid-traffic
+with commands queued behind a full completion queue and rings a doorbell in
+the first cycle after the release. The staging registers then hold their
+reset value, so the command is a NOP with tag 0. A second doorbell, of
+opcode 9 with a random tag, is rung during the sweep. While STATUS.ready
+reads 0, CPL_HEAD must read 0 and STATUS must show cmd_busy alone. Both
+commands must then complete BAD_ARG in doorbell order with zero data,
+``irq_o`` (cpl cause enabled) must rise only after the last STATUS read that
+showed the sweep running, and no command queued before the reset may post a
+completion.
 
 Every testbench is module based, with tasks and bus-functional models for
 AXI4-Stream (sources with line-rate pacing and bursts, sinks with random
@@ -120,8 +159,9 @@ fce_nic      Both ports end to end against the model: line rate with 60- to
              parsing corner cases, every rewrite, exception records, late
              bursts, jumbo and oversize frames, VLAN push bursts, hitless
              updates, ternary retire, rule ID reuse, statistics under load,
-             reset in mid-traffic with frames and a register write in the
-             first cycle after it, one rule hit on every cycle, and a delete
+             reset in mid-traffic with frames, a register write or a
+             doorbell in the first cycle after it, the access rules of every
+             register offset, one rule hit on every cycle, and a delete
              with hits in flight. Paced rx beats within the timing rules of
              the specification with L4 ports in the second beat (latency
              exactly 43 cycles), one-beat frames on every cycle of both ports
@@ -144,9 +184,10 @@ fce_lookup   The lookup variant: the worked example of the FlowCache thesis
              the insert bound and backlog of the specification (mean and
              worst printed), the full-bank insert stream of fce_nic under
              two keys in three cycles, the aging pass and STATS_READ
-             latency against their bounds, and reset in mid-traffic with a
-             key, a register read and a register write in the first cycle
-             after it.
+             latency against their bounds, reset in mid-traffic with a
+             key, a register read, a register write or a doorbell in the
+             first cycle after it, and the access rules of every register
+             offset.
 lookup       inv_lookup with both match paths: worked example, tie order,
              modify under hits (old or new rule, never a mix), drain before
              a delete completes, random mixed commands, reset mid-command.

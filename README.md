@@ -107,8 +107,8 @@ the maximum point at full length.
 `make test TESTS=regex` runs a subset (the regex matches `tb/test/point`).
 
 make regress was run in one go, with `JOBS=3` on three cores of a machine
-that was running layouts beside it, before the reset tests of both tops and
-the probe-seed tests were added. It took 142 minutes 57 seconds (36
+that was running layouts beside it, before the reset and register map
+tests of both tops and the probe-seed tests were added. It took 142 minutes 57 seconds (36
 builds, 321 tests, 13,720 s of test CPU time) and closed with 320 passed
 and 1 failed. The failure was a fault of the list, not of the design:
 dv/regress.txt gave `exact_path/insert_load/max` none of the plusargs of
