@@ -753,8 +753,9 @@ Bit   Field          Set when
 1     evt_overflow   an expiry event was refused because the event queue was full
 ====  =============  ===========================================================
 
-AGE_TICK holds the number of cycles per aging tick (section 11.2). The
-value 0 stops aging. RESERVE bits 3:0 set the key reservation of the
+AGE_TICK holds the number of cycles per aging tick (section 11.2) in all
+32 bits. The value 0 stops aging. DB_REFUSED and EVT_DROPS are 32-bit
+counts that wrap from 0xFFFFFFFF to 0. RESERVE bits 3:0 set the key reservation of the
 lookup variant (section 14.1) and have no effect in the nic.
 
 MISS_CFG sets the miss policy of both ports. It is read and written in both
