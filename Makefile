@@ -85,23 +85,37 @@ coverage:
 # runs past FORMAL_TIMEOUT seconds is stopped with its solvers and fails.
 # -----------------------------------------------------------------------------
 FORMAL_TIMEOUT ?= 3600
+FORMAL_JOBS    := $(shell awk '$$1 !~ /^(#|$$)/ { print $$1 }' formal/tasks.txt)
 
+# The jobs run together under one make job server, which sby shares, so that
+# no more tasks run at once than there are CPUs and no CPU waits for the
+# last task of a job while tasks of the next job could run.
 formal:
-	@mkdir -p $(BUILD)/formal; pass=0; fail=0; \
-	while read -r job tasks; do \
-	  case "$$job" in ''|'#'*) continue;; esac; \
-	  name=$$(basename $$job .sby); \
-	  (cd formal/$$(dirname $$job) && timeout --kill-after=60 $(FORMAL_TIMEOUT) \
-	    sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$name $$(basename $$job) $$tasks) \
-	    < /dev/null > $(BUILD)/formal/$$name.log 2>&1; status=$$?; \
-	  if [ $$status = 0 ]; then echo "PASS  $$job $$tasks"; pass=$$((pass+1)); \
-	  else \
-	    case $$status in 124|137) why="time-out after $(FORMAL_TIMEOUT) s, ";; *) why="";; esac; \
-	    echo "FAIL  $$job $$tasks ($${why}see $(BUILD)/formal/$$name.log)"; fail=$$((fail+1)); \
-	  fi; \
-	done < formal/tasks.txt; \
+	@mkdir -p $(BUILD)/formal; rm -f $(BUILD)/formal/*.result
+	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix formal-job/,$(FORMAL_JOBS))
+	@pass=0; fail=0; \
+	for job in $(FORMAL_JOBS); do \
+	  result=$(BUILD)/formal/$$(basename $$job .sby).result; \
+	  if grep -q '^PASS' $$result 2>/dev/null; then pass=$$((pass+1)); else fail=$$((fail+1)); fi; \
+	  [ -f $$result ] || echo "FAIL  $$job (no result)"; \
+	done; \
 	[ $$((pass+fail)) -gt 0 ] || { echo "no formal jobs found"; fail=1; }; \
 	echo "$$pass passed, $$fail failed"; [ $$fail = 0 ]
+
+formal-job/%:
+	+@job=$*; name=$$(basename $$job .sby); \
+	tasks=$$(awk -v job=$$job '$$1 == job { $$1 = ""; print }' formal/tasks.txt); \
+	start=$$SECONDS; \
+	(cd formal/$$(dirname $$job) && timeout --kill-after=60 $(FORMAL_TIMEOUT) \
+	  sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$name $$(basename $$job) $$tasks) \
+	  < /dev/null > $(BUILD)/formal/$$name.log 2>&1; status=$$?; \
+	seconds=$$((SECONDS - start)); \
+	if [ $$status = 0 ]; then result="PASS  $$job$$tasks ($$seconds s)"; \
+	else \
+	  case $$status in 124|137) why="time-out after $(FORMAL_TIMEOUT) s, ";; *) why="";; esac; \
+	  result="FAIL  $$job$$tasks ($${why}see $(BUILD)/formal/$$name.log)"; \
+	fi; \
+	echo "$$result" | tee $(BUILD)/formal/$$name.result
 
 # -----------------------------------------------------------------------------
 # Rewrite check: tshark verifies the checksums of the frames that the edit

@@ -224,7 +224,8 @@ SymbiYosys proves the properties below at small sizes. Each bounded proof
 states its depth in its .sby file. The same properties run as concurrent
 SVA in Verilator. ``make formal`` runs the tasks listed in
 formal/tasks.txt, and a task that fails or ends in an error fails the
-target.
+target. The jobs run together under one make job server, which sby
+shares, so that as many tasks run at once as there are CPUs.
 
 ================================  ===========================================
 Property                          Proof

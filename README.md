@@ -73,7 +73,7 @@ make lint elab test
 | `make test` | every testbench in dv/tb at the minimum and default points, and the maximum-point and 4-bit slice tests of what only those builds have, assertions on, with coverage data |
 | `make regress` | every test at every point, the long maximum-point runs at full length (dv/regress.txt lists the tests that only it runs); outside CI |
 | `make coverage` | merges the coverage of the last `make test` and fails below 90% of lines or branches or on a missed cover point |
-| `make formal` | the SymbiYosys proofs listed in formal/tasks.txt; a job that runs past FORMAL_TIMEOUT (3,600 s) is stopped and fails |
+| `make formal` | the SymbiYosys proofs listed in formal/tasks.txt, as many tasks at once as there are CPUs; a job that runs past FORMAL_TIMEOUT (3,600 s) is stopped and fails |
 | `make mutants` | the deliberate one-line test bugs of dv/mutants.tsv, each on a copy, and the eqy proof of an equivalent one |
 | `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (outside CI) |
 | `make -C syn gls-top` | gate-level reset check of both tops and the nic smoke test on the netlist (outside CI) |
