@@ -615,8 +615,9 @@ def main():
                      "# test_durations.txt : CPU seconds per build and test",
                      "# " + "=" * 77,
                      "# Written by dv/run_tests.py --save-durations. The runner starts the",
-                     "# longest work first; an entry that is missing or out of date changes",
-                     "# only that order."]
+                     "# longest work first and compiles a build whose tests are all short",
+                     "# at -O0. An entry that is missing or out of date changes only that",
+                     "# order and that choice, never a result."]
             for kind in ("build", "test"):
                 for label, value in sorted(history[kind].items()):
                     lines.append(f"{kind:5} {label:48} {value:8.1f}")

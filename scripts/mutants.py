@@ -272,6 +272,25 @@ def settle(row, timeout, build_root, jobs):
         prune(build_root / "mutants" / row[0])
 
 
+def expected_seconds(row):
+    """Recorded CPU seconds of a row's build and tests, so that the longest
+    rows start first and no CPU idles at the end. The eqy proofs have no
+    record and go first."""
+    test = row[7]
+    if test.startswith(EQY_PREFIX):
+        return float("inf")
+    recorded = {"build": {}, "test": {}}
+    if run_tests.DURATIONS.exists():
+        for line in run_tests.DURATIONS.read_text().splitlines():
+            fields = line.split("#", 1)[0].split()
+            if len(fields) == 3 and fields[0] in recorded:
+                recorded[fields[0]][fields[1]] = float(fields[2])
+    selected = run_tests.read_tests([f"^({test})$"])
+    builds = {f"{tb}/{point}" for tb, _, point, _ in selected}
+    return (sum(recorded["build"].get(label, 0.0) for label in builds)
+            + sum(recorded["test"].get(f"{tb}/{name}/{point}", 0.0) for tb, name, point, _ in selected))
+
+
 def run(args):
     rows = read_table()
     if args.only:
@@ -295,7 +314,8 @@ def run(args):
         return 1
     results = {}
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for ident, outcome in pool.map(lambda row: settle(row, args.timeout, build_root, args.jobs), rows):
+        for ident, outcome in pool.map(lambda row: settle(row, args.timeout, build_root, args.jobs),
+                                       sorted(rows, key=expected_seconds, reverse=True)):
             results[ident] = outcome
     killed = failed = known = 0
     for row in rows:
