@@ -116,20 +116,20 @@ fully measured. Measured figures name the make target that measured them.
    * - CI run time
      - The aims are ten minutes for ``make lint elab test`` and half an
        hour for the whole CI run, and a CI run must end within 120 minutes
-       on a machine of two cores. On two cores of this machine, with the
-       four chain tasks of the relocation proof in ``make formal`` and the
-       proofs beside the tests, ``make lint elab test`` took 5,165 s (285
-       tests), ``make mutants`` 1,234 s, and the relocation job of
-       ``make formal`` ran past its limit of 3,600 s, so that run failed.
-       .ci/run now runs the proofs on their own after the mutants when it
-       has fewer than four CPUs. A two-core run of that order was started
-       and stopped for lack of memory beside two layouts, so the two-core
-       time of the current CI is not measured. The steps measured without
-       the proofs already add up to about 6,400 s, so the two-core run is
-       likely to pass 100 minutes and may pass 120. C++ compilation of the
-       testbench builds is most of the test time. On eight cores, beside
-       two layouts, ``make lint elab test`` took 1,232 s (292 tests) and the
-       whole run 2,409 s, bounded by ``make formal`` (2,394 s).
+       on a machine of two cores. On two cores of this machine, with other
+       work on the other six, .ci/run took 5,988 s in all and passed.
+       ``make lint elab test`` took 3,665 s (292 tests), ``make rewrite``
+       2 s, ``make mutants`` 1,067 s, ``make formal`` 1,243 s on its own
+       after the mutants and ``make coverage`` 11 s. The run is within the
+       120 minutes but not within the aim of 90 minutes. The two CPUs were
+       busy for almost all of ``make test`` (3,588 s against 3,561 s for
+       its CPU time spread over two), so only less work can shorten it. Of
+       its 7,123 CPU seconds, 3,879 went to the 34 testbench builds, nearly
+       all in the C++ compiler, and 3,244 to the simulations. The
+       eight-core figures (``make lint elab test`` 1,232 s, 292 tests, and
+       2,409 s in all, bounded by ``make formal`` at 2,394 s) were measured
+       before the formal jobs ran together and have not been measured
+       since.
 
 3. Reduced checks at the maximum point
 ======================================

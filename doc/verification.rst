@@ -255,8 +255,8 @@ as concurrent SVA). The tasks of formal/cuckoo are listed below. A run
 time is the wall-clock time of the task on this machine while other jobs
 kept its load between 5 and 12, with the solver's own time in
 parentheses. The tasks of formal/cuckoo were timed in separate sby runs,
-two at a time. ``make formal`` took 564 s in all before the chain tasks
-were added, and it has not been run as a whole since.
+two at a time. In .ci/run on two cores, ``make formal`` took 1,243 s in
+all, bounded by the relocation job.
 
 ================  ===============================================  =====  =====  ===========================
 Task              Start and size                                   Depth  In CI  Result

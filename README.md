@@ -83,7 +83,7 @@ and `make coverage`, with `make formal` beside them on four or more CPUs
 and on its own after `make mutants` on fewer. It installs scapy,
 tshark and ccache from Debian's packages. It prints the free space of the
 build folder at its start and stops at once when less than 10 GB is free,
-and it prints the size of build/ at its end (1.4 GB after a whole run,
+and it prints the size of build/ at its end (1.6 GB after a whole run,
 because each testbench build keeps only its binary and each mutant only
 its logs). A build, test, mutant or proof that fails on a runner error or
 runs past its time limit fails the run.
@@ -138,8 +138,8 @@ Each figure below names the make target that measured it.
 | synthesis at the slow corner | 2,222 ps period | positive setup slack for every unit at the default point (inv_lookup, 808,813 cells: +697.8 ps; inv_cuckoo with the pipelined search, 153,999 cells: +617.7 ps) and for both tops at the minimum point (+516.2 and +742.2 ps); whole variants at the default point: nic 1,113,401 cells and 1,124 macros, +437.3 ps (61 min, 5.2 GB peak); lookup 863,072 cells and 981 macros, +709.5 ps; maximum point not synthesized (time and memory) | `make synth SYNTH_RUNS=...` (doc/implementation.rst) |
 | layout at 450 MHz, WC and BC, port delays referred to the unit's own clock pins | every net routed, no DRC, no negative slack | signed off: 2 of the 28 runs (inv_nic_route, inv_exact_issue); inv_lookup_action (minimum point) keeps +42.7 ps and +10.2 ps of WC and BC hold slack with 197 hold buffers after global routing, where the earlier port model missed by 64.0 ps at 14,180; the other runs are not yet laid out with this port model, 16 of them signed off only with the port delays from the ideal clock edge (doc/implementation.rst section 5.4) | `make -C syn pnr-one RUN=...`, `make -C syn report-one STAGE=grt` |
 | gate-level tops, minimum point | reset from X with known control outputs; one top-level test | current RTL: both tops leave reset known (217 checks each), and the flattened nic netlist passes the smoke test (1,520 checks, the same as the RTL run) | `make -C syn gls-top` |
-| CI run time on two cores of this machine | under 90 minutes, and within the 120 minutes of a CI run | not met by the last measured run: with the four chain tasks of the relocation proof in `make formal` beside the tests, 5,165 s for `make lint elab test` (285 tests), 3 s for `make rewrite` and 1,234 s for `make mutants`, and the relocation job ran past its 3,600 s limit, so the run failed; .ci/run now runs the proofs after the mutants on fewer than four CPUs, and that order has not been timed on two cores (doc/known_issues.rst) | `.ci/run` on a clean clone under `taskset -c 0,1` |
-| CI run time on eight cores of this machine | about 10 minutes for `make lint elab test`, half an hour in all | 1,232 s for `make lint elab test` (292 tests), 5 s for `make rewrite`, 474 s for `make mutants`, 15 s for `make coverage`, with `make formal` (2,394 s, four jobs of 13 tasks) beside them, 2,409 s in all, on a machine shared with two layouts; build/ holds 1.6 GB at the end | `.ci/run` on a clean clone |
+| CI run time on two cores of this machine | under 90 minutes, and within the 120 minutes of a CI run | within 120 minutes, not within 90: 5,988 s in all, with 3,665 s for `make lint elab test` (292 tests), 2 s for `make rewrite`, 1,067 s for `make mutants`, 1,243 s for `make formal` after the mutants and 11 s for `make coverage`, every step passing (doc/known_issues.rst) | `.ci/run` on a clean clone under `taskset -c 0,1` |
+| CI run time on eight cores of this machine | about 10 minutes for `make lint elab test`, half an hour in all | 1,232 s for `make lint elab test` (292 tests), 5 s for `make rewrite`, 474 s for `make mutants`, 15 s for `make coverage`, with `make formal` (2,394 s, four jobs of 13 tasks) beside them, 2,409 s in all, on a machine shared with two layouts, before the formal jobs ran together; build/ holds 1.6 GB at the end | `.ci/run` on a clean clone |
 
 The targets not yet met and the known weaknesses are listed in
 doc/known_issues.rst.
