@@ -279,7 +279,8 @@ SymbiYosys proves the properties below at small sizes. Each bounded proof
 states its depth in its .sby file. The same properties run as concurrent
 SVA in Verilator. ``make formal`` runs the tasks listed in
 formal/tasks.txt, and a task that fails or ends in an error fails the
-target.
+target. The jobs run together under one make job server, which sby
+shares, so that as many tasks run at once as there are CPUs.
 
 ================================  ===========================================
 Property                          Proof
@@ -309,8 +310,8 @@ as concurrent SVA). The tasks of formal/cuckoo are listed below. A run
 time is the wall-clock time of the task on this machine while other jobs
 kept its load between 5 and 12, with the solver's own time in
 parentheses. The tasks of formal/cuckoo were timed in separate sby runs,
-two at a time. ``make formal`` took 564 s in all before the chain tasks
-were added, and it has not been run as a whole since.
+two at a time. In .ci/run on two cores, ``make formal`` took 1,243 s in
+all, bounded by the relocation job.
 
 ================  ===============================================  =====  =====  ===========================
 Task              Start and size                                   Depth  In CI  Result
