@@ -564,9 +564,31 @@ or on output FIFO room.
 -----------------------------------
 
 A frame that passes the ingress checks and is not late raises a frame
-completion when its fate is known: at the end of the delay line for a
-cut-through frame and at its last beat for a store-and-forward frame. The
-completion counts HITS or MISSES of the port and, for a hit, adds one
+completion once its lookup result has been taken and its last beat has
+passed the ingress checks. The result is taken when the first beat reaches
+the end of the delay line, 33 cycles after it was valid on rx, and a last
+beat has passed the checks 4 cycles after it was valid. With ``t`` the cycle
+of the first rx beat and ``l`` that of the last, the completion is therefore
+raised in cycle max(t + 33, l + 4), as the table below gives for each kind
+of frame.
+
+=================  ===========  ===============================================
+Frame              Completion   Limiting event
+=================  ===========  ===============================================
+cut-through        t + 33       first beat at the end of the delay line
+store-and-forward  l + 4        last beat through the ingress checks
+=================  ===========  ===============================================
+
+W_CT is 29 cycles because a frame is cut through exactly when its last beat
+has passed the checks by the time its result is taken. The last beat of a
+store-and-forward frame can come before its first beat reaches the end of
+the delay line (from l = t + 30), that is before the lookup result is
+needed. The completion still never waits for the lookup, because the
+result is taken by cycle t + 33, at least one cycle before l + 4. This
+holds for every span from 30 cycles up, whether the beats come back to
+back, paced or with idle cycles of any length between them.
+
+The completion counts HITS or MISSES of the port and, for a hit, adds one
 packet and the frame's received length to the rule's counters (section
 11). Frames dropped later by action, TTL, miss policy or output-full are
 still counted as hits or misses.
