@@ -82,6 +82,11 @@ module inv_axis_source_bfm #(
     next_start = now * TICKS_PER_CYCLE;
   endfunction
 
+  // first cycle in which a frame without burst may start
+  function automatic longint free_from();
+    return (next_start + TICKS_PER_CYCLE - 1) / TICKS_PER_CYCLE;
+  endfunction
+
   function automatic void set_paced(bit enable, int unsigned spread);
     paced  = enable;
     jitter = spread;
@@ -134,7 +139,8 @@ module inv_axis_source_bfm #(
         current = pending.pop_front();
         beat_index = 0;
         due.delete();
-        if (paced) plan_beats(current.data.size());
+        if (current.beat_at.size() != 0) due = current.beat_at;
+        else if (paced) plan_beats(current.data.size());
         if (current.burst || next_start < (now - 1) * TICKS_PER_CYCLE) begin
           next_start = now * TICKS_PER_CYCLE;
         end

@@ -1176,6 +1176,7 @@ package inv_model_pkg;
     bit          burst;  // start without line-rate spacing
     int unsigned gap;  // extra idle cycles before the first beat
     longint      not_before;  // cycle before which the first beat may not come
+    longint      beat_at[$];  // when set, cycle of each later beat after the first
     longint      first_cycle;
     longint      last_cycle;
     bit          sent;

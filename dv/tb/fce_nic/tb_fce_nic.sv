@@ -20,6 +20,10 @@ module tb_fce_nic #(
   localparam int unsigned PASS_LATENCY = 43;
   // frames whose beats arrive within W_CT cycles are cut through
   localparam int unsigned CUT_SPAN = 29;
+  // a classified frame completes in cycle max(first + HEAD_COMPLETION,
+  // last + TAIL_COMPLETION) of its rx beats
+  localparam int unsigned HEAD_COMPLETION = 33;
+  localparam int unsigned TAIL_COMPLETION = 4;
   localparam int unsigned BYTES_LIMIT = 9280;
   // STATS_READ posts its completion within STATS_READ_BOUND cycles of its
   // doorbell response, irq_o follows within IRQ_DELAY cycles, and a pass of
@@ -765,10 +769,18 @@ module tb_fce_nic #(
     );
   endfunction
 
-  // cycle by which a classified frame has raised its completion
+  // cycle in which a classified frame raises its completion, from the cycles
+  // of its first and last rx beats
+  function automatic longint completion_at(longint first_cycle, longint last_cycle);
+    longint head;
+    longint tail;
+    head = first_cycle + longint'(HEAD_COMPLETION);
+    tail = last_cycle + longint'(TAIL_COMPLETION);
+    return (tail > head) ? tail : head;
+  endfunction
+
   function automatic longint completion_cycle(inv_frame frame);
-    if (frame.last_cycle - frame.first_cycle <= CUT_SPAN) return frame.first_cycle + PASS_LATENCY;
-    return frame.last_cycle;
+    return completion_at(frame.first_cycle, frame.last_cycle);
   endfunction
 
   // bookkeeping of one classified frame whose possible outcomes are known
@@ -845,10 +857,7 @@ module tb_fce_nic #(
       rec_expect[port].push_back(expect_rec);
     end
 
-    // Rule counters. The hit leaves with the frame completion: at the last
-    // beat of a store-and-forward frame, and for a cut-through frame at the
-    // end of the delay line, which its first beat passes before it is due on
-    // tx PASS_LATENCY cycles after it came in.
+    // rule counters, the hit leaving with the frame completion
     foreach (counters[idx]) begin
       counters[idx].count(frame.data.size(), counters.size() == 1 && all_hit && !vanish);
       counters[idx].log_hit(frame.first_cycle, completion_cycle(frame), frame.data.size(),

@@ -1834,26 +1834,46 @@ endtask
 // =============================================================================
 // A STATS_READ whose doorbell response comes COUNT_LAG cycles after a frame
 // completion must return that frame's hit. Each frame below is the only one
-// in flight, and its read is aimed so that the response lands at a chosen
-// offset from the completion, mostly exactly COUNT_LAG. The write response
-// latency of the doorbell is taken from the read before.
+// in flight, but for the partner of an EDGE_FIRST frame, and its read is
+// aimed so that the response lands at a chosen offset from the completion,
+// mostly exactly COUNT_LAG. The write response latency of the doorbell is
+// taken from the read before.
 localparam int unsigned EDGE_FLOWS = 3;
+
+// The earliest last beat of a store-and-forward frame, CUT_SPAN + 1 cycles
+// after its first, on a frame whose key is as late as line rate allows: L4
+// ports in the second beat, that beat 3 cycles after the first, and a
+// partner frame on the other port starting in the same cycle.
+localparam int unsigned FIRST_SPAN = CUT_SPAN + 1;
+localparam int unsigned FIRST_SECOND_BEAT = 3;
+localparam int unsigned FIRST_BEATS = FIRST_SPAN - FIRST_SECOND_BEAT + 2;
 
 typedef enum int {
   EDGE_CUT,      // cut through, beats back to back
   EDGE_NEAR,     // store-and-forward, last beat 30 to 42 cycles after the first
   EDGE_LONG,     // store-and-forward, back to back, last beat 44 or more after
   EDGE_PACED,    // store-and-forward, paced at line rate
+  EDGE_FIRST,    // store-and-forward, last beat 30 cycles after the first, late key
   EDGE_KINDS
 } edge_kind_e;
 
 function automatic int unsigned edge_length(edge_kind_e kind);
   case (kind)
-    EDGE_CUT:  return rng.range(60, 30 * KEEP_W);
-    EDGE_NEAR: return rng.range(30 * KEEP_W + 1, 43 * KEEP_W);
-    EDGE_LONG: return rng.range(44 * KEEP_W + 1, 9216);
-    default:   return rng.range(1024, 9216);
+    EDGE_CUT:   return rng.range(60, 30 * KEEP_W);
+    EDGE_NEAR:  return rng.range(30 * KEEP_W + 1, 43 * KEEP_W);
+    EDGE_LONG:  return rng.range(44 * KEEP_W + 1, 9216);
+    EDGE_FIRST: return rng.range((FIRST_BEATS - 1) * KEEP_W + 1, FIRST_BEATS * KEEP_W);
+    default:    return rng.range(1024, 9216);
   endcase
+endfunction
+
+// beats of an EDGE_FIRST frame: the second one FIRST_SECOND_BEAT cycles after
+// the first, the rest back to back
+function automatic void plan_first_edge(inv_frame frame);
+  frame.beat_at.delete();
+  for (int unsigned beat = 1; beat < FIRST_BEATS; beat++) begin
+    frame.beat_at.push_back(longint'(FIRST_SECOND_BEAT + beat - 1));
+  end
 endfunction
 
 task automatic test_stats_edge();
@@ -1866,16 +1886,18 @@ task automatic test_stats_edge();
   int unsigned at_edge[EDGE_KINDS];
   int unsigned counted_at_edge[EDGE_KINDS];
   longint latest_missing[EDGE_KINDS];
+  bit any_counted[EDGE_KINDS];
+  bit any_missing[EDGE_KINDS];
   longint earliest_counted[EDGE_KINDS];
   int offsets[$];
   string kind_names[EDGE_KINDS];
   bit traffic_done;
   longint unsigned cleared[EDGE_FLOWS];
   kind_names = '{"cut-through", "store-and-forward near the cut span",
-                 "store-and-forward back to back", "store-and-forward paced"};
+                 "store-and-forward back to back", "store-and-forward paced",
+                 "store-and-forward ending first after a late key"};
   start_up();
   setup_profiles();
-  rounds = frames_or(64);
 
   // one rule that forwards, one that drops and one sent to the host, all
   // in bank 0, whose profile leaves out in_port
@@ -1900,8 +1922,10 @@ task automatic test_stats_edge();
   for (int kind = 0; kind < EDGE_KINDS; kind++) begin
     at_edge[kind] = 0;
     counted_at_edge[kind] = 0;
-    latest_missing[kind] = -1;
-    earliest_counted[kind] = -1;
+    latest_missing[kind] = 0;
+    earliest_counted[kind] = 0;
+    any_counted[kind] = 1'b0;
+    any_missing[kind] = 1'b0;
   end
 
   // doorbell response latency, from a first read of each rule
@@ -1915,8 +1939,10 @@ task automatic test_stats_edge();
 
   // Offsets of the response from the edge, taken in turn by the rounds of
   // each kind: on the edge in half of them, one cycle either side of it,
-  // and down to the completion itself, which shows the lag of the design.
-  offsets = '{0, -1, 0, 1, 0, -16, 0, -32, 0, -48, 0, -56, 0, -60, 0, -64};
+  // and down to the completion itself and a little before it, which shows
+  // the lag of the design.
+  offsets = '{0, -1, 0, 1, 0, -16, 0, -32, 0, -48, 0, -56, 0, -60, 0, -64, 0, -68, 0, -72};
+  rounds = frames_or(offsets.size() * EDGE_KINDS);
 
   // one frame at a time, each read at its aimed offset
   for (int unsigned round = 0; round < rounds; round++) begin
@@ -1925,6 +1951,8 @@ task automatic test_stats_edge();
     int port;
     int offset;
     inv_frame frame;
+    inv_frame partner;
+    int partner_flow;
     inv_frame_spec_t spec;
     inv_cmd_t cmd;
     longint done_at;
@@ -1938,19 +1966,42 @@ task automatic test_stats_edge();
     offset = offsets[(round / EDGE_KINDS) % offsets.size()];
     spec = flows[which].spec;
     spec.length = int'(edge_length(kind));
+    if (kind == EDGE_FIRST) spec.ip_options = 40;
     if (port == 0) u_rx0.set_paced(kind == EDGE_PACED, PACE_JITTER);
     else u_rx1.set_paced(kind == EDGE_PACED, PACE_JITTER);
     frame = make_frame(port, spec);
+    partner = null;
+    if (kind == EDGE_FIRST) begin
+      inv_frame_spec_t partner_spec;
+      longint start;
+      partner_flow = (which + 1) % EDGE_FLOWS;
+      partner_spec = flows[partner_flow].spec;
+      partner_spec.length = int'(edge_length(kind));
+      partner_spec.ip_options = 40;
+      partner = make_frame(1 - port, partner_spec);
+      plan_first_edge(frame);
+      plan_first_edge(partner);
+      start = cycle + 4;
+      if (u_rx0.free_from() > start) start = u_rx0.free_from();
+      if (u_rx1.free_from() > start) start = u_rx1.free_from();
+      frame.not_before = start;
+      partner.not_before = start;
+      send_frame(partner);
+      total[partner_flow]++;
+    end
     send_frame(frame);
 
-    // Beats back to back end frame.beats() - 1 cycles after the first, so
-    // the read is aimed as soon as the frame starts and staged while it
-    // comes in. A paced frame is aimed once its last beat is known.
+    // Beats back to back end frame.beats() - 1 cycles after the first, and
+    // the beats of an EDGE_FIRST frame FIRST_SPAN cycles after it, so the
+    // read is aimed as soon as the frame starts and staged while it comes
+    // in. A paced frame is aimed once its last beat is known.
     while (frame.first_cycle < 0) @(posedge clk);
     if (kind == EDGE_PACED) while (!frame.sent) @(posedge clk);
     if (kind == EDGE_PACED) done_at = completion_cycle(frame);
-    else if (frame.beats() - 1 <= CUT_SPAN) done_at = frame.first_cycle + PASS_LATENCY;
-    else done_at = frame.first_cycle + longint'(frame.beats()) - 1;
+    else if (kind == EDGE_FIRST) done_at = completion_at(frame.first_cycle,
+                                                         frame.first_cycle + longint'(FIRST_SPAN));
+    else done_at = completion_at(frame.first_cycle,
+                                 frame.first_cycle + longint'(frame.beats()) - 1);
     target = done_at + longint'(COUNT_LAG) + longint'(offset);
     cmd = blank_cmd(CMD_STATS_READ);
     cmd.rule_id = RULE_ID_W'(flows[which].rule_id);
@@ -1963,17 +2014,26 @@ task automatic test_stats_edge();
     check((frame.last_cycle - frame.first_cycle > CUT_SPAN) == (kind != EDGE_CUT), $sformatf(
           "frame %0d of %0d bytes spans %0d cycles, not %s", frame.id, frame.data.size(),
           frame.last_cycle - frame.first_cycle, kind_names[kind]));
+    if (kind == EDGE_FIRST) begin
+      while (!partner.sent) @(posedge clk);
+      check(frame.last_cycle - frame.first_cycle == longint'(FIRST_SPAN) &&
+            partner.first_cycle == frame.first_cycle &&
+            partner.last_cycle == frame.last_cycle, $sformatf(
+            {"frame %0d on port %0d spans %0d to %0d and its partner %0d to %0d, ",
+             "not %0d cycles together"}, frame.id, port, frame.first_cycle, frame.last_cycle,
+            partner.first_cycle, partner.last_cycle, FIRST_SPAN));
+    end
     done_at = completion_cycle(frame);
     response_delay = rec.response_cycle - rec.doorbell_cycle;
 
     // the frame is the last hit of the rule, and every other hit is long out
     reached = rec.response_cycle - done_at;
     if (rec.data0 + cleared[which] == total[which]) begin
-      if (earliest_counted[kind] < 0 || reached < earliest_counted[kind]) begin
-        earliest_counted[kind] = reached;
-      end
-    end else if (reached > latest_missing[kind]) begin
-      latest_missing[kind] = reached;
+      if (!any_counted[kind] || reached < earliest_counted[kind]) earliest_counted[kind] = reached;
+      any_counted[kind] = 1'b1;
+    end else begin
+      if (!any_missing[kind] || reached > latest_missing[kind]) latest_missing[kind] = reached;
+      any_missing[kind] = 1'b1;
     end
     if (reached == longint'(COUNT_LAG)) begin
       at_edge[kind]++;
@@ -1989,10 +2049,11 @@ task automatic test_stats_edge();
   // every kind was read exactly at the edge
   for (int kind = 0; kind < EDGE_KINDS; kind++) begin
     check(at_edge[kind] > 0, $sformatf("no read of a %s frame at the edge", kind_names[kind]));
-    note($sformatf({"%s: %0d of %0d reads at the edge counted the frame, counted from %0d ",
-                    "cycles after the completion, missing up to %0d"}, kind_names[kind],
-                   counted_at_edge[kind], at_edge[kind], earliest_counted[kind],
-                   latest_missing[kind]));
+    note($sformatf({"%s: %0d of %0d reads at the edge counted the frame, counted from %s ",
+                    "cycles after the completion, missing up to %s"}, kind_names[kind],
+                   counted_at_edge[kind], at_edge[kind],
+                   any_counted[kind] ? $sformatf("%0d", earliest_counted[kind]) : "no",
+                   any_missing[kind] ? $sformatf("%0d", latest_missing[kind]) : "no"));
   end
 
   // Long frames on both ports for the forwarding and TO_HOST rules, with
