@@ -221,22 +221,12 @@ by a failing test.
 - The counting lag of 64 cycles in the STATS_READ window is argued from
   the credit and lane rules and not proved. The longest lag seen is 19
   cycles at the minimum point and 9 at the default point
-  (``fce_lookup/credit_window``, RESERVE = 0). In the nic a
-  store-and-forward hit was missing from a read answered in the cycle of
-  its last rx beat and present in one answered 4 cycles later
-  (``fce_nic/stats_edge``).
-- The end of the delay line is not visible at the nic ports, so the
-  STATS_READ window check takes a cut-through frame as completed
-  PASS_LATENCY cycles after its first beat. For these frames the lower
-  bound checked is looser than the specification's by the time from the
-  end of the delay line to the first tx beat, and a count that comes late
-  by up to that time beyond the counting lag is not caught.
-- The specification places the completion of a store-and-forward frame at
-  its last beat, and does not say what happens when that beat arrives
-  before the frame's lookup result, which is needed only at the end of the
-  delay line. The testbench takes the last beat in every case. Frames whose
-  last beat comes 30 to 42 cycles after the first met that bound in
-  ``fce_nic/stats_edge``.
+  (``fce_lookup/credit_window``, RESERVE = 0). In the nic the longest lag
+  seen is 8 cycles at the minimum and default points (``fce_nic/overload``).
+  In ``fce_nic/stats_edge`` the hit of a lone cut-through or back-to-back
+  store-and-forward frame, the earliest store-and-forward frame included,
+  was missing from reads answered 4 cycles before its completion and
+  present in reads answered in the cycle of its completion.
 - The tiler picks, for each array, the macro of least placed area (outline
   plus its pin channel and halo), not of least outline area. On outline
   area alone deep arrays would take hundreds of small macros for about 15%

@@ -24,14 +24,11 @@ doorbell response and the possible hits that entered before its completion
 was read, and must not fall from one read to the next. A rule without hits
 inside the window is therefore checked exactly.
 
-In the nic a hit leaves the block with its frame completion. The testbench
-places that completion at the last rx beat of a store-and-forward frame and
-PASS_LATENCY cycles after the first rx beat of a cut-through frame, because
-the end of the delay line comes no later than the first tx beat of a frame
-that finds its output FIFO empty. The tx and exception handshakes of a frame
-follow its completion and give no earlier bound. Every read is checked. A
-test that ends with frames or keys still unmatched settles them first, and a
-read still unchecked at the end fails the test.
+In the nic a hit leaves the block with its frame completion, which the
+testbench places in the cycle that the specification gives from the cycles
+of the frame's first and last rx beats. Every read is checked. A test that
+ends with frames or keys still unmatched settles them first, and a read
+still unchecked at the end fails the test.
 
 The host bus model checks every completion it reads against the
 specification: no reserved bit of CPL_HEAD set, the tag and opcode of its
@@ -147,7 +144,11 @@ fce_nic      Both ports end to end against the model: line rate with 60- to
              cut-through or store-and-forward frame (beats back to back,
              paced, and just past the cut-through span) of a forwarding,
              dropping or TO_HOST rule, and reads run back to back with long
-             frames on both ports.
+             frames on both ports. The earliest store-and-forward frame is
+             among them: its last beat comes 30 cycles after the first, and
+             its key is as late as line rate allows (L4 ports in the second
+             beat, which comes 3 cycles after the first, and a frame of the
+             same shape starting on the other port in the same cycle).
 fce_lookup   The lookup variant: the worked example of the FlowCache thesis
              (section 2.3, Tables 2 and 3), the update reservation, lane
              toggling, table fill to 90% occupancy per bank, random traffic

@@ -130,7 +130,7 @@ Each figure below names the make target that measured it.
 | exact insert at 85% fill, keys on two cycles of three, one insert every 500 cycles | within 500 cycles of the doorbell response, at most two commands queued or executing (specification, section 9.4) | mean 61 and worst 87 cycles from doorbell to completion read at the default point, and the same at the maximum point over all eight banks; no other command outstanding at any doorbell, none refused | `make test` (fce_lookup/insert_load), `make regress` at the maximum point |
 | exact insert into a full bank, keys on two cycles of three | FULL within 500 cycles (specification, section 9.4) | in the unit, mean 276.0 to 277.2 and worst 277 to 280 cycles at the minimum, default and maximum points; under random keys mean 273.7 to 274.5, worst 339 to 344 | `make test` (exact_path/full_time) |
 | exact insert into a full bank, one every 500 cycles, nic at line rate and lookup at two keys in three cycles | every insert FULL within 500 cycles of its doorbell response, at most two commands queued or executing, no refused doorbell | every insert FULL, posted 261 cycles worst (nic) and 286 (lookup) at the minimum, default and maximum points, at most one command outstanding, none refused, table unchanged | `make test` (fce_nic/full_insert, fce_lookup/full_insert), `make regress` at the maximum point |
-| STATS_READ result | within the read window with a counting lag of 64 cycles (specification, section 11.1) | every read of the fce_nic and fce_lookup tests within its window, longest counting lag 19 cycles at RESERVE = 0 (9 at the default point); in the nic every read answered exactly 64 cycles after a frame completion returned that frame, and a store-and-forward hit was counted within 4 cycles of its last rx beat | `make test` (fce_lookup/credit_window, fce_nic/stats_edge and the counter tests) |
+| STATS_READ result | within the read window with a counting lag of 64 cycles (specification, section 11.1) | every read of the fce_nic and fce_lookup tests within its window, longest counting lag 19 cycles at RESERVE = 0 (9 at the default point); in the nic every read answered exactly 64 cycles after a frame completion returned that frame, the earliest store-and-forward frame included, and a read answered in the cycle of a lone frame's completion returned its hit | `make test` (fce_lookup/credit_window, fce_nic/stats_edge and the counter tests) |
 | aging pass under full load | 11 x RULE_IDS cycles (specification, section 11.2) | nic at line rate on both ports: 10,720, 187,700 and 754,569 cycles at the minimum, default and maximum points (5.1, 5.6 and 5.7 x RULE_IDS); lookup under keys: 12,661, 199,757 and 798,797 cycles (6.0 x RULE_IDS) | `make test`, `make regress` at the maximum point (fce_nic/stats_under_load, fce_lookup/reserve_updates) |
 | STATS_READ, doorbell response to completion | 96 cycles | 35 cycles worst under load | `make test` (fce_nic/stats_under_load, fce_lookup/accept_rate) |
 | lookup keys accepted at RESERVE = 3, one hot rule, STATS_READ and aging running | two in every three cycles | exactly two in three | `make test` (fce_lookup/accept_rate) |
