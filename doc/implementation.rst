@@ -546,15 +546,15 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_ingress``
      - nic
      - ``inv_ingress:inv_fce_nic.f:default``
-     - signed off only with the port delays from the ideal edge (section 5.4.2)
+     - signed off (section 5.4.1)
    * - ``inv_parser``
      - nic
      - ``inv_ingress:inv_fce_nic.f:default``
-     - signed off only with the port delays from the ideal edge (section 5.4.2)
+     - signed off (section 5.4.1)
    * - ``inv_key_arb``
      - nic
      - ``inv_key_arb:inv_fce_nic.f:default``
-     - signed off only with the port delays from the ideal edge (section 5.4.2)
+     - signed off (section 5.4.1)
    * - ``inv_lookup``
      - both
      - none, parts only
@@ -570,13 +570,15 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_lookup_action``
      - both
      - ``inv_lookup_action:inv_fce_nic.f:min``
-     - not finished with the port references (section 5.4.1). With the
-       port delays from the ideal edge it missed BC hold by 64.0 ps in
-       clock tree synthesis (section 5.4.2)
+     - not signed off. Three attempts with the port references ended
+       before detailed routing finished; the best figure, after global
+       routing, has no negative slack (section 5.4.1). With the port
+       delays from the ideal edge it missed BC hold by 64.0 ps in clock
+       tree synthesis (section 5.4.2)
    * - ``inv_resolve``
      - both
      - ``inv_resolve:inv_fce_nic.f:default``
-     - signed off only with the port delays from the ideal edge (section 5.4.2)
+     - signed off (section 5.4.1)
    * - ``inv_exact_path``
      - both
      - none, parts only
@@ -632,15 +634,15 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_tcam_prio``
      - both
      - ``inv_tcam_prio:inv_fce_nic.f:min``
-     - signed off only with the port delays from the ideal edge (section 5.4.2)
+     - signed off (section 5.4.1)
    * - ``inv_tcam_prio_stage``
      - both
      - ``inv_tcam_prio:inv_fce_nic.f:min``
-     - signed off only with the port delays from the ideal edge (section 5.4.2)
+     - signed off (section 5.4.1)
    * - ``inv_tcam_upd``
      - both
      - ``inv_tcam_upd:inv_fce_nic.f:default``
-     - signed off only with the port delays from the ideal edge (section 5.4.2)
+     - signed off (section 5.4.1)
    * - ``inv_edit``
      - nic
      - none, parts only
@@ -684,7 +686,7 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_age``
      - both
      - ``inv_age:inv_fce_nic.f:min``
-     - signed off only with the port delays from the ideal edge (section 5.4.2)
+     - signed off (section 5.4.1)
    * - ``inv_ctrl``
      - both
      - ``inv_ctrl:inv_fce_nic.f:default``
@@ -1184,10 +1186,13 @@ resident size of any step, as reported by ``/usr/bin/time -v``.
 
 The runs below use the port model of section 2.2, with every port delay
 referred to the unit's earliest and latest clock pins at each corner. They
-were run with ``NUM_CORES=3``, two at a time, pinned to five of the eight
-cores beside a whole ``make regress``, a two-core CI run and the seed
-probes of the testbench, so their run times are those of a loaded machine.
-The hold buffer count is the number of hold buffers in the routed design,
+were run with ``NUM_CORES=3``, two at a time, each pinned to three of the
+eight cores, beside a two-core CI run and the simulations of other work
+(and for the first two a whole ``make regress``), so their run times are
+those of a loaded machine. ``inv_resolve`` and ``inv_tcam_upd`` were
+continued from the clock tree databases of their second attempts, with the
+same RTL, scripts and constraints, and their run time is the sum of the
+steps of both parts. The hold buffer count is the number of hold buffers in the routed design,
 and the clock columns give the earliest and latest arrival of ``clk_i`` at
 a register or macro clock pin on the routed wires. The results are given
 below.
@@ -1246,10 +1251,118 @@ below.
      - 0
      - 12
      - 1.3
+   * - ``inv_resolve``
+     - default
+     - 1,322
+     - 0
+     - 0
+     - 106.6
+     - 125.2
+     - 49.7
+     - 58.3
+     - +870.9
+     - +59.6
+     - +1,243.4
+     - +27.6
+     - 0
+     - 0
+     - 16
+     - 1.5
+   * - ``inv_tcam_upd``
+     - default
+     - 3,722
+     - 0
+     - 0
+     - 128.5
+     - 153.8
+     - 63.5
+     - 80.7
+     - +702.3
+     - +80.9
+     - +797.9
+     - +36.4
+     - 0
+     - 0
+     - 35
+     - 2.4
+   * - ``inv_age``
+     - min
+     - 2,707
+     - 9
+     - 0
+     - 131.8
+     - 181.5
+     - 90.2
+     - 120.4
+     - +761.9
+     - +68.0
+     - +1,166.7
+     - +23.5
+     - 0
+     - 0
+     - 26
+     - 3.6
+   * - ``inv_tcam_prio``
+     - min
+     - 8,696
+     - 0
+     - 0
+     - 107.7
+     - 126.8
+     - 57.6
+     - 70.8
+     - +472.8
+     - +62.5
+     - +1,057.7
+     - +30.6
+     - 0
+     - 0
+     - 36
+     - 3.2
+   * - ``inv_ingress``
+     - default
+     - 11,337
+     - 0
+     - 0
+     - 148.6
+     - 170.3
+     - 83.5
+     - 97.6
+     - +930.1
+     - +87.7
+     - +1,225.2
+     - +39.2
+     - 0
+     - 0
+     - 55
+     - 4.4
+   * - ``inv_key_arb``
+     - default
+     - 5,933
+     - 0
+     - 0
+     - 119.1
+     - 135.8
+     - 65.4
+     - 76.5
+     - +626.3
+     - +104.2
+     - +1,089.2
+     - +51.7
+     - 0
+     - 0
+     - 47
+     - 5.3
 
-Both units have one clock sink or a handful behind a short net, so their
-results equal those with the port delays from the ideal edge. The effect of
-the references shows on the units with a real tree. The hold repair of
+``inv_nic_route`` and ``inv_exact_issue`` have one clock sink or a
+handful behind a short net, so their results equal those with the port
+delays from the ideal edge. In the other units the clock reaches the
+registers 50 to 182 ps after the port, and none of them needs a hold
+buffer with the references. Their WC setup slack is 14 to 128 ps lower
+than with the port delays from the ideal edge
+(``inv_ingress`` +930.1 ps against +1,020.9 ps, ``inv_key_arb`` +626.3 ps
+against +751.1 ps), because an input path now starts at the latest clock
+pin instead of the ideal edge. The hold repair of
 ``inv_edit_ofifo`` inserted 4 hold buffers after clock tree synthesis,
 where the earlier model needed 10,755 in its signed-off run. The repair of
 ``inv_lookup_action`` at the minimum point inserted 90 after clock tree
@@ -1307,6 +1420,23 @@ a fault of the flow scripts counts as an attempt, as in section 5.4.2.
      - 2
      - taken again through the clock tree and not continued, to leave the
        memory and time to the two runs above
+   * - ``inv_resolve``, ``inv_tcam_upd``
+     - default
+     - 2, continued
+     - continued from the clock tree and signed off (table above)
+   * - ``inv_lookup_action``
+     - min
+     - 3
+     - detailed routing taken again from global routing of attempt 2. The
+       first pass took 91 minutes and ended with 4,879 violations at a
+       peak of 13.1 GB, and the run was stopped for time at the start of
+       the second pass. It has missed at every attempt and is listed with
+       its best figure, that of attempt 2 after global routing
+       (section 7)
+   * - ``inv_key_arb``, ``inv_tcam_prio``, ``inv_age``, ``inv_ingress``
+     - default, min for ``inv_tcam_prio`` and ``inv_age``
+     - 1
+     - signed off (table above)
 
 5.4.2 Runs with the port delays from the ideal edge
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1913,24 +2043,21 @@ The items below are open.
    * - Item
      - Reason
    * - Both variants at the maximum point
-     - not synthesized, as each would need about three hours and more
-       than 10 GB beside the layouts (section 5.3)
+     - not synthesized. Each needs the machine without a layout for about
+       three hours and more than 10 GB (section 5.3), and the machine has
+       been given to the layouts of section 5.4
    * - Layout of every run of the plan
-     - Signed off: 19 of the 28 runs (section 5.4). ``inv_lookup_action``
-       (minimum point) misses hold on the product RTL. ``inv_stats``
-       (minimum point) needs the machine without other layouts, and
-       ``inv_cuckoo_slots``, ``inv_exact``, ``inv_cuckoo_seq``,
-       ``inv_cuckoo_search``, ``inv_ctrl``, ``inv_edit_shift`` and
-       ``inv_excp`` have not been run (section 5.4)
-   * - Port budget
-     - The delays of section 2.2 are counted from the ideal clock, while
-       the flops and RAM tiles of a unit laid out alone sit behind a clock
-       tree of about 450 ps at BC and 600 ps at WC. Every input bit that
-       reaches a flop directly then needs that much hold delay, which
-       costs thousands of hold buffers in every unit and stops
-       ``inv_lookup_action`` at the buffer cap. Counting the port delays
-       from the unit's propagated clock would model a neighbour on the
-       same tree, and would need every signed-off run timed again
+     - Signed off with the port references: 8 of the 28 runs
+       (section 5.4.1). ``inv_lookup_action`` (minimum point) did not
+       finish detailed routing in three attempts and is listed with its
+       best figure, after global routing with no negative slack.
+       ``inv_edit_ofifo`` did not finish detailed routing in its first
+       attempt, nor ``inv_pipe_port`` and ``inv_lookup_cmd`` theirs.
+       Sixteen runs have not been laid out with the port references,
+       and ``inv_stats`` (minimum point), ``inv_cuckoo_slots``,
+       ``inv_exact``, ``inv_cuckoo_seq``, ``inv_cuckoo_search``,
+       ``inv_ctrl``, ``inv_edit_shift`` and ``inv_excp`` have never
+       finished a layout (section 5.4)
    * - ``inv_age`` at the default point
      - two attempts failed in detailed routing (section 5.4), so the unit
        is laid out at the minimum point only

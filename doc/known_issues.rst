@@ -40,26 +40,38 @@ fully measured. Measured figures name the make target that measured them.
        synthesized at the maximum point, which would need about three hours
        and more than 10 GB each and could not run beside the layouts.
    * - ``make pnr`` sign-off of every run
-     - The port delays are now referred to each unit's earliest and latest
-       clock pins at each corner (doc/implementation.rst section 2.2), so
-       every run must be laid out again. Signed off with the port
-       references (every net routed, no DRC violation, no negative slack at
-       WC or BC): ``inv_nic_route`` and ``inv_exact_issue``, 2 of the 28
-       runs. ``inv_lookup_action`` (minimum point), which missed hold by
-       64.0 ps at the buffer cap under the earlier model, needs 197 hold
-       buffers and keeps +42.7 ps (WC) and +10.2 ps (BC) of hold slack and
-       +558.6 ps of WC setup slack after global routing (``make -C syn
-       report-one STAGE=grt``); its detailed routing was not finished.
-       ``inv_edit_ofifo`` needs 4 hold buffers after the clock tree, where
-       the earlier model needed 10,755. The other 24 runs have not been
-       laid out with the port references. Sixteen of them were signed
-       off with the port delays from the ideal edge (section 5.4.2 of
-       doc/implementation.rst), which is not sign-off. ``inv_stats`` at the
-       minimum point, ``inv_cuckoo_slots``, ``inv_exact``,
-       ``inv_cuckoo_seq``, ``inv_cuckoo_search``, ``inv_ctrl``,
-       ``inv_edit_shift`` and ``inv_excp`` have never finished a layout
-       (time, and for the last three about 14 GB and four hours each under
-       the earlier model).
+     - The port delays are referred to each unit's earliest and latest clock
+       pins at each corner (doc/implementation.rst section 2.2), so every run
+       is laid out again. Signed off with the port references (every net
+       routed, no DRC violation, no negative slack at WC or BC, ``make -C syn
+       pnr-one``): 8 of the 28 runs, ``inv_nic_route``, ``inv_exact_issue``,
+       ``inv_resolve``, ``inv_tcam_upd``, ``inv_key_arb``, ``inv_ingress``,
+       and ``inv_tcam_prio`` and ``inv_age`` at the minimum point.
+       ``inv_pipe_port`` and ``inv_lookup_cmd`` were stopped for time in
+       their first attempt, in detailed and global routing. Sixteen runs have
+       not been laid out with the port references, eight of them signed off
+       earlier with the port delays from the ideal edge, which is not
+       sign-off. ``inv_stats`` at the minimum point, ``inv_cuckoo_slots``,
+       ``inv_exact``, ``inv_cuckoo_seq``, ``inv_cuckoo_search``,
+       ``inv_ctrl``, ``inv_edit_shift`` and ``inv_excp`` have never finished
+       a layout (time, and for the last three about 14 GB and four hours each
+       under the earlier model).
+   * - ``inv_lookup_action`` layout (minimum point)
+     - Not signed off after three attempts with the port references, each
+       ended before detailed routing finished (a flow-script fault, then
+       twice for time). Best figure, after global routing of the second:
+       197 hold buffers, WC setup +558.6 ps, WC hold +42.7 ps, BC setup
+       +1,019.0 ps, BC hold +10.2 ps (``make -C syn report-one
+       STAGE=grt``), against a 64.0 ps hold miss at 14,180 buffers under
+       the earlier port model. Its detailed routing needs more than 13 GB
+       and more than 90 minutes for the first pass, which ended with 4,879
+       violations, so it needs the machine without a second layout for
+       several hours.
+   * - ``inv_edit_ofifo`` layout
+     - Not signed off. One attempt with the port references: 4 hold
+       buffers after the clock tree, against 10,755 under the earlier
+       model, and detailed routing stopped for time at 80% of its second
+       pass with 843 violations.
    * - ``make pnr`` gate-level step
      - ``make pnr`` runs ``gls-top`` once, then the testbenches of
        ``inv_ingress`` and ``inv_stats`` on their routed netlists. On the
@@ -124,11 +136,12 @@ fully measured. Measured figures name the make target that measured them.
        busy for almost all of ``make test`` (3,588 s against 3,561 s for
        its CPU time spread over two), so only less work can shorten it. Of
        its 7,123 CPU seconds, 3,879 went to the 34 testbench builds, nearly
-       all in the C++ compiler, and 3,244 to the simulations. The
-       eight-core figures (``make lint elab test`` 1,232 s, 292 tests, and
-       2,409 s in all, bounded by ``make formal`` at 2,394 s) were measured
-       before the formal jobs ran together and have not been measured
-       since.
+       all in the C++ compiler, and 3,244 to the simulations. On six
+       of the eight cores, beside two layouts and a two-core CI run, the
+       latest .ci/run took 3,052 s in all, bounded by ``make formal``
+       (3,031 s beside the other steps), with 1,912 s for ``make lint elab
+       test`` (303 tests), so neither the ten-minute nor the half-hour aim
+       was met on that loaded machine.
 
 3. Reduced checks at the maximum point
 ======================================
