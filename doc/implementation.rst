@@ -538,7 +538,7 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_pipe_port``
      - lookup
      - ``inv_pipe_port:inv_fce_lookup.f:default``
-     - signed off only with the port delays from the ideal edge (section 5.4.2)
+     - signed off (section 5.4.1)
    * - ``inv_rst_sync``
      - both
      - none (section 4.1)
@@ -562,11 +562,11 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_lookup_cmd``
      - both
      - ``inv_lookup_cmd:inv_fce_nic.f:default``
-     - signed off only with the port delays from the ideal edge (section 5.4.2)
+     - signed off (section 5.4.1)
    * - ``inv_drain``
      - both
      - ``inv_lookup_cmd:inv_fce_nic.f:default``
-     - signed off only with the port delays from the ideal edge (section 5.4.2)
+     - signed off (section 5.4.1)
    * - ``inv_lookup_action``
      - both
      - ``inv_lookup_action:inv_fce_nic.f:min``
@@ -1302,6 +1302,40 @@ below.
      - 0
      - 26
      - 3.6
+   * - ``inv_lookup_cmd``
+     - default
+     - 6,403
+     - 0
+     - 0
+     - 136.8
+     - 167.5
+     - 75.6
+     - 94.6
+     - +528.0
+     - +85.5
+     - +721.2
+     - +37.7
+     - 0
+     - 0
+     - 59
+     - 3.6
+   * - ``inv_pipe_port``
+     - default
+     - 7,791
+     - 0
+     - 0
+     - 127.6
+     - 153.0
+     - 69.7
+     - 87.1
+     - +450.0
+     - +57.1
+     - +681.8
+     - +26.7
+     - 0
+     - 0
+     - 66
+     - 3.4
    * - ``inv_tcam_prio``
      - min
      - 8,696
@@ -1358,7 +1392,7 @@ below.
 handful behind a short net, so their results equal those with the port
 delays from the ideal edge. In the other units the clock reaches the
 registers 50 to 182 ps after the port, and none of them needs a hold
-buffer with the references. Their WC setup slack is 14 to 128 ps lower
+buffer with the references. Their WC setup slack is 8 to 128 ps lower
 than with the port delays from the ideal edge
 (``inv_ingress`` +930.1 ps against +1,020.9 ps, ``inv_key_arb`` +626.3 ps
 against +751.1 ps), because an input path now starts at the latest clock
@@ -1433,7 +1467,8 @@ a fault of the flow scripts counts as an attempt, as in section 5.4.2.
        the second pass. It has missed at every attempt and is listed with
        its best figure, that of attempt 2 after global routing
        (section 7)
-   * - ``inv_key_arb``, ``inv_tcam_prio``, ``inv_age``, ``inv_ingress``
+   * - ``inv_key_arb``, ``inv_tcam_prio``, ``inv_age``, ``inv_ingress``,
+       ``inv_pipe_port``, ``inv_lookup_cmd``
      - default, min for ``inv_tcam_prio`` and ``inv_age``
      - 1
      - signed off (table above)
@@ -2047,13 +2082,12 @@ The items below are open.
        three hours and more than 10 GB (section 5.3), and the machine has
        been given to the layouts of section 5.4
    * - Layout of every run of the plan
-     - Signed off with the port references: 8 of the 28 runs
+     - Signed off with the port references: 10 of the 28 runs
        (section 5.4.1). ``inv_lookup_action`` (minimum point) did not
        finish detailed routing in three attempts and is listed with its
        best figure, after global routing with no negative slack.
        ``inv_edit_ofifo`` did not finish detailed routing in its first
-       attempt, nor ``inv_pipe_port`` and ``inv_lookup_cmd`` theirs.
-       Sixteen runs have not been laid out with the port references,
+       attempt. Sixteen runs have not been laid out with the port references,
        and ``inv_stats`` (minimum point), ``inv_cuckoo_slots``,
        ``inv_exact``, ``inv_cuckoo_seq``, ``inv_cuckoo_search``,
        ``inv_ctrl``, ``inv_edit_shift`` and ``inv_excp`` have never

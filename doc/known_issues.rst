@@ -44,18 +44,17 @@ fully measured. Measured figures name the make target that measured them.
        pins at each corner (doc/implementation.rst section 2.2), so every run
        is laid out again. Signed off with the port references (every net
        routed, no DRC violation, no negative slack at WC or BC, ``make -C syn
-       pnr-one``): 8 of the 28 runs, ``inv_nic_route``, ``inv_exact_issue``,
+       pnr-one``): 10 of the 28 runs, ``inv_nic_route``, ``inv_exact_issue``,
        ``inv_resolve``, ``inv_tcam_upd``, ``inv_key_arb``, ``inv_ingress``,
-       and ``inv_tcam_prio`` and ``inv_age`` at the minimum point.
-       ``inv_pipe_port`` and ``inv_lookup_cmd`` were stopped for time in
-       their first attempt, in detailed and global routing. Sixteen runs have
-       not been laid out with the port references, eight of them signed off
-       earlier with the port delays from the ideal edge, which is not
-       sign-off. ``inv_stats`` at the minimum point, ``inv_cuckoo_slots``,
-       ``inv_exact``, ``inv_cuckoo_seq``, ``inv_cuckoo_search``,
-       ``inv_ctrl``, ``inv_edit_shift`` and ``inv_excp`` have never finished
-       a layout (time, and for the last three about 14 GB and four hours each
-       under the earlier model).
+       ``inv_pipe_port``, ``inv_lookup_cmd``, and ``inv_tcam_prio`` and
+       ``inv_age`` at the minimum point. Sixteen runs have not been laid out
+       with the port references, eight of them signed off earlier with the
+       port delays from the ideal edge, which is not sign-off. ``inv_stats``
+       at the minimum point, ``inv_cuckoo_slots``, ``inv_exact``,
+       ``inv_cuckoo_seq``, ``inv_cuckoo_search``, ``inv_ctrl``,
+       ``inv_edit_shift`` and ``inv_excp`` have never finished a layout
+       (time, and for the last three about 14 GB and four hours each under
+       the earlier model).
    * - ``inv_lookup_action`` layout (minimum point)
      - Not signed off after three attempts with the port references, each
        ended before detailed routing finished (a flow-script fault, then
