@@ -124,23 +124,27 @@ fully measured. Measured figures name the make target that measured them.
        in their .sby files). The unbounded counter proof (task ``prove``)
        did not finish in 15 minutes and is not run.
    * - CI run time
-     - The aims are ten minutes for ``make lint elab test`` and half an
-       hour for the whole CI run, and a CI run must end within 120 minutes
-       on a machine of two cores. On two cores of this machine, with other
-       work on the other six, .ci/run took 5,988 s in all and passed.
-       ``make lint elab test`` took 3,665 s (292 tests), ``make rewrite``
-       2 s, ``make mutants`` 1,067 s, ``make formal`` 1,243 s on its own
-       after the mutants and ``make coverage`` 11 s. The run is within the
-       120 minutes but not within the aim of 90 minutes. The two CPUs were
-       busy for almost all of ``make test`` (3,588 s against 3,561 s for
-       its CPU time spread over two), so only less work can shorten it. Of
-       its 7,123 CPU seconds, 3,879 went to the 34 testbench builds, nearly
-       all in the C++ compiler, and 3,244 to the simulations. On six
-       of the eight cores, beside two layouts and a two-core CI run, the
-       latest .ci/run took 3,052 s in all, bounded by ``make formal``
-       (3,031 s beside the other steps), with 1,912 s for ``make lint elab
-       test`` (303 tests), so neither the ten-minute nor the half-hour aim
-       was met on that loaded machine.
+     - The aims are ten minutes for ``make lint elab test`` and half an hour
+       for the whole CI run, and a CI run must end within 120 minutes on a
+       machine of two cores. On two cores of this machine (``taskset -c
+       0,1``, clean clone, empty HOME), with the other six cores loaded by
+       two layouts and a CI run, .ci/run took 6,500 s (108.3 minutes) in all
+       and passed, on the code before the earliest store-and-forward frame
+       was added to ``fce_nic/stats_edge``. ``make lint elab test`` took
+       4,175 s (303 tests), ``make rewrite`` 2 s, ``make mutants`` 924 s,
+       ``make formal`` 1,384 s on its own after the mutants and ``make
+       coverage`` 14 s. The run is within the 120 minutes but above the aim
+       of 90 minutes and above 100 minutes. An earlier run of the same steps
+       on 292 tests, with less load on the other cores, took 5,988 s (3,665 s
+       for the tests). In that run the two CPUs were busy for almost all of
+       ``make test`` (3,588 s against 3,561 s for its CPU time spread over
+       two), so only less work can shorten it. Of its 7,123 CPU seconds,
+       3,879 went to the 34 testbench builds, nearly all in the C++ compiler,
+       and 3,244 to the simulations. On six of the eight cores, beside two
+       layouts and a two-core CI run, the latest .ci/run took 3,052 s in all,
+       bounded by ``make formal`` (3,031 s beside the other steps), with
+       1,912 s for ``make lint elab test`` (303 tests), so neither the
+       ten-minute nor the half-hour aim was met on that loaded machine.
 
 3. Reduced checks at the maximum point
 ======================================
