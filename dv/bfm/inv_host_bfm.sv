@@ -563,23 +563,6 @@ module inv_host_bfm (
   // The register summary of the specification, offset by offset. ports is
   // the number of counter blocks, 2 in the nic and 1 in the lookup variant.
   function automatic reg_info_t reg_info(input logic [ADDR_W-1:0] addr, input int unsigned ports);
-    string counters[NUM_COUNTERS] = '{
-        "FRAMES_IN",
-        "BYTES_IN",
-        "HITS",
-        "MISSES",
-        "DROP_RUNT",
-        "DROP_MAC_ERR",
-        "DROP_OVERSIZE",
-        "DROP_NOT_READY",
-        "DROP_LATE",
-        "DROP_OUT_FULL",
-        "DROP_ACTION",
-        "DROP_TTL",
-        "DROP_MISS",
-        "EXC_SENT",
-        "EXC_REFUSED"
-    };
     int unsigned word;
     word = int'(addr[ADDR_W-1:2]);
 
@@ -640,8 +623,8 @@ module inv_host_bfm (
       port  = (word - 12'h100 / 4) / 16;
       index = (word - 12'h100 / 4) % 16;
       if (index < NUM_COUNTERS) begin
-        return
-            info_of($sformatf("%s of port %0d", counters[index], port), ACCESS_RO, 32'hFFFF_FFFF);
+        return info_of($sformatf("%s of port %0d", counter_name(index), port), ACCESS_RO,
+                       32'hFFFF_FFFF);
       end
     end
     return info_of($sformatf("unmapped %h", addr), ACCESS_NONE, 32'h0);

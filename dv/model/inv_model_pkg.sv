@@ -1449,6 +1449,32 @@ package inv_model_pkg;
   endfunction
 
   // ===========================================================================
+  // Port counters
+  // ===========================================================================
+
+  // name of counter word n of a port block, in register order
+  function automatic string counter_name(input int unsigned index);
+    case (index)
+      0:       return "FRAMES_IN";
+      1:       return "BYTES_IN";
+      2:       return "HITS";
+      3:       return "MISSES";
+      4:       return "DROP_RUNT";
+      5:       return "DROP_MAC_ERR";
+      6:       return "DROP_OVERSIZE";
+      7:       return "DROP_NOT_READY";
+      8:       return "DROP_LATE";
+      9:       return "DROP_OUT_FULL";
+      10:      return "DROP_ACTION";
+      11:      return "DROP_TTL";
+      12:      return "DROP_MISS";
+      13:      return "EXC_SENT";
+      14:      return "EXC_REFUSED";
+      default: return $sformatf("counter %0d", index);
+    endcase
+  endfunction
+
+  // ===========================================================================
   // Stimulus
   // ===========================================================================
 

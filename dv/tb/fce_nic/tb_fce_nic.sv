@@ -1094,24 +1094,6 @@ module tb_fce_nic #(
   // port counters against the model and the accounting identities
   task automatic check_counters();
     logic [31:0] value[2][NUM_COUNTERS];
-    string names[NUM_COUNTERS];
-    names = '{
-        "FRAMES_IN",
-        "BYTES_IN",
-        "HITS",
-        "MISSES",
-        "DROP_RUNT",
-        "DROP_MAC_ERR",
-        "DROP_OVERSIZE",
-        "DROP_NOT_READY",
-        "DROP_LATE",
-        "DROP_OUT_FULL",
-        "DROP_ACTION",
-        "DROP_TTL",
-        "DROP_MISS",
-        "EXC_SENT",
-        "EXC_REFUSED"
-    };
     for (int port = 0; port < 2; port++) begin
       logic [31:0] counts[NUM_COUNTERS];
       u_host.read_counters(port, counts);
@@ -1127,7 +1109,7 @@ module tb_fce_nic #(
             $sformatf(
             "port %0d %s = %0d, model %0d..%0d",
             port,
-            names[idx],
+            counter_name(idx),
             value[port][idx],
             exp_low[port][idx],
             exp_high[port][idx]
