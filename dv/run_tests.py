@@ -395,6 +395,17 @@ class Pool:
             thread.start()
 
 
+def read_durations():
+    """CPU seconds per build and test from the committed list."""
+    recorded = {"build": {}, "test": {}}
+    if DURATIONS.exists():
+        for line in DURATIONS.read_text().splitlines():
+            fields = line.split("#", 1)[0].split()
+            if len(fields) == 3 and fields[0] in recorded:
+                recorded[fields[0]][fields[1]] = float(fields[2])
+    return recorded
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("only", nargs="*", help="regular expressions on tb/test/point")
@@ -432,12 +443,7 @@ def main():
     digest = source_digest()
 
     # CPU seconds of earlier runs: the committed list, then this folder's own
-    history = {"build": {}, "test": {}}
-    if DURATIONS.exists():
-        for line in DURATIONS.read_text().splitlines():
-            fields = line.split("#", 1)[0].split()
-            if len(fields) == 3 and fields[0] in history:
-                history[fields[0]][fields[1]] = float(fields[2])
+    history = read_durations()
     history_path = build_root / "durations.json"
     try:
         for kind, values in json.loads(history_path.read_text()).items():

@@ -272,19 +272,13 @@ def settle(row, timeout, build_root, jobs):
         prune(build_root / "mutants" / row[0])
 
 
-def expected_seconds(row):
+def expected_seconds(row, recorded):
     """Recorded CPU seconds of a row's build and tests, so that the longest
     rows start first and no CPU idles at the end. The eqy proofs have no
     record and go first."""
     test = row[7]
     if test.startswith(EQY_PREFIX):
         return float("inf")
-    recorded = {"build": {}, "test": {}}
-    if run_tests.DURATIONS.exists():
-        for line in run_tests.DURATIONS.read_text().splitlines():
-            fields = line.split("#", 1)[0].split()
-            if len(fields) == 3 and fields[0] in recorded:
-                recorded[fields[0]][fields[1]] = float(fields[2])
     selected = run_tests.read_tests([f"^({test})$"])
     builds = {f"{tb}/{point}" for tb, _, point, _ in selected}
     return (sum(recorded["build"].get(label, 0.0) for label in builds)
@@ -313,9 +307,11 @@ def run(args):
         print("0 passed, 1 failed")
         return 1
     results = {}
+    recorded = run_tests.read_durations()
+    longest_first = sorted(rows, key=lambda row: expected_seconds(row, recorded), reverse=True)
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         for ident, outcome in pool.map(lambda row: settle(row, args.timeout, build_root, args.jobs),
-                                       sorted(rows, key=expected_seconds, reverse=True)):
+                                       longest_first):
             results[ident] = outcome
     killed = failed = known = 0
     for row in rows:
