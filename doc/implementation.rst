@@ -117,24 +117,38 @@ reset of a top.
 2.4 Floorplan
 -------------
 
-The core is sized for 40% utilization including the macros, and placement
-density is 0.60. Macros are placed by ``syn/macro_place.tcl`` in rows from
-the lower left corner of the core, with a halo of 2 um and a 10 um routing
-channel at the pin edge of each macro and between rows. Without the channel
-between rows, the power grid step could not reach the standard cell rows
-in a pin channel between two short macros that sit above a tall one
-(``inv_lookup_action``).
+The core is sized for 40% utilization of the standard cells, with every
+macro counted at its outline, and placement density is 0.60. Macros are
+placed by ``syn/macro_place.tcl`` in rows from the lower left corner of the
+core, with a halo of 2 um and a 10 um routing channel at the pin edge of
+each macro and between rows. Without the channel between rows, the power
+grid step could not reach the standard cell rows in a pin channel between
+two short macros that sit above a tall one (``inv_lookup_action``).
 
-A unit made up mostly of macros does not fit its rows into a core at 40%,
-because the channels take about as much width as the macros. Before the
-floorplan is made, ``syn/floorplan_size.tcl`` lays out the same rows on
-paper and lowers the utilization until every macro fits with 2 um to
-spare. ``inv_age`` at the minimum point is placed at 37.6% this way. The
-same script widens the die of a unit whose ports need more edge than the
-utilization gives, at about one pin per 0.1 um of perimeter with 10% to
-spare (``inv_tcam_upd``, with 1,643 pins, gets a core at 23.9%). A core is
-also never narrower than two pitches of the power straps (10.8 um), as the
-power grid step fails on a smaller one (``inv_nic_route`` has 15 cells).
+A unit with macros does not fit its rows into a core of that size, because
+the channels take about as much width as the macros. Before the floorplan
+is made, ``syn/floorplan_size.tcl`` lays out the same rows on paper and
+enlarges the square core until every macro fits with 2 um to spare. The
+floorplan step then gets the utilization of the whole design in that core.
+``inv_age`` at the minimum point was placed at 37.6% this way in the run
+of section 5.4.2. The same script widens the die of a unit whose ports need
+more edge than the utilization gives, at about one pin per 0.1 um of
+perimeter with 10% to spare (``inv_tcam_upd``, with 1,643 pins, gets a core
+at 23.9%). A core is also never narrower than two pitches of the power
+straps (10.8 um), as the power grid step fails on a smaller one
+(``inv_nic_route`` has 15 cells).
+
+The runs of section 5.4 applied the 40% target to the macros as well. A
+unit whose rows fitted that core kept empty area beside its rows, which
+lengthens the nets to its pins, and the memory and time of detailed
+routing grow with the routed wire rather than with the cells (section
+5.4.3). ``inv_lookup_action`` at the minimum point got a core of
+67,647 um2 for 25,852 um2 of macros and about 1,900 um2 of cells, and its
+global routing used 8.5% of the routing resources. For the same netlist
+``syn/floorplan_size.tcl`` now gives a core of about 49,000 um2 (55.3%).
+That size has not been laid out yet. Units without macros get the same
+core as before, and a unit whose rows set its size changes by less than
+one micron of side.
 
 2.5 Hold repair
 ---------------
@@ -1945,6 +1959,79 @@ attempts are listed below.
      - default
      - 1
      - signed off (table above)
+
+5.4.3 Detailed routing memory and time
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The detailed router works through the die in tiles of 7 by 7 global
+routing cells of 0.57 um, about 4 um square, and its first pass routes
+every tile. The first pass of the ``make -C syn pnr-one`` runs of section
+5.4.1 is given below, with three threads. The die, nets and memory are
+taken from ``5_2_route.log`` and the wire length and resource usage from
+``5_1_grt.log``. The cell area excludes macros, and the memory is the
+router's own figure at 10% and 20% of the pass.
+
+.. list-table:: First pass of detailed routing
+   :header-rows: 1
+
+   * - Unit
+     - Point
+     - Die (um2)
+     - Cell area (um2)
+     - Nets
+     - Global route wire (mm)
+     - Routing resources used (%)
+     - Processor time (min)
+     - Memory at 10% (GB)
+     - Memory at 20% (GB)
+     - Peak of the step (GB)
+   * - ``inv_exact_issue``
+     - default
+     - 457
+     - 107
+     - 1,816
+     - 6.3
+     - 11.9
+     - 1.0
+     - 0.60
+     - 0.57
+     - 1.3
+   * - ``inv_edit_ofifo``
+     - default
+     - 35,075
+     - 1,912
+     - 17,458
+     - 308.8
+     - 11.6
+     - 67.9
+     - 4.30
+     - 7.05
+     - 11.0, stopped
+   * - ``inv_lookup_action``
+     - min
+     - 69,834
+     - 1,934
+     - 15,951
+     - 401.1
+     - 8.5
+     - not finished
+     - 6.19
+     - 9.61
+     - 12.2, stopped
+
+Between 10% and 20% of the pass the memory of ``inv_edit_ofifo`` grew by
+2.8 GB and that of ``inv_lookup_action`` by 3.4 GB, while the router ran
+the same three threads. The memory is therefore held for the part of the
+die already routed and not for the threads in use. The two large units
+have about nine times the nets of ``inv_exact_issue`` but about 50 and 65
+times its wire, because their cells take 5% and 3% of the die and their
+nets run 18 um and 26 um on average, against 3.5 um. Their global routing
+used about a tenth of the routing resources with no overflow, so routing
+demand did not set their dies. ``inv_age`` at the default point showed the
+same with 7.6 GB over 410 um2 of cells (section 5.4.2). The violations left
+after the first pass, 0.10 per net in ``inv_exact_issue`` and 0.18 per net
+in ``inv_edit_ofifo``, are of the same order in both. The core sizing of
+section 2.4 follows from this.
 
 6. Gate-level simulation
 ========================

@@ -8,8 +8,8 @@ source [file join [file dirname [info script]] macro_shelves.tcl]
 # The shelves of macro_place.tcl leave a pin channel beside every macro, so
 # a unit that is mostly RAM does not fit a core sized for 40% utilization,
 # and a unit with wide ports may not fit its pins on the die edge. The
-# utilization is lowered here until both fit, with two microns spare for
-# the snapping of the core to the placement grid.
+# utilization is set here to the smallest square core that holds both, with
+# two microns spare for the snapping of the core to the placement grid.
 lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
 set channel 10.0
 set spare 2.0
@@ -24,6 +24,7 @@ set dbu [$block getDbUnitsPerMicron]
 # Design area and macros
 # -----------------------------------------------------------------------------
 set design_area 0.0
+set macro_area 0.0
 set macros {}
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
@@ -31,9 +32,11 @@ foreach inst [$block getInsts] {
   set height [expr {double([$master getHeight]) / $dbu}]
   set design_area [expr {$design_area + $width * $height}]
   if {[$master isBlock]} {
+    set macro_area [expr {$macro_area + $width * $height}]
     lappend macros [list [$inst getName] $width $height]
   }
 }
+set cell_area [expr {$design_area - $macro_area}]
 set macros [lsort -dictionary -index 0 $macros]
 
 # -----------------------------------------------------------------------------
@@ -50,8 +53,13 @@ set pin_side [expr {1.1 * $pins * 0.1 / 4.0 - 2.0 * $::env(CORE_MARGIN)}]
 # cells in the grid step.
 set grid_side [expr {2 * 5.4}]
 
+# The utilization target applies to the standard cells, and a macro counts
+# with its outline only. The shelves below then add the room around the
+# macros. A core sized for 40% of the macro area as well was mostly empty,
+# which stretched the nets, and detailed routing time and memory grow with
+# the routed wire rather than with the number of cells.
 set utilization $::env(CORE_UTILIZATION)
-set side [expr {max(sqrt($design_area * 100.0 / $utilization), $pin_side, $grid_side)}]
+set side [expr {max(sqrt($macro_area + $cell_area * 100.0 / $utilization), $pin_side, $grid_side)}]
 # same shelves as macro_place.tcl
 while {[catch {macro_shelves $macros 0.0 0.0 [expr {$side - $spare}] [expr {$side - $spare}] \
                  $channel $halo_x $halo_y}]} {
@@ -59,7 +67,7 @@ while {[catch {macro_shelves $macros 0.0 0.0 [expr {$side - $spare}] [expr {$sid
 }
 
 set fitted [expr {floor(1000.0 * $design_area / ($side * $side)) / 10.0}]
-if {$fitted < $utilization} {
-  puts "floorplan_size.tcl: $pins pins, [llength $macros] macros, utilization lowered from $utilization% to $fitted%"
+if {$fitted != $utilization} {
+  puts "floorplan_size.tcl: $pins pins, [llength $macros] macros, utilization set from $utilization% to $fitted%"
   set ::env(CORE_UTILIZATION) $fitted
 }
