@@ -54,7 +54,11 @@ fully measured. Measured figures name the make target that measured them.
        ``inv_cuckoo_seq``, ``inv_cuckoo_search``, ``inv_ctrl``,
        ``inv_edit_shift`` and ``inv_excp`` have never finished a layout
        (time, and for the last three about 14 GB and four hours each under
-       the earlier model).
+       the earlier model). The core of a unit with macros is now sized from
+       its cells and macro rows (section 2.4 of doc/implementation.rst),
+       which gives ``inv_lookup_action`` about 49,000 um2 instead of
+       67,647 um2; ``inv_age`` at the minimum point, signed off with the
+       earlier sizing, is laid out again with it.
    * - ``inv_lookup_action`` layout (minimum point)
      - Not signed off after three attempts with the port references, each
        ended before detailed routing finished (a flow-script fault, then
