@@ -6,6 +6,7 @@
 
 module tb_age
   import inv_pkg::*;
+  import inv_tb_pkg::*;
 #(
     // zero selects the small rule space of the na point
     parameter int unsigned NUM_BANKS       = 0,
@@ -70,23 +71,7 @@ module tb_age
   // Checks
   // ===========================================================================
 
-  int unsigned     checks;
-  int unsigned     errors;
-  longint unsigned cycle;
-
-  function automatic void fail(input string msg);
-    errors++;
-    $display("ERROR cycle %0d: %s", cycle, msg);
-    if (errors > 10) begin
-      $display("TEST FAILED");
-      $fatal(1, "too many errors");
-    end
-  endfunction
-
-  function automatic void check(input bit ok, input string msg);
-    checks++;
-    if (!ok) fail(msg);
-  endfunction
+  `include "tb_checks.svh"
 
   // ===========================================================================
   // Reference model of the age entries, updated in visit order
@@ -919,13 +904,7 @@ module tb_age
       default:            fail($sformatf("unknown test %s", test));
     endcase
 
-    if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED checks=%0d", checks);
-      $finish;
-    end else begin
-      $display("TEST FAILED");
-      $fatal(1, "%0d errors", errors);
-    end
+    report_verdict(checks, errors);
   end
 
 endmodule

@@ -6,6 +6,7 @@
 
 module tb_ctrl
   import inv_pkg::*;
+  import inv_tb_pkg::*;
   import inv_reg_pkg::*;
 #(
     parameter int unsigned NUM_BANKS       = 4,
@@ -155,23 +156,7 @@ module tb_ctrl
   // Checks
   // ===========================================================================
 
-  int unsigned     checks;
-  int unsigned     errors;
-  longint unsigned cycle;
-
-  function automatic void fail(input string msg);
-    errors++;
-    $display("ERROR cycle %0d: %s", cycle, msg);
-    if (errors > 10) begin
-      $display("TEST FAILED");
-      $fatal(1, "too many errors");
-    end
-  endfunction
-
-  function automatic void check(input bit ok, input string msg);
-    checks++;
-    if (!ok) fail(msg);
-  endfunction
+  `include "tb_checks.svh"
 
   function automatic void check_eq(input logic [63:0] got, input logic [63:0] want,
                                    input string what);
@@ -1585,13 +1570,7 @@ module tb_ctrl
     run_cycles(10);
     check(lk_state == LK_IDLE, "lookup responder left busy");
 
-    if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED checks=%0d", checks);
-      $finish;
-    end else begin
-      $display("TEST FAILED");
-      $fatal(1, "%0d errors", errors);
-    end
+    report_verdict(checks, errors);
   end
 
 endmodule

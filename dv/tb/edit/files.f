@@ -1,3 +1,4 @@
 -F ../../../rtl/common/common.f
 -F ../../../rtl/packet/egress.f
+../common/inv_tb_pkg.sv
 tb_edit.sv

@@ -7,6 +7,7 @@
 module tb_edit;
 
   import inv_pkg::*;
+  import inv_tb_pkg::*;
 
   localparam logic [SRC_W-1:0] PORT = 1'b1;
 
@@ -1799,13 +1800,7 @@ module tb_edit;
       end
     end
 
-    if (errors == 0) begin
-      $display("TEST PASSED checks=%0d", checks);
-      $finish;
-    end else begin
-      $display("TEST FAILED");
-      $fatal(1, "%0d of %0d checks failed", errors, checks);
-    end
+    report_verdict(checks, errors);
   end
 
 endmodule

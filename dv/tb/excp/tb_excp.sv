@@ -7,6 +7,7 @@
 module tb_excp;
 
   import inv_pkg::*;
+  import inv_tb_pkg::*;
 
   localparam int PORTS = int'(NUM_PORTS);
   localparam int RECORDS = 8;
@@ -728,13 +729,7 @@ module tb_excp;
       default:        $fatal(1, "unknown test %s", test_name);
     endcase
 
-    if (errors == 0) begin
-      $display("TEST PASSED checks=%0d", checks);
-      $finish;
-    end else begin
-      $display("TEST FAILED");
-      $fatal(1, "%0d of %0d checks failed", errors, checks);
-    end
+    report_verdict(checks, errors);
   end
 
 endmodule

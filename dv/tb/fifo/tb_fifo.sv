@@ -189,13 +189,7 @@ module tb_fifo;
     check(saw_small_full && saw_large_full, "both FIFOs reached full");
     check(saw_b2b, "simultaneous push and pop seen");
 
-    if (errors == 0) begin
-      $display("TEST PASSED checks=%0d", checks);
-    end else begin
-      $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
-      $fatal(1);
-    end
-    $finish;
+    inv_tb_pkg::report_verdict(checks, errors);
   end
 
   initial begin

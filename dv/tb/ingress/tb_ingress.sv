@@ -7,6 +7,7 @@
 module tb_ingress;
 
   import inv_pkg::*;
+  import inv_tb_pkg::*;
 
   localparam logic [SRC_W-1:0] PORT = 1'b1;
   localparam int unsigned WATCHDOG = 2_000_000;
@@ -1280,13 +1281,7 @@ module tb_ingress;
     $display("frames %0d (runt %0d, mac error %0d, oversize %0d, not ready %0d)", d_frames,
              d_drops[1], d_drops[2], d_drops[3], d_drops[4]);
     $display("keys %0d, marked %0d, longest key latency %0d", d_keys, d_marked, d_max_key_lat);
-    if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED checks=%0d", checks);
-      $finish;
-    end else begin
-      $display("TEST FAILED");
-      $fatal(1, "%0d errors", errors);
-    end
+    report_verdict(checks, errors);
   endtask
 
 endmodule

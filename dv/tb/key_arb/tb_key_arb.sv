@@ -7,6 +7,7 @@
 module tb_key_arb;
 
   import inv_pkg::*;
+  import inv_tb_pkg::*;
 
   localparam int unsigned WATCHDOG = 400_000;
   localparam int unsigned MAX_ERRORS = 20;
@@ -569,13 +570,7 @@ module tb_key_arb;
         $display("longest first beat to key issue %0d cycles", max_issue);
       end
     end
-    if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED checks=%0d", checks);
-      $finish;
-    end else begin
-      $display("TEST FAILED");
-      $fatal(1, "%0d errors", errors);
-    end
+    report_verdict(checks, errors);
   endtask
 
 endmodule

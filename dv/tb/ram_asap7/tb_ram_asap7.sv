@@ -121,13 +121,7 @@ module tb_ram_asap7;
       end
     end
 
-    if (total_errors == 0) begin
-      $display("TEST PASSED checks=%0d", total_checks);
-    end else begin
-      $display("TEST FAILED errors=%0d checks=%0d", total_errors, total_checks);
-      $fatal(1);
-    end
-    $finish;
+    inv_tb_pkg::report_verdict(total_checks, total_errors);
   end
 
   initial begin

@@ -6,6 +6,7 @@
 
 module tb_stats
   import inv_pkg::*;
+  import inv_tb_pkg::*;
 #(
     // zero selects the small rule space of the na point
     parameter int unsigned NUM_BANKS       = 0,
@@ -241,24 +242,9 @@ module tb_stats
   // Checks and bookkeeping
   // ===========================================================================
 
-  int unsigned checks;
+  `include "tb_checks.svh"
+
   int unsigned exact_checks;
-  int unsigned errors;
-  longint unsigned cycle;
-
-  function automatic void fail(input string msg);
-    errors++;
-    $display("ERROR cycle %0d: %s", cycle, msg);
-    if (errors > 10) begin
-      $display("TEST FAILED");
-      $fatal(1, "too many errors");
-    end
-  endfunction
-
-  function automatic void check(input bit ok, input string msg);
-    checks++;
-    if (!ok) fail(msg);
-  endfunction
 
   // ===========================================================================
   // Reference model
@@ -1184,13 +1170,7 @@ module tb_stats
     endcase
 
     $display("tb_stats: %0d exact reads", exact_checks);
-    if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED checks=%0d", checks);
-      $finish;
-    end else begin
-      $display("TEST FAILED");
-      $fatal(1, "%0d errors", errors);
-    end
+    report_verdict(checks, errors);
   end
 
 endmodule
