@@ -26,26 +26,9 @@ module tb_edit;
   // ===========================================================================
   // Random numbers
   // ===========================================================================
-  bit [31:0] rng_state = 32'h2545_F491;
+  localparam bit [31:0] RNG_SEED = 32'h2545_F491;
 
-  function automatic bit [31:0] rnd();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 17;
-    rng_state ^= rng_state << 5;
-    return rng_state;
-  endfunction
-
-  function automatic int below(int limit);
-    return int'(rnd() % 32'(limit));
-  endfunction
-
-  function automatic int range(int low, int high);
-    return low + below(high - low + 1);
-  endfunction
-
-  function automatic bit chance(int percent);
-    return below(100) < percent;
-  endfunction
+  `include "tb_random.svh"
 
   // ===========================================================================
   // Byte helpers and checksums
@@ -1710,14 +1693,11 @@ module tb_edit;
   // Main
   // ===========================================================================
   initial begin
-    int seed;
     // +case names the scenario when one scenario runs under several test names
     if (!$value$plusargs("case=%s", test_name) && !$value$plusargs("test=%s", test_name)) begin
       test_name = "line_rate";
     end
-    if ($value$plusargs("seed=%d", seed)) begin
-      rng_state = 32'(seed) | 32'h1;
-    end
+    seed_from_plusargs();
     checks            = 0;
     errors            = 0;
     cyc               = 0;
