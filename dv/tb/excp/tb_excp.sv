@@ -301,6 +301,26 @@ module tb_excp;
     cfg.token_write[port] = 1'b0;
   endtask
 
+  task automatic set_buckets(int period, int burst);
+    for (int port = 0; port < PORTS; port++) begin
+      set_bucket(port, period, burst);
+    end
+  endtask
+
+  // counts start once the TOKEN_CFG writes have settled
+  task automatic restart_counts();
+    repeat (3) @(posedge clk);
+    clear_counts();
+  endtask
+
+  // records three cycles apart, then a wait for the unit to go quiet
+  task automatic offer_spaced(int port, int records, int quiet, bit short_only = 0);
+    for (int index = 0; index < records; index++) begin
+      offer(port, cyc + 2 + 3 * index, 0, short_only);
+    end
+    wait_idle(quiet);
+  endtask
+
   // every accepted record has arrived
   function automatic void check_drained();
     for (int port = 0; port < PORTS; port++) begin
@@ -323,12 +343,8 @@ module tb_excp;
       burst = (round == 5) ? 12 : range(0, 8);
       set_bucket(0, 5000, burst);
       set_bucket(1, 5000, 8);
-      repeat (3) @(posedge clk);
-      clear_counts();
-      for (int index = 0; index < 10; index++) begin
-        offer(0, cyc + 2 + 3 * index);
-      end
-      wait_idle(50);
+      restart_counts();
+      offer_spaced(0, 10, 50);
       check_drained();
       check(n_sent[0] == ((burst > 8) ? 8 : burst), $sformatf(
             "burst %0d: %0d records sent", burst, n_sent[0]));
@@ -338,8 +354,7 @@ module tb_excp;
 
     // refill: a record one period after the bucket was emptied finds a token
     set_bucket(0, 40, 2);
-    repeat (3) @(posedge clk);
-    clear_counts();
+    restart_counts();
     offer(0, cyc + 2);
     offer(0, cyc + 3);
     offer(0, cyc + 4);
@@ -363,8 +378,7 @@ module tb_excp;
 
     // long run at an offer every cycle: one token every period
     set_bucket(0, 10, 1);
-    repeat (3) @(posedge clk);
-    clear_counts();
+    restart_counts();
     for (int index = 0; index < 2000; index++) begin
       offer(0, cyc + 2 + index, 0, 1);
     end
@@ -374,22 +388,16 @@ module tb_excp;
 
     // period 0 acts as 1
     set_bucket(0, 0, 1);
-    repeat (3) @(posedge clk);
-    clear_counts();
-    for (int index = 0; index < 20; index++) begin
-      offer(0, cyc + 2 + 3 * index);
-    end
-    wait_idle(50);
+    restart_counts();
+    offer_spaced(0, 20, 50);
     check(n_sent[0] == 20, $sformatf("period 0: %0d of 20 sent", n_sent[0]));
     check_drained();
   endtask
 
   // with the sink stalled only 8 records are held
   task automatic test_room();
-    set_bucket(0, 2, 8);
-    set_bucket(1, 2, 8);
-    repeat (3) @(posedge clk);
-    clear_counts();
+    set_buckets(2, 8);
+    restart_counts();
     stall_until = cyc + 1000;
     for (int index = 0; index < 20; index++) begin
       offer(0, cyc + 10 + 10 * index, index % 2);
@@ -412,10 +420,8 @@ module tb_excp;
 
   // both ports raise records in the same cycle
   task automatic test_same_cycle();
-    set_bucket(0, 16, 8);
-    set_bucket(1, 16, 8);
-    repeat (3) @(posedge clk);
-    clear_counts();
+    set_buckets(16, 8);
+    restart_counts();
     for (int index = 0; index < 40; index++) begin
       int start;
       start = cyc + 5 + 40 * index;
@@ -430,10 +436,8 @@ module tb_excp;
 
   // two-record bursts on both ports, three cycles apart, buckets full
   task automatic test_exc_burst();
-    set_bucket(0, 6, 8);
-    set_bucket(1, 6, 8);
-    repeat (3) @(posedge clk);
-    clear_counts();
+    set_buckets(6, 8);
+    restart_counts();
     for (int index = 0; index < 50; index++) begin
       int start;
       start = cyc + 5 + 14 * index;
@@ -454,32 +458,21 @@ module tb_excp;
       int burst;
       burst = (round == 3) ? 8 : 3 + round;
       set_bucket(0, 3000, burst);
-      repeat (3) @(posedge clk);
-      clear_counts();
-      for (int index = 0; index < 10; index++) begin
-        offer(0, cyc + 2 + 3 * index);
-      end
-      wait_idle(20);
+      restart_counts();
+      offer_spaced(0, 10, 20);
       check(n_sent[0] == burst, $sformatf(
             "round %0d: %0d sent from a bucket of %0d", round, n_sent[0], burst));
 
       // no write, no refill
       clear_counts();
-      for (int index = 0; index < 3; index++) begin
-        offer(0, cyc + 2 + 3 * index);
-      end
-      wait_idle(20);
+      offer_spaced(0, 3, 20);
       check(n_sent[0] == 0, "bucket refilled without a write");
 
       // the same value again, on the other port as well
       set_bucket(0, 3000, burst);
       set_bucket(1, 16, 8);
-      repeat (3) @(posedge clk);
-      clear_counts();
-      for (int index = 0; index < 10; index++) begin
-        offer(0, cyc + 2 + 3 * index);
-      end
-      wait_idle(20);
+      restart_counts();
+      offer_spaced(0, 10, 20);
       check(n_sent[0] == burst, $sformatf(
             "round %0d: write of the same value refilled %0d of %0d", round, n_sent[0], burst));
     end
@@ -487,10 +480,7 @@ module tb_excp;
     // a write of the other port leaves this bucket alone
     clear_counts();
     set_bucket(1, 16, 8);
-    for (int index = 0; index < 3; index++) begin
-      offer(0, cyc + 2 + 3 * index);
-    end
-    wait_idle(20);
+    offer_spaced(0, 3, 20);
     check(n_sent[0] == 0, "port 0 refilled by a port 1 write");
     check_drained();
   endtask
@@ -517,10 +507,7 @@ module tb_excp;
   // records offered three cycles apart, fewer than one period of tokens
   task automatic count_burst(int port, int records, int want_sent, string what);
     clear_counts();
-    for (int index = 0; index < records; index++) begin
-      offer(port, cyc + 2 + 3 * index, 0, 1);
-    end
-    wait_idle(20);
+    offer_spaced(port, records, 20, 1);
     check(n_sent[port] == want_sent, $sformatf(
           "port %0d, %s: %0d of %0d records sent after the write, expected %0d",
           port,
@@ -561,12 +548,8 @@ module tb_excp;
 
       // bring the bucket to its starting level
       set_bucket(port, 5000, cases[index].burst_before);
-      repeat (3) @(posedge clk);
-      clear_counts();
-      for (int take = 0; take < cases[index].take_before; take++) begin
-        offer(port, cyc + 2 + 3 * take, 0, 1);
-      end
-      wait_idle(10);
+      restart_counts();
+      offer_spaced(port, cases[index].take_before, 10, 1);
       check(n_sent[port] == cases[index].take_before, $sformatf(
             "%s: setup sent %0d", cases[index].what, n_sent[port]));
 
@@ -590,8 +573,7 @@ module tb_excp;
     // port 1 offers in the write cycle of port 0 and pays from its own bucket
     set_bucket(0, 5000, 2);
     set_bucket(1, 5000, 4);
-    repeat (3) @(posedge clk);
-    clear_counts();
+    restart_counts();
     write_with_offer(0, 5000, 5, 2'b11);
     wait_idle(10);
     check((n_met_write[0] == 1) && (n_sent[0] == 1) && (n_sent[1] == 1), $sformatf(
@@ -609,8 +591,7 @@ module tb_excp;
   task automatic test_reset_mid();
     // the traffic empties the buckets, so only the reset refills them after
     sink_percent = 50;
-    set_bucket(0, 16, 8);
-    set_bucket(1, 16, 8);
+    set_buckets(16, 8);
     for (int port = 0; port < PORTS; port++) begin
       int start;
       start = cyc + 2;
