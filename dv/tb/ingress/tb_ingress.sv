@@ -318,14 +318,6 @@ module tb_ingress;
   cycle_t stim[$];
   logic stim_enable = 1'b1;
 
-  function automatic logic [BEAT_W-1:0] rand_beat();
-    logic [BEAT_W-1:0] value;
-    for (int i = 0; i < BEAT_W / 32; i++) begin
-      value[32*i+:32] = $urandom();
-    end
-    return value;
-  endfunction
-
   function automatic cycle_t idle_cycle();
     cycle_t item;
     item.rst_n  = 1'b1;

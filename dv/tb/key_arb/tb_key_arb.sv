@@ -122,14 +122,6 @@ module tb_key_arb;
   beat_t port_stim[NUM_PORTS][$];
   int    frames_sent[NUM_PORTS];
 
-  function automatic logic [BEAT_W-1:0] rand_beat();
-    logic [BEAT_W-1:0] value;
-    for (int i = 0; i < BEAT_W / 32; i++) begin
-      value[32*i+:32] = $urandom();
-    end
-    return value;
-  endfunction
-
   // UDP over IPv4, random addresses and ports
   function automatic void put_frame(input int port, input int at, input int len);
     logic [BEAT_W-1:0] head;
