@@ -3,5 +3,6 @@
 -F ../../../rtl/lookup/exact.f
 -F ../../../rtl/lookup/tcam.f
 -F ../../../rtl/lookup/lookup.f
+../common/inv_tb_pkg.sv
 lookup_model_pkg.sv
 tb_lookup.sv

@@ -1611,13 +1611,7 @@ module tb_lookup #(
 
     $display("%s: %0d results, %0d hits, %0d commands, %0d early commits, cycle %0d", test,
              results_seen, hits_seen, window_count, early_commits, cycle);
-    if (errors == 0) begin
-      $display("TEST PASSED checks=%0d", checks);
-    end else begin
-      $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
-      $fatal(1);
-    end
-    $finish;
+    inv_tb_pkg::report_verdict(checks, errors);
   end
 
 endmodule

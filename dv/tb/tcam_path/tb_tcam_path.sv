@@ -1251,13 +1251,7 @@ module tb_tcam_path
     check(keys_checked > 0, "keys were checked");
     check(!cmd_active && !slot_req && !rule_op_valid, "engine idle at the end");
     $display("%s: %0d keys checked, %0d hit, %0d cycles", test, keys_checked, keys_hit, cyc);
-    if (errors == 0) begin
-      $display("TEST PASSED checks=%0d", checks);
-    end else begin
-      $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
-      $fatal(1);
-    end
-    $finish;
+    inv_tb_pkg::report_verdict(checks, errors);
   end
 
 endmodule
