@@ -457,16 +457,12 @@ module tb_age
   // Cycle loop
   // ===========================================================================
 
-  event        cycle_ev;
-  bit          release_reset;
+  `include "tb_cycles.svh"
+
   int unsigned hit_percent;
 
   always begin
-    @(negedge clk);
-    if (release_reset) begin
-      rst_n         = 1'b1;
-      release_reset = 1'b0;
-    end
+    start_cycle();
     scan_drive();
     evt_drive();
     op_drive();
@@ -483,21 +479,8 @@ module tb_age
         check(!op_ready && !scan_valid && !evt_valid && !op_done, "activity before the sweep ended");
       end
     end
-    cycle++;
-    if (cycle > MAX_CYCLES) begin
-      $display("TEST FAILED");
-      $fatal(1, "watchdog: %0d cycles", cycle);
-    end
-    ->cycle_ev;
+    end_cycle();
   end
-
-  task automatic step();
-    @(cycle_ev);
-  endtask
-
-  task automatic run_cycles(input longint unsigned count);
-    repeat (count) step();
-  endtask
 
   task automatic rule_op(input inv_rule_op_e kind, input int unsigned rule,
                          input int unsigned timeout);

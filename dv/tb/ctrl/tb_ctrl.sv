@@ -573,16 +573,12 @@ module tb_ctrl
   // Cycle loop
   // ===========================================================================
 
-  event cycle_ev;
-  bit   release_reset;
-  bit   in_reset_checks;
+  `include "tb_cycles.svh"
+
+  bit in_reset_checks;
 
   always begin
-    @(negedge clk);
-    if (release_reset) begin
-      rst_n         = 1'b1;
-      release_reset = 1'b0;
-    end
+    start_cycle();
     axi_drive();
     lk_drive();
     st_drive();
@@ -603,21 +599,8 @@ module tb_ctrl
             && !dut.age_op_valid && !dut.age_evt_ready && !dut.irq && (dut.cfg.token_write == '0),
           "output active in reset");
     end
-    cycle++;
-    if (cycle > MAX_CYCLES) begin
-      $display("TEST FAILED");
-      $fatal(1, "watchdog: %0d cycles", cycle);
-    end
-    ->cycle_ev;
+    end_cycle();
   end
-
-  task automatic step();
-    @(cycle_ev);
-  endtask
-
-  task automatic run_cycles(input int unsigned count);
-    repeat (count) step();
-  endtask
 
   // ===========================================================================
   // Expected values written from the register map

@@ -655,33 +655,15 @@ module tb_stats
 
   // One process drives and samples every cycle; test threads wait on the
   // cycle event and change the stimulus state in between.
-  event cycle_ev;
-  bit   release_reset;
+  `include "tb_cycles.svh"
 
   always begin
-    @(negedge clk);
-    if (release_reset) begin
-      rst_n         = 1'b1;
-      release_reset = 1'b0;
-    end
+    start_cycle();
     drive();
     #1;
     if (rst_n) sample ();
-    cycle++;
-    if (cycle > MAX_CYCLES) begin
-      $display("TEST FAILED");
-      $fatal(1, "watchdog: %0d cycles", cycle);
-    end
-    ->cycle_ev;
+    end_cycle();
   end
-
-  task automatic step();
-    @(cycle_ev);
-  endtask
-
-  task automatic run_cycles(input int unsigned count);
-    repeat (count) step();
-  endtask
 
   // ===========================================================================
   // Directed host ops
