@@ -6,6 +6,7 @@
 
 module tb_age
   import inv_pkg::*;
+  import inv_tb_pkg::*;
 #(
     // zero selects the small rule space of the na point
     parameter int unsigned NUM_BANKS       = 0,
@@ -70,23 +71,7 @@ module tb_age
   // Checks
   // ===========================================================================
 
-  int unsigned     checks;
-  int unsigned     errors;
-  longint unsigned cycle;
-
-  function automatic void fail(input string msg);
-    errors++;
-    $display("ERROR cycle %0d: %s", cycle, msg);
-    if (errors > 10) begin
-      $display("TEST FAILED");
-      $fatal(1, "too many errors");
-    end
-  endfunction
-
-  function automatic void check(input bit ok, input string msg);
-    checks++;
-    if (!ok) fail(msg);
-  endfunction
+  `include "tb_checks.svh"
 
   // ===========================================================================
   // Reference model of the age entries, updated in visit order
@@ -472,16 +457,12 @@ module tb_age
   // Cycle loop
   // ===========================================================================
 
-  event        cycle_ev;
-  bit          release_reset;
+  `include "tb_cycles.svh"
+
   int unsigned hit_percent;
 
   always begin
-    @(negedge clk);
-    if (release_reset) begin
-      rst_n         = 1'b1;
-      release_reset = 1'b0;
-    end
+    start_cycle();
     scan_drive();
     evt_drive();
     op_drive();
@@ -498,21 +479,8 @@ module tb_age
         check(!op_ready && !scan_valid && !evt_valid && !op_done, "activity before the sweep ended");
       end
     end
-    cycle++;
-    if (cycle > MAX_CYCLES) begin
-      $display("TEST FAILED");
-      $fatal(1, "watchdog: %0d cycles", cycle);
-    end
-    ->cycle_ev;
+    end_cycle();
   end
-
-  task automatic step();
-    @(cycle_ev);
-  endtask
-
-  task automatic run_cycles(input longint unsigned count);
-    repeat (count) step();
-  endtask
 
   task automatic rule_op(input inv_rule_op_e kind, input int unsigned rule,
                          input int unsigned timeout);
@@ -919,13 +887,7 @@ module tb_age
       default:            fail($sformatf("unknown test %s", test));
     endcase
 
-    if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED checks=%0d", checks);
-      $finish;
-    end else begin
-      $display("TEST FAILED");
-      $fatal(1, "%0d errors", errors);
-    end
+    report_verdict(checks, errors);
   end
 
 endmodule

@@ -7,6 +7,7 @@
 module tb_key_arb;
 
   import inv_pkg::*;
+  import inv_tb_pkg::*;
 
   localparam int unsigned WATCHDOG = 400_000;
   localparam int unsigned MAX_ERRORS = 20;
@@ -120,14 +121,6 @@ module tb_key_arb;
 
   beat_t port_stim[NUM_PORTS][$];
   int    frames_sent[NUM_PORTS];
-
-  function automatic logic [BEAT_W-1:0] rand_beat();
-    logic [BEAT_W-1:0] value;
-    for (int i = 0; i < BEAT_W / 32; i++) begin
-      value[32*i+:32] = $urandom();
-    end
-    return value;
-  endfunction
 
   // UDP over IPv4, random addresses and ports
   function automatic void put_frame(input int port, input int at, input int len);
@@ -569,13 +562,7 @@ module tb_key_arb;
         $display("longest first beat to key issue %0d cycles", max_issue);
       end
     end
-    if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED checks=%0d", checks);
-      $finish;
-    end else begin
-      $display("TEST FAILED");
-      $fatal(1, "%0d errors", errors);
-    end
+    report_verdict(checks, errors);
   endtask
 
 endmodule

@@ -6,6 +6,7 @@
 
 module tb_stats
   import inv_pkg::*;
+  import inv_tb_pkg::*;
 #(
     // zero selects the small rule space of the na point
     parameter int unsigned NUM_BANKS       = 0,
@@ -241,24 +242,9 @@ module tb_stats
   // Checks and bookkeeping
   // ===========================================================================
 
-  int unsigned checks;
+  `include "tb_checks.svh"
+
   int unsigned exact_checks;
-  int unsigned errors;
-  longint unsigned cycle;
-
-  function automatic void fail(input string msg);
-    errors++;
-    $display("ERROR cycle %0d: %s", cycle, msg);
-    if (errors > 10) begin
-      $display("TEST FAILED");
-      $fatal(1, "too many errors");
-    end
-  endfunction
-
-  function automatic void check(input bit ok, input string msg);
-    checks++;
-    if (!ok) fail(msg);
-  endfunction
 
   // ===========================================================================
   // Reference model
@@ -669,33 +655,15 @@ module tb_stats
 
   // One process drives and samples every cycle; test threads wait on the
   // cycle event and change the stimulus state in between.
-  event cycle_ev;
-  bit   release_reset;
+  `include "tb_cycles.svh"
 
   always begin
-    @(negedge clk);
-    if (release_reset) begin
-      rst_n         = 1'b1;
-      release_reset = 1'b0;
-    end
+    start_cycle();
     drive();
     #1;
     if (rst_n) sample ();
-    cycle++;
-    if (cycle > MAX_CYCLES) begin
-      $display("TEST FAILED");
-      $fatal(1, "watchdog: %0d cycles", cycle);
-    end
-    ->cycle_ev;
+    end_cycle();
   end
-
-  task automatic step();
-    @(cycle_ev);
-  endtask
-
-  task automatic run_cycles(input int unsigned count);
-    repeat (count) step();
-  endtask
 
   // ===========================================================================
   // Directed host ops
@@ -1184,13 +1152,7 @@ module tb_stats
     endcase
 
     $display("tb_stats: %0d exact reads", exact_checks);
-    if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED checks=%0d", checks);
-      $finish;
-    end else begin
-      $display("TEST FAILED");
-      $fatal(1, "%0d errors", errors);
-    end
+    report_verdict(checks, errors);
   end
 
 endmodule
