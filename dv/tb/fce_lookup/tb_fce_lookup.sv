@@ -705,6 +705,7 @@ module tb_fce_lookup #(
   // Tests
   // ===========================================================================
   `include "tb_fce_lookup_tests.svh"
+  `include "tb_fce_lookup_corner_tests.svh"
 
   // ===========================================================================
   // Main

@@ -2606,7 +2606,8 @@ function automatic bit test_exists(string name);
   case (name)
     "smoke", "worked_example", "reserve_updates", "lane_toggle", "table_fill", "random",
         "counters_directed", "reserved_action", "evt_overflow", "accept_rate", "insert_load",
-        "credit_window", "full_insert", "reset_mid_traffic", "register_map", "reset_doorbell":
+        "credit_window", "full_insert", "reset_mid_traffic", "register_map", "reset_doorbell",
+        "tie_order", "bad_args", "delete_in_flight", "age_rules":
     return 1'b1;
     default: return 1'b0;
   endcase
