@@ -202,7 +202,11 @@ fce_lookup   The lookup variant: the worked example of the FlowCache thesis
              latency against their bounds, reset in mid-traffic with a
              key, a register read, a register write or a doorbell in the
              first cycle after it, and the access rules of every register
-             offset.
+             offset. Priority ties across banks and slots, every argument
+             check on state that a truncated check would change, removals
+             under keys with the counters read right behind them and the
+             rule ID reused at once, and aging with timeouts above 1, hits,
+             modifies, deletes and retires.
 lookup       inv_lookup with both match paths: worked example, tie order,
              modify under hits (old or new rule, never a mix), drain before
              a delete completes, random mixed commands, reset mid-command.
@@ -272,6 +276,368 @@ A FULL reads every pair of levels 1 to 3 of both trees that is not skipped,
 at most 84, and the keys on two cycles of three leave one free slot in
 three cycles, so the time is set by those reads. Under random keys a FULL
 is slower when long runs of keys leave no free slot.
+
+3.3 Specification trace, lookup variant
+---------------------------------------
+
+The table below traces each normative statement of the interface
+specification that applies to ``inv_fce_lookup`` (a number, a rule, an
+ordering, a register effect or an error response) to the fce_lookup tests
+whose checks fail when the statement is broken. A test that only exercises
+a feature is not named, and a statement that no top-level test checks is
+marked unchecked. "Every test" stands for checks that the testbench makes
+in every test: the result of each key against the model, each completion
+against its command, the reset monitor and the sweep time at start-up.
+Sections 3.2, 5.2 to 5.4, 6 and 7 do not apply to the lookup variant. Of
+the 126 statements, 115 are checked and 11 are unchecked.
+
++------------------------------------------------+-----------+--------------------------------------------+
+| Statement                                      | Section   | Tests                                      |
++================================================+===========+============================================+
+| Rule IDs run from 0 to RULE_IDS - 1            | 1.2       | bad_args, reserved_action                  |
++------------------------------------------------+-----------+--------------------------------------------+
+| TCAM_SLICE_BITS is not visible at the ports    | 1.2       | random (slice4 point)                      |
++------------------------------------------------+-----------+--------------------------------------------+
+| No transfer during reset and the two           | 1.3, 13.1 | every test (reset monitor),                |
+| synchronizer cycles                            |           | reset_mid_traffic                          |
++------------------------------------------------+-----------+--------------------------------------------+
+| res_meta_o returns the key's key_meta_i        | 2.2, 14.2 | every test (result matching)               |
++------------------------------------------------+-----------+--------------------------------------------+
+| key_i is used as given, in_port and flags      | 3.2       | worked_example, random                     |
+| included                                       |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| A profile masks the enabled fields and the IP  | 4.1       | worked_example, random, bad_args           |
+| prefixes                                       |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| After reset every profile is zero and every    | 4.1, 13.1 | reset_mid_traffic                          |
+| key masks to zero                              |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| A bank matches K & mask_b and holds a masked   | 4.1       | random, table_fill                         |
+| key once                                       |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| Command keys may be unmasked and are masked by | 4.1       | random                                     |
+| the bank                                       |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| Bucket choice by CRC-32C with the bank seed    | 4.1       | full_insert                                |
++------------------------------------------------+-----------+--------------------------------------------+
+| Each bank reaches 90% occupancy before its     | 4.1       | table_fill                                 |
+| first FULL                                     |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| A valid slot matches when ((K xor value) &     | 4.2       | worked_example, random                     |
+| mask) == 0                                     |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| Invalid slots never match                      | 4.2       | random, tie_order                          |
++------------------------------------------------+-----------+--------------------------------------------+
+| The highest priority wins, unsigned, larger    | 4.3       | worked_example, random, tie_order          |
+| first                                          |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| At equal priority a lower bank wins over a     | 4.3       | tie_order                                  |
+| higher bank                                    |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| At equal priority any bank wins over the       | 4.3       | tie_order                                  |
+| ternary table                                  |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| At equal priority a lower slot wins over a     | 4.3       | tie_order                                  |
+| higher slot                                    |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| Priority 0 is a hit                            | 4.3       | tie_order                                  |
++------------------------------------------------+-----------+--------------------------------------------+
+| A miss returns hit, rule ID, priority and      | 4.3, 2.2  | every test (result matching)               |
+| action as 0                                    |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| The action is the one last written for the     | 4.3       | random, tie_order                          |
+| rule ID                                        |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| The action follows a rule moved by the exact   | 4.3       | insert_load                                |
+| engine                                         |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| An action of kind 3 completes BAD_ARG and      | 5.1, 9.2  | reserved_action                            |
+| changes nothing                                |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| Action bits map onto CMD_ACT0 to CMD_ACT7      | 5.1, 8.4  | random, register_map                       |
++------------------------------------------------+-----------+--------------------------------------------+
+| Address bits 1:0, wstrb, awprot and arprot are | 8.1       | register_map                               |
+| ignored                                        |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| A write to a read-only register is ignored     | 8.1       | register_map, smoke                        |
+| with OKAY                                      |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| A write-only register reads 0 with OKAY        | 8.1       | smoke, register_map                        |
++------------------------------------------------+-----------+--------------------------------------------+
+| An unmapped offset gets SLVERR and reads 0     | 8.1, 8.2  | register_map, smoke                        |
++------------------------------------------------+-----------+--------------------------------------------+
+| Writes take effect in the order of their       | 8.1       | unchecked                                  |
+| responses                                      |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| Reserved bits read 0 and are ignored on write  | 8.1       | register_map                               |
++------------------------------------------------+-----------+--------------------------------------------+
+| Every register has its reset value             | 8.2       | register_map, reset_mid_traffic            |
++------------------------------------------------+-----------+--------------------------------------------+
+| 0x140 to 0x17C is unmapped in the lookup       | 8.2       | register_map, smoke                        |
+| variant                                        |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| CONFIG holds the build parameters and          | 8.3       | smoke, register_map                        |
+| lookup_variant = 1                             |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| STATUS shows ready, cmd_full, cmd_busy and the | 8.3       | register_map, reset_mid_traffic,           |
+| queue levels                                   |           | reset_doorbell, evt_overflow               |
++------------------------------------------------+-----------+--------------------------------------------+
+| IRQ_STATUS shows the cpl, evt and error causes | 8.3       | register_map, evt_overflow                 |
++------------------------------------------------+-----------+--------------------------------------------+
+| ERROR bits clear by a written 1                | 8.3       | register_map, evt_overflow                 |
++------------------------------------------------+-----------+--------------------------------------------+
+| An ERROR bit set in the cycle of its clear     | 8.3, 10.2 | unchecked                                  |
+| stays set                                      |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| AGE_TICK = 0 stops aging                       | 8.3       | smoke, register_map (no event with aging   |
+|                                                |           | off)                                       |
++------------------------------------------------+-----------+--------------------------------------------+
+| DB_REFUSED and EVT_DROPS count refusals        | 8.3       | register_map, reset_mid_traffic,           |
+|                                                |           | evt_overflow                               |
++------------------------------------------------+-----------+--------------------------------------------+
+| DB_REFUSED and EVT_DROPS wrap from 0xFFFFFFFF  | 8.3       | unchecked                                  |
+| to 0                                           |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| MISS_CFG and TOKEN_CFGn read and write with no | 8.3, 14.3 | smoke, register_map                        |
+| effect                                         |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| Staging registers keep their values after a    | 8.4       | register_map                               |
+| doorbell                                       |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| A command ignores the staging fields it does   | 8.4       | random, bad_args                           |
+| not use                                        |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| Both queues hold 16 entries                    | 8.5       | register_map, evt_overflow                 |
++------------------------------------------------+-----------+--------------------------------------------+
+| Head reads do not pop, a pop removes the       | 8.5       | register_map, every test (completion       |
+| oldest entry                                   |           | poller)                                    |
++------------------------------------------------+-----------+--------------------------------------------+
+| A pop of an empty queue has no effect          | 8.5       | smoke, register_map                        |
++------------------------------------------------+-----------+--------------------------------------------+
+| Head and data registers of an empty queue read | 8.5       | every test (completion poller), smoke      |
+| 0                                              |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| FRAMES_IN, BYTES_IN, HITS and MISSES count     | 8.6       | every test (settle)                        |
+| keys and results                               |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| Every other counter of the block reads 0       | 8.6       | every test (settle)                        |
++------------------------------------------------+-----------+--------------------------------------------+
+| The port counters wrap at 32 bits              | 8.6       | unchecked                                  |
++------------------------------------------------+-----------+--------------------------------------------+
+| The port counters are cleared only by reset    | 8.6       | reset_mid_traffic                          |
++------------------------------------------------+-----------+--------------------------------------------+
+| Commands execute in FIFO order, one completion | 9         | every test (completion poller), random     |
+| each, in order                                 |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| A full completion queue delays commands and    | 9         | register_map, reset_mid_traffic            |
+| loses none                                     |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| A doorbell with 8 commands waiting gets        | 9         | register_map, reset_mid_traffic            |
+| SLVERR, sets ERROR and DB_REFUSED and is not   |           |                                            |
+| queued                                         |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| The executing command does not count against   | 9         | unchecked                                  |
+| the 8 entries                                  |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| NOP and opcodes 9 to 15 complete BAD_ARG and   | 9.1, 9.2  | reserved_action, reset_doorbell, random,   |
+| change nothing                                 |           | bad_args                                   |
++------------------------------------------------+-----------+--------------------------------------------+
+| The tag is returned in the completion          | 9.1       | every test (completion poller)             |
++------------------------------------------------+-----------+--------------------------------------------+
+| EXACT_INSERT adds the masked key and writes    | 9.1       | random, counters_directed                  |
+| the action                                     |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| EXACT_INSERT and TCAM_WRITE clear the rule's   | 9.1, 11.1 | delete_in_flight                           |
+| counters                                       |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| EXACT_INSERT and TCAM_WRITE arm the idle timer | 9.1, 11.2 | smoke, reserve_updates, accept_rate        |
++------------------------------------------------+-----------+--------------------------------------------+
+| EXACT_DELETE and TCAM_DELETE remove the rule   | 9.1       | random, tie_order                          |
++------------------------------------------------+-----------+--------------------------------------------+
+| A delete or a retire disarms the rule's idle   | 9.1, 11.2 | age_rules                                  |
+| timer                                          |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| EXACT_MODIFY and TCAM_MODIFY rewrite priority  | 9.1       | random, tie_order                          |
+| and action                                     |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| TCAM_MODIFY sets the timeout and re-arms the   | 9.1, 11.2 | smoke, reserve_updates, age_rules          |
+| timer                                          |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| EXACT_MODIFY sets the timeout and re-arms the  | 9.1, 11.2 | age_rules                                  |
+| timer                                          |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| TCAM_WRITE with retire_en invalidates the      | 9.1, 9.3  | random                                     |
+| retire slot at its commit point                |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| PROFILE_SET sets the profile of an empty bank  | 9.1       | every test (setup), random                 |
++------------------------------------------------+-----------+--------------------------------------------+
+| STATS_READ returns packets and bytes, and      | 9.1, 11.1 | counters_directed, lane_toggle,            |
+| clears them with clear = 1                     |           | accept_rate, credit_window                 |
++------------------------------------------------+-----------+--------------------------------------------+
+| A status other than OK changes no table,       | 9.2       | reserved_action, table_fill, full_insert,  |
+| action, counter or timer                       |           | bad_args                                   |
++------------------------------------------------+-----------+--------------------------------------------+
+| Argument checks come before EXISTS and BUSY    | 9.2       | bad_args                                   |
++------------------------------------------------+-----------+--------------------------------------------+
+| EXISTS for an insert of a present masked key   | 9.2       | table_fill, random                         |
++------------------------------------------------+-----------+--------------------------------------------+
+| NOT_FOUND for an absent key or an invalid slot | 9.2       | random                                     |
++------------------------------------------------+-----------+--------------------------------------------+
+| FULL when no way, path or stash entry is free  | 9.2       | table_fill, full_insert                    |
++------------------------------------------------+-----------+--------------------------------------------+
+| BUSY for TCAM_WRITE to a valid slot or         | 9.2       | random                                     |
+| PROFILE_SET of a bank in use                   |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| BAD_ARG for bank >= NUM_BANKS                  | 9.2       | bad_args (not encodable at the maximum     |
+|                                                |           | point), random                             |
++------------------------------------------------+-----------+--------------------------------------------+
+| BAD_ARG for rule_id >= RULE_IDS                | 9.2       | bad_args, reserved_action                  |
++------------------------------------------------+-----------+--------------------------------------------+
+| BAD_ARG for slot or retire_slot >=             | 9.2       | bad_args (not encodable at the maximum     |
+| TCAM_ENTRIES                                   |           | point)                                     |
++------------------------------------------------+-----------+--------------------------------------------+
+| BAD_ARG for retire_en with retire_slot = slot  | 9.2       | bad_args                                   |
++------------------------------------------------+-----------+--------------------------------------------+
+| BAD_ARG for a prefix length above 32           | 9.2       | bad_args, random                           |
++------------------------------------------------+-----------+--------------------------------------------+
+| Retiring an invalid slot has no effect on the  | 9.2       | random                                     |
+| status                                         |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| Only STATS_READ with OK carries data, every    | 9.2       | every test (completion poller), bad_args   |
+| other completion 0                             |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| One commit point: keys before it see the old   | 9.3, 10.1 | random, reserve_updates, tie_order         |
+| state, keys after it the new                   |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| A removing command completes after drain, with | 9.3, 14.3 | delete_in_flight                           |
+| final counters                                 |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| A removed rule ID can be reused at its         | 9.3, 10.2 | delete_in_flight                           |
+| completion                                     |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| TCAM_WRITE completes within 1,024 cycles under | 9.3       | reserve_updates, lane_toggle (with         |
+| load                                           |           | polling)                                   |
++------------------------------------------------+-----------+--------------------------------------------+
+| A rule moved by an insert keeps matching in    | 9.3, 10.2 | insert_load                                |
+| every cycle                                    |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| EXACT_INSERT completes within 500 cycles, OK   | 9.4       | insert_load, full_insert                   |
+| or FULL                                        |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| EXACT_INSERT completing EXISTS within 500      | 9.4       | unchecked                                  |
+| cycles                                         |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| One insert at a time at that pace is never     | 9.4       | insert_load, full_insert                   |
+| refused                                        |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| Keys are looked up one per cycle in the order  | 10.1      | every test (result matching)               |
+| accepted                                       |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| Table updates never delay or drop a key        | 10.1      | smoke, random, counters_directed           |
+|                                                |           | (reservation monitor), accept_rate         |
++------------------------------------------------+-----------+--------------------------------------------+
+| A key accepted after a completion is read sees | 10.1      | random, reserve_updates, lane_toggle,      |
+| its commit                                     |           | tie_order                                  |
++------------------------------------------------+-----------+--------------------------------------------+
+| Two commands on one rule run in doorbell order | 10.2      | random                                     |
++------------------------------------------------+-----------+--------------------------------------------+
+| A hit sees the old rule or the new one, never  | 10.2      | random                                     |
+| a mix                                          |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| STATS_READ returns every hit that left L = 64  | 10.2,     | every test with reads (window check)       |
+| cycles before its response and none looked up  | 11.1      |                                            |
+| after its completion                           |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| STATS_READ with clear returns each hit exactly | 10.2,     | counters_directed, lane_toggle,            |
+| once                                           | 11.1      | accept_rate, credit_window                 |
++------------------------------------------------+-----------+--------------------------------------------+
+| An insert stream into a full bank completes    | 10.2      | full_insert                                |
+| FULL with no backlog                           |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| An expiry event of a deleted rule is never     | 10.2      | unchecked                                  |
+| queued after the delete's completion           |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| A cpl cause cannot be cleared by a write       | 10.2, 12  | register_map                               |
++------------------------------------------------+-----------+--------------------------------------------+
+| Every hit adds one packet and key_len_i bytes  | 11.1,     | counters_directed, lane_toggle,            |
+|                                                | 14.2      | accept_rate, credit_window                 |
++------------------------------------------------+-----------+--------------------------------------------+
+| The 64-bit rule counters wrap                  | 11.1      | unchecked                                  |
++------------------------------------------------+-----------+--------------------------------------------+
+| The hit bit is cleared only by the scan,       | 11.1      | unchecked                                  |
+| EXACT_INSERT and TCAM_WRITE                    |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| A rule hit on every cycle is counted without   | 11.1      | accept_rate, credit_window, lane_toggle    |
+| loss while reads and aging progress            |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| STATS_READ completes within 96 cycles at any   | 11.1      | reserve_updates, accept_rate,              |
+| key rate                                       |           | credit_window                              |
++------------------------------------------------+-----------+--------------------------------------------+
+| A hit clears the idle count                    | 11.2      | age_rules                                  |
++------------------------------------------------+-----------+--------------------------------------------+
+| The idle count saturates at 65,535             | 11.2      | unchecked                                  |
++------------------------------------------------+-----------+--------------------------------------------+
+| An idle rule with timeout 1 is reported at its | 11.2      | smoke, accept_rate, reserve_updates        |
+| first visit                                    |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| An idle rule with timeout T is reported at the | 11.2      | age_rules                                  |
+| T-th idle visit                                |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| A reported rule raises no further event until  | 11.2      | smoke, evt_overflow, age_rules             |
+| inserted or modified                           |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| An event refused by a full queue counts in     | 11.2      | evt_overflow                               |
+| EVT_DROPS, sets ERROR and is offered again     |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| A pass takes at least 2 x RULE_IDS and at most | 11.2      | reserve_updates                            |
+| 11 x RULE_IDS cycles                           |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| The expiry comes within T x AGE_TICK + P of    | 11.2      | reserve_updates (T = 1)                    |
+| the insert                                     |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| The block never deletes an expired rule        | 11.2      | age_rules                                  |
++------------------------------------------------+-----------+--------------------------------------------+
+| irq_o is IRQ_STATUS & IRQ_ENABLE within two    | 12        | evt_overflow, reset_doorbell               |
+| cycles                                         |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| The cpl and evt causes fall only when the last | 12        | register_map                               |
+| entry is popped                                |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| Commands queued at reset are lost without      | 13.1      | reset_mid_traffic, reset_doorbell          |
+| completion                                     |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| Reset empties the queues and clears counters,  | 13.1      | reset_mid_traffic                          |
+| profiles and slots                             |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| The sweep ends within RULE_IDS + 64 cycles,    | 13.2      | every test (start-up), reset_mid_traffic   |
+| shown by STATUS.ready                          |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| Registers work and doorbells queue during the  | 13.2      | reset_doorbell                             |
+| sweep                                          |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| key_ready_o is low during the sweep            | 13.2,     | reset_mid_traffic                          |
+|                                                | 14.1      |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| An access in the first cycle after reset       | 13.2      | reset_mid_traffic, reset_doorbell          |
+| completes normally                             |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| key_ready_o does not depend on key_valid_i     | 14.1      | random, counters_directed (reservation     |
+|                                                |           | monitor)                                   |
++------------------------------------------------+-----------+--------------------------------------------+
+| RESERVE = N holds ready low in exactly one     | 14.1      | random, counters_directed, smoke           |
+| cycle of N, never for 0                        |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| RESERVE = 1 holds ready low in every cycle     | 14.1      | unchecked                                  |
++------------------------------------------------+-----------+--------------------------------------------+
+| The credit holds ready low at most W / 4 + 40  | 14.1      | credit_window                              |
+| cycles of any W                                |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| At RESERVE = 3 a key is accepted in exactly    | 14.1      | accept_rate                                |
+| two of every three cycles                      |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
+| One result per key, exactly 21 cycles after    | 14.2      | every test (result matching)               |
+| acceptance, in key order                       |           |                                            |
++------------------------------------------------+-----------+--------------------------------------------+
 
 4. Formal proofs
 ================
