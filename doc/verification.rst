@@ -509,8 +509,8 @@ the 126 statements, 115 are checked and 11 are unchecked.
 | One commit point: keys before it see the old   | 9.3, 10.1 | random, reserve_updates, tie_order         |
 | state, keys after it the new                   |           |                                            |
 +------------------------------------------------+-----------+--------------------------------------------+
-| A removing command completes after drain, with | 9.3, 14.3 | delete_in_flight                           |
-| final counters                                 |           |                                            |
+| A removing command completes after drain, with | 9.3, 14.3 | delete_in_flight (an EXACT_DELETE that     |
+| final counters                                 |           | skipped drain by 12 cycles passed it)      |
 +------------------------------------------------+-----------+--------------------------------------------+
 | A removed rule ID can be reused at its         | 9.3, 10.2 | delete_in_flight                           |
 | completion                                     |           |                                            |
