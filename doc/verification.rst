@@ -189,6 +189,14 @@ fce_nic      Both ports end to end against the model: line rate with 60- to
              its key is as late as line rate allows (L4 ports in the second
              beat, which comes 3 cycles after the first, and a frame of the
              same shape starting on the other port in the same cycle).
+             Refused commands of every status leave tables, actions,
+             counters and profiles as they were, and a modify keeps the
+             counters. Equal priorities resolve in the tie order and
+             priorities compare unsigned. An event queue overflow counts
+             EVT_DROPS, sets ERROR.evt_overflow and re-offers the refused
+             events at the next pass, a modify re-arms a reported rule and
+             a deleted rule raises no event. Malformed frames take only
+             their MAC and VLAN edits.
 fce_lookup   The lookup variant: the worked example of the FlowCache thesis
              (section 2.3, Tables 2 and 3), the update reservation, lane
              toggling, table fill to 90% occupancy per bank, random traffic
@@ -272,6 +280,815 @@ A FULL reads every pair of levels 1 to 3 of both trees that is not skipped,
 at most 84, and the keys on two cycles of three leave one free slot in
 three cycles, so the time is set by those reads. Under random keys a FULL
 is slower when long runs of keys leave no free slot.
+
+3.2 Specification trace, nic variant
+------------------------------------
+
+The table below lists each normative statement of the interface
+specification that applies to ``inv_fce_nic``, the section that makes it,
+and the fce_nic tests whose checks would fail if the statement were broken,
+or "unchecked". "Every test" names the checks that each test makes when it
+settles: every frame against the model, byte for byte with its tdest and
+tuser, every exception record, the port counters and their identities,
+every STATS_READ against its window, and every completion against its
+command. A test that only exercises a feature does not count, and neither
+do the unit testbenches.
+
+.. list-table:: Specification trace, nic variant
+   :header-rows: 1
+   :widths: 6 52 10 32
+
+   * - No.
+     - Statement
+     - Section
+     - Tests
+   * - 1
+     - Rule IDs run from 0 to RULE_IDS - 1, with RULE_IDS = NUM_BANKS x
+       BANK_ENTRIES + TCAM_ENTRIES
+     - 1.2
+     - line_rate, stats_under_load, command_errors
+   * - 2
+     - TCAM_SLICE_BITS is not visible at the ports
+     - 1.2
+     - tcam_retire_hitless (slice4 against the same model)
+   * - 3
+     - The reset is released through a two-stage synchronizer, so no port
+       answers in the two cycles after rst_ni rises
+     - 1.3
+     - every test (reset window monitor), reset_mid_traffic, reset_doorbell
+   * - 4
+     - tx tuser is {hit, rule ID}, {0, 0} on a miss
+     - 2.1, 2.3
+     - every test (scoreboard), tie_order
+   * - 5
+     - tx tdest is the output queue of the action or of the miss policy
+     - 2.3
+     - every test (scoreboard), tie_order
+   * - 6
+     - The AXI4-Lite slave has a 12-bit address and 32-bit data
+     - 2.1
+     - register_map
+   * - 7
+     - Stream bytes are in wire order from tdata[7:0] of the first beat,
+       without FCS
+     - 2.3
+     - every test (byte compare against the model)
+   * - 8
+     - tkeep on tx and exc is contiguous from bit 0, all ones but on the last
+       beat
+     - 2.3
+     - every test (sink bus model)
+   * - 9
+     - A tx or exc beat is held unchanged until it is accepted
+     - 2.3
+     - drops, overload (sink backpressure)
+   * - 10
+     - tdest and tuser are constant over the beats of a frame
+     - 2.3
+     - every test (sink bus model)
+   * - 11
+     - Input within line rate may be paced as rules 1 and 2 allow, with idle
+       cycles inside frames
+     - 2.3
+     - line_rate_paced, accounting_paced, rewrite_paced
+   * - 12
+     - Input beyond line rate is legal and has the outcome of section 6
+     - 2.3
+     - late_burst, overload, rule_hit_every_cycle
+   * - 13
+     - The key holds the OpenFlow 1.0 fields at the bit positions of the key
+       layout
+     - 3.1
+     - parse_directed (record keys and full-key ternary rules)
+   * - 14
+     - Profile field-enable bit n enables field n, bit 12 all three flags
+     - 3.1, 4.1
+     - every test with the standard profiles for fields 0, 2 to 4, 6 to 8, 10
+       and 11, unchecked for fields 1, 5, 9 and 12
+   * - 15
+     - Up to two VLAN tags (0x8100 or 0x88A8) are parsed, the outer tag gives
+       vlan_id and vlan_pcp, the second TCI is ignored
+     - 3.2
+     - parse_directed, rewrite
+   * - 16
+     - A third tag leaves eth_type at the TPID and the frame is not IPv4
+     - 3.2
+     - parse_directed
+   * - 17
+     - An IPv4 header is valid for version 4, IHL of at least 5 and o + 4 x
+       IHL <= L, and gives ip_tos, ip_proto, ip_src, ip_dst and ip_fragment
+     - 3.2
+     - parse_directed
+   * - 18
+     - Options are skipped by the IHL, so L4 ports may lie in the second beat
+       (up to byte 101)
+     - 3.2
+     - parse_directed, line_rate_paced
+   * - 19
+     - TCP, UDP and ICMP give l4_src and l4_dst when the frame holds the
+       fixed L4 header, other protocols give zero
+     - 3.2
+     - parse_directed
+   * - 20
+     - A non-first fragment has zero L4 ports and reads nothing past the IPv4
+       header
+     - 3.2
+     - parse_directed, rewrite
+   * - 21
+     - header_malformed is set and the named fields zeroed for an invalid
+       IPv4 header or a cut L4 header
+     - 3.2
+     - parse_directed, malformed_edits
+   * - 22
+     - Frames other than IPv4 have every IPv4 and L4 field, ip_fragment and
+       header_malformed at zero
+     - 3.2
+     - parse_directed
+   * - 23
+     - in_port is the receive port
+     - 3.2
+     - parse_directed, tie_order (bank 1 profile)
+   * - 24
+     - Bank b matches key K when an entry holds K & mask_b, with ip_src and
+       ip_dst cut to their prefixes
+     - 4.1
+     - every test with the standard profiles, command_errors (bank 1 with a
+       /24 prefix)
+   * - 25
+     - After reset every profile is all zero, so every key masks to zero
+     - 4.1
+     - reset_mid_traffic
+   * - 26
+     - A bank holds each masked key at most once (EXISTS)
+     - 4.1, 9.2
+     - hitless_update, command_errors
+   * - 27
+     - Keys may be given unmasked in commands and the bank masks them
+     - 4.1
+     - every test that inserts exact rules
+   * - 28
+     - The bucket pair of a masked key follows CRC-32C with the bank seed
+     - 4.1
+     - full_insert (keys of one hash complete FULL), unchecked for the check
+       value
+   * - 29
+     - Each bank reaches at least 90% occupancy before its first FULL
+     - 4.1
+     - full_insert (the model allows FULL from 90%)
+   * - 30
+     - A valid ternary slot matches when ((K xor value) & mask) == 0, an
+       invalid slot never matches
+     - 4.2
+     - line_rate, tcam_retire_hitless, rewrite
+   * - 31
+     - The matching rule of highest unsigned 16-bit priority wins
+     - 4.3
+     - line_rate, hitless_update, tie_order (0x8000 over 0x7FFF)
+   * - 32
+     - Ties go to the lower bank, then any bank over the ternary table, then
+       the lower slot
+     - 4.3
+     - tie_order
+   * - 33
+     - A miss has rule ID 0 and an all-zero action
+     - 4.3
+     - smoke, accounting
+   * - 34
+     - The action is stored per rule ID and follows an entry that the exact
+       engine moves
+     - 4.3
+     - hitless_update
+   * - 35
+     - The action word layout, bit 0 being bit 0 of CMD_ACT0
+     - 5.1
+     - rewrite
+   * - 36
+     - A command that writes an action of kind 3 completes BAD_ARG and
+       changes nothing
+     - 5.1, 9.2
+     - command_errors
+   * - 37
+     - A DROP hit is dropped and counted in DROP_ACTION
+     - 5.2
+     - accounting, stats_edge
+   * - 38
+     - dec_ttl on an IPv4 frame without header_malformed and TTL 0 or 1 drops
+       it, counts DROP_TTL and offers a TTL record
+     - 5.2
+     - accounting, rewrite, malformed_edits
+   * - 39
+     - A FORWARD hit is delivered edited to its queue
+     - 5.2
+     - every test
+   * - 40
+     - A TO_HOST hit offers a TO_HOST record and is also delivered
+     - 5.2
+     - accounting, rewrite, stats_edge, malformed_edits
+   * - 41
+     - VLAN SET, PUSH and POP as specified, no effect of SET or POP on an
+       untagged frame, no padding after POP
+     - 5.3
+     - rewrite, rewrite_paced, push_burst, malformed_edits
+   * - 42
+     - MAC, IPv4 and L4 port rewrites at the offsets of the received frame,
+       field rewrites before the VLAN operation
+     - 5.3
+     - rewrite, rewrite_paced, line_rate
+   * - 43
+     - IPv4 edits only on IPv4 without header_malformed, L4 edits only on TCP
+       or UDP with fragment offset zero
+     - 5.3
+     - rewrite (fragments, ICMP, ARP), malformed_edits
+   * - 44
+     - A frame with header_malformed receives only its MAC and VLAN edits
+     - 5.3
+     - malformed_edits
+   * - 45
+     - Checksums are updated incrementally and equal a full recomputation
+       when the received one was correct
+     - 5.4
+     - rewrite, rewrite_paced (recomputed from scratch on tx)
+   * - 46
+     - A received UDP checksum of 0 stays 0
+     - 5.4
+     - rewrite
+   * - 47
+     - A computed UDP checksum of 0x0000 is sent as 0xFFFF
+     - 5.4
+     - unchecked (no case produces it)
+   * - 48
+     - An incorrect received checksum stays incorrect by the same amount
+     - 5.4
+     - unchecked
+   * - 49
+     - ICMP checksums are never changed
+     - 5.4
+     - rewrite
+   * - 50
+     - Runt, MAC error, oversize and not-ready frames are dropped whole and
+       counted once, by the first reason in order
+     - 6.1
+     - drops, oversize, accounting, reset_mid_traffic
+   * - 51
+     - Frames of exactly 60 and 9,216 bytes are classified
+     - 6.1
+     - line_rate, jumbo, oversize
+   * - 52
+     - An oversize frame is dropped at the beat that passes 9,216 bytes and
+       the rest discarded up to tlast
+     - 6.1
+     - oversize
+   * - 53
+     - A dropped frame never appears on tx or in a record
+     - 6.1
+     - every test (scoreboard), drops
+   * - 54
+     - After reset each port discards up to its first tlast without counting
+       it
+     - 6.1
+     - every test (resynchronization frame), reset_mid_traffic
+   * - 55
+     - A cut-through frame leaves PASS_LATENCY = 43 cycles after it came in,
+       back to back or paced
+     - 6.2
+     - line_rate, line_rate_paced, push_burst, accounting_paced,
+       rewrite_paced, full_insert
+   * - 56
+     - Frames whose last beat comes at most W_CT = 29 cycles after the first
+       are cut through, longer ones stored and forwarded
+     - 6.2
+     - stats_edge (completion times), line_rate_paced, unchecked for the
+       store-and-forward latency
+   * - 57
+     - With input within line rate and ready sinks no frame is late or
+       output-full
+     - 6.2
+     - line_rate, line_rate_paced, accounting_paced
+   * - 58
+     - The output FIFO admits a frame only with room for ceil(L / 64) beats
+       (plus one for a push), 145 for store-and-forward, else DROP_OUT_FULL
+     - 6.3
+     - drops (drops within the model's bounds), unchecked for the exact
+       admission arithmetic
+   * - 59
+     - Back-to-back 9,216-byte frames pass without drop while the sink is
+       ready
+     - 6.3
+     - jumbo
+   * - 60
+     - A late frame is dropped whole and counted in DROP_LATE, with no
+       completion, rule count or record
+     - 6.4
+     - late_burst, overload, rule_hit_every_cycle
+   * - 61
+     - Results and frames are matched by sequence number, so a late frame
+       never shifts later results
+     - 6.4
+     - late_burst, overload
+   * - 62
+     - Under any rx input every frame is classified or dropped whole and no
+       queue overflows
+     - 6.4
+     - overload, late_burst
+   * - 63
+     - With 8 discard operations waiting, later frames are late and not
+       looked up
+     - 6.4
+     - unchecked
+   * - 64
+     - A miss offers a MISS record and follows the port's miss policy,
+       independent of the record
+     - 6.5
+     - accounting, parse_directed
+   * - 65
+     - A classified frame completes in cycle max(t + 33, l + 4)
+     - 6.6
+     - stats_edge
+   * - 66
+     - The completion counts HITS or MISSES and adds a packet and the
+       received length to the rule, also for frames dropped later
+     - 6.6
+     - accounting, stats_edge, rule_hit_every_cycle
+   * - 67
+     - FRAMES_IN = HITS + MISSES + ingress drops + DROP_LATE per port
+     - 6.6
+     - every test (settle)
+   * - 68
+     - frames on tx = HITS + MISSES - DROP_ACTION - DROP_TTL - DROP_MISS -
+       DROP_OUT_FULL
+     - 6.6
+     - every test (settle)
+   * - 69
+     - EXC_SENT + EXC_REFUSED = MISSES + DROP_TTL + TO_HOST hits that are not
+       TTL drops
+     - 6.6
+     - every test (settle)
+   * - 70
+     - BYTES_IN adds each frame's length, at most 9,280
+     - 6.6
+     - oversize, jumbo
+   * - 71
+     - A record is a header beat with inv_exc_hdr_t in tdata[299:0] and zeros
+       above, then min(L, 128) frame bytes
+     - 7.1
+     - parse_directed, accounting, exc_both_ports
+   * - 72
+     - A frame dropped at ingress, a long one with a MAC error included,
+       raises no record
+     - 7.1
+     - drops
+   * - 73
+     - Each record needs a token and room, the bucket holds token_burst
+       tokens and gains one every token_period cycles
+     - 7.2
+     - exc_burst, token_refill
+   * - 74
+     - The bucket is full after reset and after every write of its
+       TOKEN_CFGn, the same value included, and the other port's bucket is
+       unchanged
+     - 7.2
+     - exc_burst, token_refill
+   * - 75
+     - A TOKEN_CFGn write and a record of its port in one cycle are taken
+       write first
+     - 7.2, 10.2
+     - unchecked
+   * - 76
+     - With a ready sink and token_period of at least 6 no record with a
+       token is refused for room
+     - 7.2
+     - exc_both_ports, parse_directed, rewrite
+   * - 77
+     - A refused record is counted in EXC_REFUSED and leaves the frame
+       unaffected, an accepted one in EXC_SENT
+     - 7.2
+     - exc_burst, accounting
+   * - 78
+     - Records of one port leave in frame order, whole records are merged
+       round-robin
+     - 7.2
+     - every test with records (per-port order), exc_both_ports
+   * - 79
+     - Records of both ports in one cycle are both accepted when each has a
+       token and room
+     - 7.2, 10.2
+     - exc_both_ports
+   * - 80
+     - token_burst 0 refuses every record
+     - 8.3
+     - exc_burst
+   * - 81
+     - token_period 0 acts as 1 and token_burst above 8 acts as 8
+     - 8.3
+     - unchecked
+   * - 82
+     - Address bits 1:0, wstrb, awprot and arprot are ignored
+     - 8.1
+     - register_map
+   * - 83
+     - A write to a read-only register is ignored and a read of a write-only
+       register returns 0, both OKAY
+     - 8.1
+     - register_map, smoke
+   * - 84
+     - An unmapped offset gets SLVERR and reads 0
+     - 8.1
+     - register_map, smoke
+   * - 85
+     - Reserved bits read 0
+     - 8.1
+     - register_map
+   * - 86
+     - Writes take effect in the order of their responses
+     - 8.1
+     - unchecked
+   * - 87
+     - Every register has the reset value of the register summary, CONFIG the
+       build parameters
+     - 8.2, 8.3
+     - register_map, smoke, reset_mid_traffic
+   * - 88
+     - STATUS shows ready, cmd_full, cmd_busy, cpl_level and evt_level
+     - 8.3
+     - register_map, smoke, reset_doorbell, event_overflow
+   * - 89
+     - IRQ_STATUS shows the cpl, evt and error causes
+     - 8.3
+     - register_map, event_overflow
+   * - 90
+     - ERROR.doorbell_full is set by a refused doorbell
+     - 8.3
+     - smoke, register_map
+   * - 91
+     - ERROR.evt_overflow is set by a refused expiry event
+     - 8.3
+     - event_overflow
+   * - 92
+     - ERROR bits clear by writing 1
+     - 8.3
+     - smoke, register_map, event_overflow
+   * - 93
+     - A new error in the cycle of its clear leaves the bit set
+     - 8.3, 10.2
+     - unchecked
+   * - 94
+     - DB_REFUSED counts refused doorbells
+     - 8.3
+     - smoke, register_map
+   * - 95
+     - EVT_DROPS counts events refused by a full queue
+     - 8.3, 11.2
+     - event_overflow
+   * - 96
+     - DB_REFUSED, EVT_DROPS and the port counters wrap from 0xFFFFFFFF to 0
+     - 8.3, 8.6
+     - unchecked
+   * - 97
+     - AGE_TICK of 0 stops aging
+     - 8.3
+     - unchecked
+   * - 98
+     - RESERVE has no effect in the nic
+     - 8.3
+     - unchecked
+   * - 99
+     - MISS_CFG sets the miss queue and policy of each port
+     - 8.3
+     - accounting, parse_directed
+   * - 100
+     - The staging registers keep their values after a doorbell and read back
+       as written
+     - 8.4
+     - register_map
+   * - 101
+     - The queues hold 16 entries, reading a head never removes it, a pop
+       removes the oldest and has no effect on an empty queue
+     - 8.5
+     - smoke, register_map, event_overflow
+   * - 102
+     - The head and data registers of an empty queue read 0
+     - 8.5
+     - smoke (host bus model), register_map
+   * - 103
+     - CPL_HEAD carries valid, opcode, status and tag, EVT_HEAD valid and
+       kind, EVT_INFO 0 for EXPIRY
+     - 8.5
+     - every test (host bus model), register_map, stats_under_load,
+       event_overflow
+   * - 104
+     - The port counters count as in the counter table and are cleared only
+       by reset
+     - 8.6
+     - every test (settle), reset_mid_traffic
+   * - 105
+     - Commands execute in FIFO order and each posts exactly one completion,
+       in the same order
+     - 9
+     - every test (host bus model)
+   * - 106
+     - A command starts only with room for its completion, so a full
+       completion queue delays commands and loses none
+     - 9
+     - smoke, reset_mid_traffic
+   * - 107
+     - A doorbell that finds 8 commands waiting gets SLVERR, sets
+       ERROR.doorbell_full, increments DB_REFUSED and is not queued
+     - 9, 10.2
+     - smoke, register_map, reset_mid_traffic
+   * - 108
+     - The executing command does not count against the 8 entries
+     - 9
+     - unchecked (smoke and register_map accept 24 or 25 doorbells)
+   * - 109
+     - EXACT_INSERT adds the masked key with rule ID and priority, writes the
+       action and clears the counters
+     - 9.1
+     - line_rate, retire_reuse, command_errors
+   * - 110
+     - EXACT_DELETE removes the entry of the masked key
+     - 9.1
+     - delete_in_flight, hitless_update, tie_order
+   * - 111
+     - EXACT_DELETE disarms the rule's idle timer
+     - 9.1, 11.2
+     - unchecked
+   * - 112
+     - EXACT_MODIFY rewrites priority and action and keeps the counters
+     - 9.1
+     - hitless_update, command_errors
+   * - 113
+     - EXACT_MODIFY and TCAM_MODIFY set the timeout and re-arm the idle timer
+     - 9.1, 11.2
+     - event_overflow (TCAM_MODIFY only)
+   * - 114
+     - TCAM_WRITE fills an invalid slot, and with retire_en invalidates the
+       retire slot at the same commit point
+     - 9.1
+     - tcam_retire_hitless, retire_reuse
+   * - 115
+     - TCAM_MODIFY rewrites priority and action of a valid slot
+     - 9.1
+     - tcam_retire_hitless, command_errors
+   * - 116
+     - TCAM_DELETE makes a valid slot invalid and disarms its rule
+     - 9.1
+     - rewrite, tie_order, event_overflow
+   * - 117
+     - PROFILE_SET sets the profile of an empty bank
+     - 9.1
+     - every test (setup_profiles)
+   * - 118
+     - STATS_READ returns the packet count in data0 and the byte count in
+       data1, and clears with clear = 1
+     - 9.1, 9.2
+     - stats_under_load, stats_edge, rule_hit_every_cycle
+   * - 119
+     - NOP and opcodes 9 to 15 complete BAD_ARG
+     - 9.1
+     - reset_doorbell, register_map, command_errors
+   * - 120
+     - A command whose status is not OK changes no table, action, counter or
+       idle timer
+     - 9.2
+     - command_errors (tables, actions, counters), unchecked for idle timers
+   * - 121
+     - Argument checks come before EXISTS, NOT_FOUND and BUSY
+     - 9.2
+     - command_errors
+   * - 122
+     - NOT_FOUND for EXACT_DELETE or EXACT_MODIFY of an absent key and
+       TCAM_MODIFY or TCAM_DELETE of an invalid slot
+     - 9.2
+     - hitless_update, command_errors
+   * - 123
+     - FULL when no way, no path of at most four moves and no stash entry is
+       free
+     - 9.2
+     - full_insert
+   * - 124
+     - BUSY for TCAM_WRITE to a valid slot and PROFILE_SET of a bank holding
+       an entry
+     - 9.2
+     - tcam_retire_hitless, command_errors
+   * - 125
+     - BAD_ARG for a bank, rule ID, slot or retire slot out of range,
+       retire_slot = slot, or a prefix above 32
+     - 9.2
+     - command_errors (bank and slot limits only where the field can exceed
+       them)
+   * - 126
+     - Retiring an invalid slot has no effect and does not change the status
+     - 9.2
+     - command_errors
+   * - 127
+     - Every completion but a STATS_READ with status OK carries zero data
+     - 9.2
+     - every test (host bus model)
+   * - 128
+     - Keys looked up before a commit point see the old state and keys after
+       it the new, never a mix
+     - 9.3, 10.2
+     - hitless_update, tcam_retire_hitless, line_rate
+   * - 129
+     - A delete or retire completes only after every frame looked up before
+       its commit has been counted or dropped
+     - 9.3, 10.2
+     - delete_in_flight, retire_reuse
+   * - 130
+     - A removed rule's ID may be reused after the removing command's
+       completion
+     - 9.3, 10.2
+     - retire_reuse
+   * - 131
+     - A TCAM_WRITE completes within 1,024 cycles of its start under full
+       line rate, drain excluded
+     - 9.3
+     - tcam_retire_hitless
+   * - 132
+     - A relocated rule keeps matching in every cycle of the move
+     - 9.3, 10.2
+     - hitless_update
+   * - 133
+     - An EXACT_INSERT completes within 500 cycles of its doorbell response,
+       whatever its status
+     - 9.4
+     - full_insert (FULL), unchecked for OK and EXISTS at the top level
+   * - 134
+     - A host that rings one insert per bound has at most two commands
+       outstanding and no refused doorbell
+     - 9.4, 10.2
+     - full_insert
+   * - 135
+     - Table updates use only cycles without a key and never delay or drop a
+       key
+     - 10.1
+     - line_rate, line_rate_paced, hitless_update
+   * - 136
+     - Each port's frames see commits in frame order
+     - 10.1
+     - every test (scoreboard versions per port)
+   * - 137
+     - A frame starting after a completion has been read is looked up after
+       that commit
+     - 10.1
+     - every test (scoreboard versions)
+   * - 138
+     - Two commands on one rule are executed and completed in doorbell order
+     - 10.2
+     - hitless_update
+   * - 139
+     - A STATS_READ returns every hit that left L = 64 cycles before its
+       doorbell response and none looked up after its completion
+     - 10.2, 11.1
+     - stats_edge, stats_under_load, every test with reads
+   * - 140
+     - A STATS_READ with clear returns and clears each hit exactly once
+     - 10.2, 11.1
+     - stats_under_load, rule_hit_every_cycle, stats_edge, overload
+   * - 141
+     - An expiry event may come before a delete's completion, never after it
+     - 10.2
+     - unchecked
+   * - 142
+     - A completion between a queue read and an interrupt service keeps the
+       cpl cause asserted
+     - 10.2, 12
+     - unchecked
+   * - 143
+     - A read and a write of one register in one cycle return the old or the
+       new value
+     - 10.2
+     - unchecked (order free)
+   * - 144
+     - Counters are 64-bit and wrap
+     - 11.1
+     - unchecked for the wrap
+   * - 145
+     - EXACT_INSERT and TCAM_WRITE clear the rule's counters before the
+       commit point
+     - 11.1
+     - retire_reuse
+   * - 146
+     - A rule hit on every cycle is counted without loss while STATS_READ and
+       aging progress
+     - 11.1
+     - rule_hit_every_cycle, overload
+   * - 147
+     - A STATS_READ posts its completion within 96 cycles of its doorbell
+       response under any load
+     - 11.1
+     - stats_under_load, overload
+   * - 148
+     - Insert and write make a rule active and unreported with idle count 0
+     - 11.2
+     - stats_under_load, event_overflow
+   * - 149
+     - A rule with timeout T > 0 offers EXPIRY (rule ID, info 0) at the T-th
+       visit with its hit bit clear
+     - 11.2
+     - stats_under_load, overload, event_overflow
+   * - 150
+     - An accepted event marks the rule reported, and it raises no further
+       event until inserted again or modified
+     - 11.2
+     - stats_under_load, event_overflow
+   * - 151
+     - A hit does not re-arm a reported rule
+     - 11.2
+     - unchecked
+   * - 152
+     - A refused event counts EVT_DROPS, sets ERROR.evt_overflow and is
+       offered again at the next pass
+     - 11.2
+     - event_overflow
+   * - 153
+     - A deleted rule raises no event
+     - 11.2
+     - event_overflow (TCAM_DELETE)
+   * - 154
+     - A tick during a pass is skipped
+     - 11.2
+     - unchecked
+   * - 155
+     - A pass visits at most one rule ID every two cycles
+     - 11.2
+     - unchecked
+   * - 156
+     - A pass ends within P = 11 x RULE_IDS cycles of its tick under any load
+     - 11.2
+     - stats_under_load, overload
+   * - 157
+     - With AGE_TICK >= P an idle rule expires between (T - 1) x AGE_TICK - P
+       and T x AGE_TICK + P after its insert
+     - 11.2
+     - stats_under_load, overload
+   * - 158
+     - The block never deletes an expired rule
+     - 11.2
+     - event_overflow (the expired rule is modified with status OK)
+   * - 159
+     - irq_o is high while IRQ_STATUS & IRQ_ENABLE is not zero and follows
+       within two cycles
+     - 12
+     - smoke, event_overflow (level within four cycles), unchecked for the
+       two-cycle bound
+   * - 160
+     - The cpl and evt causes equal queue not empty and fall only when the
+       last entry is popped
+     - 12
+     - register_map
+   * - 161
+     - The error cause is the OR of the ERROR bits and falls when they are
+       cleared
+     - 12
+     - smoke, register_map, event_overflow
+   * - 162
+     - No port accepts a transfer during reset and until the synchronized
+       reset ends
+     - 13.1
+     - every test (reset window monitor), reset_mid_traffic, reset_doorbell
+   * - 163
+     - A reset in mid-frame cuts a frame in progress on tx or exc
+     - 13.1
+     - reset_mid_traffic, reset_doorbell
+   * - 164
+     - Commands queued or executing at reset are lost without completion
+     - 13.1
+     - reset_doorbell
+   * - 165
+     - Reset clears registers, queues, counters, profiles and ternary valid
+       bits and fills the token buckets
+     - 13.1
+     - reset_mid_traffic, unchecked for the token buckets, which every test
+       writes first
+   * - 166
+     - The sweep ends within RULE_IDS + 64 cycles and STATUS.ready shows it
+     - 13.2
+     - every test (start-up), reset_doorbell, both with 64 cycles of polling
+       slack
+   * - 167
+     - During the sweep registers work and doorbells queue commands that
+       start after it
+     - 13.2
+     - reset_doorbell
+   * - 168
+     - A frame arriving during the sweep is dropped as not-ready and counted
+     - 13.2
+     - reset_mid_traffic (counted when dropped), unchecked that every such
+       frame is dropped
+   * - 169
+     - A frame arriving after STATUS.ready has read 1 is never dropped as
+       not-ready
+     - 13.2
+     - reset_mid_traffic
+   * - 170
+     - An AXI4-Lite access offered during reset or in its first cycle after
+       waits and completes normally
+     - 13.2
+     - reset_mid_traffic, reset_doorbell
+
+Of the 170 statements, 142 are checked, 9 are checked in part (the table names
+the part left unchecked) and 19 are unchecked.
 
 4. Formal proofs
 ================

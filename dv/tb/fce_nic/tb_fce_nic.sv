@@ -1216,6 +1216,7 @@ module tb_fce_nic #(
   // Tests
   // ===========================================================================
   `include "tb_fce_nic_tests.svh"
+  `include "tb_fce_nic_spec.svh"
 
   // ===========================================================================
   // Main
@@ -1242,7 +1243,7 @@ module tb_fce_nic #(
          TCAM_ENTRIES,
          TCAM_SLICE_BITS
          ));
-    if (test_exists(test_name)) begin
+    if (test_exists(test_name) || spec_test_exists(test_name)) begin
       start_test = 1'b1;
       wait (test_finished);
       // Reads after the last settle. Frames still unmatched are settled
