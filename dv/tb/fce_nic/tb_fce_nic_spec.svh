@@ -341,9 +341,9 @@ task automatic test_tie_order();
   setup_profiles();
   spec = random_flow(0);
 
-  // ternary slots first, the higher slot before the lower, then the banks
-  // from the highest down; queue 40 + n goes with bank n, 50 and 51 with
-  // the slots
+  // Ternary slots first, the higher slot before the lower, then the banks
+  // from the highest down. Bank n forwards to queue 40 + n and the slots to
+  // queues 50 and 51.
   slot_high = alloc_slot();
   slot_low  = alloc_slot();
   rule_high = alloc_rule();
