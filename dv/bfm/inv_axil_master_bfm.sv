@@ -159,12 +159,20 @@ module inv_axil_master_bfm #(
   // ---------------------------------------------------------------------------
   // Calls
   // ---------------------------------------------------------------------------
+  // The wait for a response is a task of its own that is never inlined, so
+  // that every call site shares one trigger instead of adding one of its own
+  // to the scheduler.
+  task automatic await_finished(input inv_model_pkg::inv_bus_req req);
+    /* verilator no_inline_task */
+    wait (req.finished);
+  endtask
+
   task automatic write_timed(input logic [ADDR_W-1:0] addr, input logic [31:0] data,
                              output logic [1:0] resp, output longint accepted, output longint done);
     inv_model_pkg::inv_bus_req req;
     req = new(1'b1, 12'(addr), data);
     write_queue.push_back(req);
-    wait (req.finished);
+    await_finished(req);
     resp     = req.resp;
     accepted = req.accepted;
     done     = req.done;
@@ -182,7 +190,7 @@ module inv_axil_master_bfm #(
     inv_model_pkg::inv_bus_req req;
     req = new(1'b0, 12'(addr), '0);
     read_queue.push_back(req);
-    wait (req.finished);
+    await_finished(req);
     data = req.data;
     resp = req.resp;
     done = req.done;
@@ -203,7 +211,7 @@ module inv_axil_master_bfm #(
     req.strb = strb;
     req.prot = prot;
     write_queue.push_back(req);
-    wait (req.finished);
+    await_finished(req);
     resp = req.resp;
   endtask
 
@@ -213,7 +221,7 @@ module inv_axil_master_bfm #(
     req = new(1'b0, 12'(addr), '0);
     req.prot = prot;
     read_queue.push_back(req);
-    wait (req.finished);
+    await_finished(req);
     data = req.data;
     resp = req.resp;
   endtask
@@ -225,7 +233,7 @@ module inv_axil_master_bfm #(
     req = new(1'b1, 12'(addr), data);
     req.start = start;
     write_queue.push_back(req);
-    wait (req.finished);
+    await_finished(req);
   endtask
 
   task automatic read_from(input logic [ADDR_W-1:0] addr, input longint start,
@@ -233,7 +241,7 @@ module inv_axil_master_bfm #(
     req = new(1'b0, 12'(addr), '0);
     req.start = start;
     read_queue.push_back(req);
-    wait (req.finished);
+    await_finished(req);
   endtask
 
 endmodule

@@ -61,6 +61,7 @@ module inv_axis_sink_bfm #(
   endfunction
 
   function automatic bit keep_ok(logic [KEEP_W-1:0] keep, logic last);
+    /* verilator no_inline_task */
     if (!last) return keep == '1;
     if (keep == '0) return 1'b0;
     // contiguous from bit 0

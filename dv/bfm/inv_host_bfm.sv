@@ -228,6 +228,18 @@ module inv_host_bfm (
     end
   end
 
+  // The waits on a command are tasks of their own that are never inlined, so
+  // that every call site shares one trigger.
+  task automatic await_rung(input inv_cmd_rec rec);
+    /* verilator no_inline_task */
+    wait (rec.rung);
+  endtask
+
+  task automatic await_finished(input inv_cmd_rec rec);
+    /* verilator no_inline_task */
+    wait (rec.finished);
+  endtask
+
   function automatic inv_cmd_rec queue_command(input inv_cmd_t command, input bit expect_ok);
     inv_cmd_t   cmd;
     inv_cmd_rec rec;
@@ -243,13 +255,13 @@ module inv_host_bfm (
   // a doorbell that may be refused
   task automatic issue(input inv_cmd_t command, output inv_cmd_rec rec, output logic [1:0] resp);
     rec = queue_command(command, 1'b0);
-    wait (rec.rung);
+    await_rung(rec);
     resp = rec.doorbell_resp;
   endtask
 
   task automatic send(input inv_cmd_t command, output inv_cmd_rec rec);
     rec = queue_command(command, 1'b1);
-    wait (rec.rung);
+    await_rung(rec);
   endtask
 
   // a command whose doorbell write is offered in a given cycle, or as soon
@@ -257,17 +269,18 @@ module inv_host_bfm (
   task automatic run_at(input inv_cmd_t command, input longint ring_at, output inv_cmd_rec rec);
     rec = queue_command(command, 1'b1);
     rec.ring_at = ring_at;
-    wait (rec.finished);
+    await_finished(rec);
   endtask
 
   task automatic wait_done(input inv_cmd_rec rec, input longint limit);
+    /* verilator no_inline_task */
     if (limit < rec.limit) rec.limit = limit;
     wait (rec.finished);
   endtask
 
   task automatic run(input inv_cmd_t command, output inv_cmd_rec rec);
     rec = queue_command(command, 1'b1);
-    wait (rec.finished);
+    await_finished(rec);
   endtask
 
   // run and require one status
@@ -493,6 +506,7 @@ module inv_host_bfm (
   // Every mapped offset but CONFIG and STATUS, with the value it reads after
   // reset. The write-only registers read 0.
   function automatic inv_reg_map_t reset_values(input int unsigned ports);
+    /* verilator no_inline_task */
     inv_reg_map_t values;
     values[REG_ID]         = ID_VALUE;
     values[REG_IRQ_STATUS] = 32'h0;
@@ -553,6 +567,7 @@ module inv_host_bfm (
   localparam logic [31:0] ID_READ = 32'h494E_5601;
 
   function automatic reg_info_t info_of(string name, access_e access, logic [31:0] fields);
+    /* verilator no_inline_task */
     reg_info_t info;
     info.name   = name;
     info.access = access;
@@ -563,6 +578,7 @@ module inv_host_bfm (
   // The register summary of the specification, offset by offset. ports is
   // the number of counter blocks, 2 in the nic and 1 in the lookup variant.
   function automatic reg_info_t reg_info(input logic [ADDR_W-1:0] addr, input int unsigned ports);
+    /* verilator no_inline_task */
     int unsigned word;
     word = int'(addr[ADDR_W-1:2]);
 
@@ -631,6 +647,7 @@ module inv_host_bfm (
   endfunction
 
   function automatic bit mapped(input logic [ADDR_W-1:0] addr, input int unsigned ports);
+    /* verilator no_inline_task */
     return reg_info(addr, ports).access != ACCESS_NONE;
   endfunction
 
@@ -638,6 +655,7 @@ module inv_host_bfm (
   // and the sweep, with no command, completion or event in the block
   function automatic inv_reg_map_t idle_values(input int unsigned ports,
                                                input logic [31:0] config_value);
+    /* verilator no_inline_task */
     inv_reg_map_t values;
     for (int offset = 0; offset < ADDR_SPAN; offset += 4) begin
       if (mapped(ADDR_W'(offset), ports)) values[ADDR_W'(offset)] = 32'h0;

@@ -409,6 +409,7 @@ module tb_fce_lookup #(
   endfunction
 
   function automatic bit result_is(inv_key_item item, inv_rule rule);
+    /* verilator no_inline_task */
     if (rule == null) return !item.hit && item.rule_id == 0 && item.prio == 0 && item.action == '0;
     return item.hit && item.rule_id == rule.rule_id && item.prio == rule.prio &&
         item.action == rule.action;
@@ -601,10 +602,12 @@ module tb_fce_lookup #(
   // Commands and keys
   // ===========================================================================
   function automatic inv_cmd_t blank_cmd(inv_opcode_e opcode);
+    /* verilator no_inline_task */
     return blank_command(opcode);
   endfunction
 
   function automatic logic [NUM_FIELDS-1:0] fields(input inv_field_e list[$]);
+    /* verilator no_inline_task */
     logic [NUM_FIELDS-1:0] map;
     map = '0;
     foreach (list[idx]) map[list[idx]] = 1'b1;

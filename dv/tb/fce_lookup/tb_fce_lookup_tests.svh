@@ -1712,6 +1712,7 @@ endtask
 // most cycles without an accepted key in any window of a given length
 // between the first and the last acceptance, with a key offered throughout
 function automatic longint worst_low(const ref longint accepts[$], input int unsigned window);
+  /* verilator no_inline_task */
   longint first;
   longint span;
   int unsigned prefix[$];
@@ -1855,6 +1856,7 @@ endfunction
 // the key with its L4 ports solved so that it hashes to target; the
 // profile of the bank keeps every field
 function automatic inv_key_t key_with_hash(inv_key_t base, logic [31:0] target);
+  /* verilator no_inline_task */
   inv_key_t key;
   logic [31:0] origin;
   logic [31:0] columns[32];
@@ -2603,6 +2605,7 @@ bit start_test = 1'b0;
 bit test_finished = 1'b0;
 
 function automatic bit test_exists(string name);
+  /* verilator no_inline_task */
   case (name)
     "smoke", "worked_example", "reserve_updates", "lane_toggle", "table_fill", "random",
         "counters_directed", "reserved_action", "evt_overflow", "accept_rate", "insert_load",

@@ -508,11 +508,13 @@ module tb_fce_nic #(
   // Commands
   // ===========================================================================
   function automatic inv_cmd_t blank_cmd(inv_opcode_e opcode);
+    /* verilator no_inline_task */
     return blank_command(opcode);
   endfunction
 
 
   function automatic logic [NUM_FIELDS-1:0] fields(input inv_field_e list[$]);
+    /* verilator no_inline_task */
     logic [NUM_FIELDS-1:0] map;
     map = '0;
     foreach (list[idx]) map[list[idx]] = 1'b1;
@@ -601,6 +603,7 @@ module tb_fce_nic #(
   inv_stimulus stim;
 
   function automatic inv_action_t forward_to(int unsigned queue);
+    /* verilator no_inline_task */
     return forward_action(queue);
   endfunction
 
@@ -772,6 +775,7 @@ module tb_fce_nic #(
   // cycle in which a classified frame raises its completion, from the cycles
   // of its first and last rx beats
   function automatic longint completion_at(longint first_cycle, longint last_cycle);
+    /* verilator no_inline_task */
     longint head;
     longint tail;
     head = first_cycle + longint'(HEAD_COMPLETION);
@@ -780,6 +784,7 @@ module tb_fce_nic #(
   endfunction
 
   function automatic longint completion_cycle(inv_frame frame);
+    /* verilator no_inline_task */
     return completion_at(frame.first_cycle, frame.last_cycle);
   endfunction
 
@@ -1021,6 +1026,7 @@ module tb_fce_nic #(
   // sequence number bits of the record header are informative only
   function automatic bit record_matches(inv_rec_expect expect_rec, inv_outcome option,
                                         inv_out_frame out);
+    /* verilator no_inline_task */
     byte_q_t want;
     inv_exc_hdr_t header;
     header =

@@ -48,16 +48,19 @@ endtask
 
 // a pass of the aging scan ends within P cycles of its tick
 function automatic longint age_pass_bound();
+  /* verilator no_inline_task */
   return longint'(AGE_PASS_FACTOR) * RULE_IDS;
 endfunction
 
 // the shortest tick that starts a pass at every tick
 function automatic int unsigned age_tick_choice();
+  /* verilator no_inline_task */
   return AGE_PASS_FACTOR * RULE_IDS;
 endfunction
 
 // frames per port of a test, shortened by +frames at the large points
 function automatic int unsigned frames_or(int unsigned usual);
+  /* verilator no_inline_task */
   int unsigned count;
   if (!$value$plusargs("frames=%d", count)) count = usual;
   return count;
@@ -1870,6 +1873,7 @@ endfunction
 // beats of an EDGE_FIRST frame: the second one FIRST_SECOND_BEAT cycles after
 // the first, the rest back to back
 function automatic void plan_first_edge(inv_frame frame);
+  /* verilator no_inline_task */
   frame.beat_at.delete();
   for (int unsigned beat = 1; beat < FIRST_BEATS; beat++) begin
     frame.beat_at.push_back(longint'(FIRST_SECOND_BEAT + beat - 1));
@@ -2443,6 +2447,7 @@ function automatic inv_frame_spec_t fill_flow();
 endfunction
 
 function automatic logic [31:0] flow_hash(inv_frame_spec_t spec, int unsigned bank);
+  /* verilator no_inline_task */
   inv_profile_t profile;
   profile = standard_profile(bank);
   return crc32c_key(profile.seed, key_of(spec, 0) & profile_mask(profile));
@@ -2451,6 +2456,7 @@ endfunction
 // the flow with its L4 ports solved so that its masked key hashes to target
 function automatic inv_frame_spec_t flow_with_hash(inv_frame_spec_t base, int unsigned bank,
                                                    logic [31:0] target);
+  /* verilator no_inline_task */
   inv_profile_t profile;
   inv_frame_spec_t spec;
   inv_key_t key;
@@ -3014,6 +3020,7 @@ bit start_test = 1'b0;
 bit test_finished = 1'b0;
 
 function automatic bit test_exists(string name);
+  /* verilator no_inline_task */
   case (name)
     "smoke",
       "line_rate",
