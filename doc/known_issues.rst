@@ -176,6 +176,9 @@ commit (README, Build and test), with one failure, a fault of the list now
 mended. That commit preceded the mid-traffic reset tests of both tops, the
 register map and first-cycle doorbell tests and the tests kept from the
 seed probe, which have run alone but not inside a whole ``make regress``.
+The eight tests added with the specification traces (four at each top)
+run at the minimum and default points in ``make test``. Their maximum-point
+runs are in ``make regress`` only and have not been run.
 
 4. Weaknesses
 =============
@@ -246,3 +249,18 @@ by a failing test.
   plus its pin channel and halo), not of least outline area. On outline
   area alone deep arrays would take hundreds of small macros for about 15%
   less area.
+- The specification traces of doc/verification.rst (sections 3.2 and 3.3)
+  leave 19 statements of the nic variant and 11 of the lookup variant
+  without a top-level check, among them the wrap of the 32-bit port and
+  64-bit rule counters, writes taking effect in response order, and the
+  executing command not counting against the eight command FIFO entries.
+  The tables name each one.
+- ``fce_lookup/delete_in_flight`` does not catch a removal that completes
+  without waiting for the drain: with the drain skipped on a copy of the
+  RTL the EXACT_DELETE completed 12 cycles early, and the STATS_READ behind
+  it still saw every hit, because its own start covered the remaining
+  counting delay. A read at a fixed cycle right after the completion would
+  catch it.
+- The new nic tests ``command_errors`` and ``malformed_edits`` were shown
+  to fail on a planted fault only through an RTL assertion, which stopped
+  the run before the test's own comparison.
