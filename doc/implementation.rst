@@ -162,6 +162,17 @@ raises the resizer's cap on inserted buffers from 20% to 60% of the
 instances, because a unit with several hundred macro pins reaches the
 default cap before its hold is met.
 
+The registers and macros to which the port delays are referred (section
+2.2) are marked with ``set_dont_touch`` so that the resizer keeps their
+masters. The resizer also leaves the data pins of such a cell out of hold
+buffering, and it stops with an error (RSZ-3009) when one of those pins is
+the only failing load of a net. This happened at the write data of the
+latest-clocked counter tile of ``inv_stats`` at the minimum point.
+``syn/repair_limits.tcl`` therefore runs the setup pass with the references
+held and the hold pass with them released. Hold repair only inserts
+buffers and sizes the buffers it inserted, so no reference pin is replaced,
+and a run whose hold repair finds no violation is not changed.
+
 3. RAM macros
 =============
 

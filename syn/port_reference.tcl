@@ -39,6 +39,7 @@ proc inv_clock_extremes {} {
 # constraints in force, so constraint.sdc stays their only source. Nothing
 # changes while clk_i is ideal.
 proc inv_refer_port_delays {} {
+  set ::inv_reference_cells {}
   if {![get_property [get_clocks clk_i] is_propagated]} {
     return {}
   }
@@ -125,6 +126,14 @@ proc inv_refer_port_delays {} {
         $value [get_ports $ports]
     }
   }
+
+  # every register and macro that a port delay now refers to
+  set cells {}
+  foreach ref [concat {*}[dict values $references] $early_pins $late_pins] {
+    lappend cells [get_full_name [get_cells -of_objects [get_pins $ref]]]
+  }
+  set ::inv_reference_cells [lsort -unique $cells]
+
   dict for {corner values} $extremes {
     puts [format "port reference %s: earliest %.1f ps at %s, latest %.1f ps at %s" \
       $corner {*}$values]

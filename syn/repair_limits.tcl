@@ -14,5 +14,32 @@ rename repair_timing_helper repair_timing_helper_default
 
 proc repair_timing_helper {args} {
   inv_refer_port_delays
-  repair_timing_helper_default -max_buffer_percent 60 {*}$args
+
+  set setup [expr {[lsearch -exact $args -setup] >= 0}]
+  set hold [expr {[lsearch -exact $args -hold] >= 0}]
+  if {!$setup && !$hold} {
+    set setup 1
+    set hold 1
+  }
+  set options [lsearch -all -inline -not -regexp $args {^-(setup|hold)$}]
+
+  if {$setup} {
+    repair_timing_helper_default -max_buffer_percent 60 -setup {*}$options
+  }
+
+  # The resizer reads dont_touch on a reference register or macro as a ban
+  # on buffering its data pins too, and stops (RSZ-3009) when such a pin is
+  # the only failing load of a net. Hold repair only inserts buffers and
+  # sizes its own, so the references are released for the hold pass.
+  if {$hold} {
+    set references {}
+    if {[llength $::inv_reference_cells] > 0} {
+      set references [get_cells $::inv_reference_cells]
+      unset_dont_touch $references
+    }
+    repair_timing_helper_default -max_buffer_percent 60 -hold {*}$options
+    if {[llength $references] > 0} {
+      set_dont_touch $references
+    }
+  }
 }
