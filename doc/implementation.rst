@@ -51,15 +51,26 @@ same chip clock tree. The chip tree balances the neighbour's flops with
 the registers of the unit, so the port delays count from the neighbour's
 clock arrival and not from the ideal clock edge. Before clock tree
 synthesis the clock is ideal and the two are the same. After it,
-``syn/port_reference.tcl`` refers every port delay to clock pins of the
+``syn/port_reference.tcl`` refers every port delay to a clock pin of the
 unit itself, with the ``-reference_pin`` option of the SDC port delay
-commands: the pins of the earliest and of the latest clock arrival at each
-corner, over every flop and RAM macro. An input is launched from the latest
-pins in a setup check and from the earliest in a hold check, and an output
-is captured at the earliest pins in a setup check and at the latest in a
-hold check. The timer takes the worst reference in each check, so each of
-the four checks at both corners is at least as hard as with the neighbour's
-flop on any clock pin of the unit.
+commands, chosen among the pins of the earliest and of the latest clock
+arrival at the corner being checked, over every flop and RAM macro. A
+setup check launches an input from the latest pin and captures an output
+at the earliest, and a hold check launches an input from the earliest pin
+and captures an output at the latest. Each of the four checks at both
+corners is then at least as hard as with the neighbour's flop on any clock
+pin of the unit.
+
+The timer keeps one reference pin per port and clock edge, shared by the
+minimum and maximum delay of that port, so a later reference replaces an
+earlier one. The timing report therefore sets the references of each check
+at each corner before it times that check, and timing repair sets those of
+setup at WC before the setup pass and those of hold at BC before the hold
+pass. The runs signed off before this was found had been timed with one
+reference per port, left by the last of several settings, so one of the two
+checks of each port was made against the nearer pin. Their routed
+databases were timed again with the references of each check (section
+5.4.1).
 
 The references are taken again before every timing repair after the clock
 tree (``syn/repair_limits.tcl``) and in the timing report of each stage on

@@ -16,9 +16,10 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 # which balances the neighbour's flops with ours. The delays below therefore
 # count from the neighbour's clock arrival and not from the ideal edge.
 # While clk_i is ideal the two are the same. After clock tree synthesis the
-# flow refers each delay to the earliest and latest clock pins of the unit
-# at each corner (syn/port_reference.tcl), so that setup and hold at every
-# port stay at least as hard as on the chip.
+# flow refers each delay to the earliest or latest clock pin of the unit,
+# whichever makes the check at hand harder at its corner
+# (syn/port_reference.tcl), so that setup and hold at every port stay at
+# least as hard as on the chip.
 #
 # The neighbour's clock-to-output and the wiring between blocks take 30% of
 # the period on the way in, and its input logic and setup take 30% on the

@@ -9,12 +9,11 @@ source [file join [file dirname [info script]] port_reference.tcl]
 # corner. A unit with hundreds of macro pins needs more hold buffers than
 # the resizer's default cap of 20% of its instances, so the cap is raised.
 # Each repair after the clock tree first refers the port delays to the
-# tree as it stands (constraint.sdc, port budgets).
+# tree as it stands (constraint.sdc, port budgets), for setup at the slow
+# corner and for hold at the fast one.
 rename repair_timing_helper repair_timing_helper_default
 
 proc repair_timing_helper {args} {
-  inv_refer_port_delays
-
   set setup [expr {[lsearch -exact $args -setup] >= 0}]
   set hold [expr {[lsearch -exact $args -hold] >= 0}]
   if {!$setup && !$hold} {
@@ -24,6 +23,7 @@ proc repair_timing_helper {args} {
   set options [lsearch -all -inline -not -regexp $args {^-(setup|hold)$}]
 
   if {$setup} {
+    inv_refer_port_delays setup WC
     repair_timing_helper_default -max_buffer_percent 60 -setup {*}$options
   }
 
@@ -32,6 +32,7 @@ proc repair_timing_helper {args} {
   # the only failing load of a net. Hold repair only inserts buffers and
   # sizes its own, so the references are released for the hold pass.
   if {$hold} {
+    inv_refer_port_delays hold BC
     set references {}
     if {[llength $::inv_reference_cells] > 0} {
       set references [get_cells $::inv_reference_cells]

@@ -33,9 +33,10 @@ if {$stage == "synth"} {
   set checks {max min}
 }
 
-# The port references are taken again on the wires of this stage, so that
-# sign-off never rests on the tree as it stood before routing.
-set clock_extremes [inv_refer_port_delays]
+# The port references are taken on the wires of this stage, so that
+# sign-off never rests on the tree as it stood before routing. Each check
+# at each corner gets its own below.
+set clock_extremes [inv_refer_port_delays setup WC]
 
 set block [ord::get_db_block]
 
@@ -113,6 +114,7 @@ puts $paths_file [format "%-6s %-4s %10s %6s  %s -> %s" corner chk slack_ps leve
 
 foreach corner $corners {
   foreach check $checks {
+    inv_refer_port_delays [expr {$check == "max" ? "setup" : "hold"}] $corner
     set worst [worst_slack -corner $corner -$check]
     set tns [total_negative_slack -corner $corner -$check]
     dict set summary $corner $check [list $worst $tns]
