@@ -625,7 +625,7 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_profile``
      - both
      - ``inv_profile:inv_fce_nic.f:default``
-     - signed off only with the port delays from the ideal edge (section 5.4.2)
+     - signed off (section 5.4.1)
    * - ``inv_exact``
      - both
      - ``inv_exact:inv_fce_nic.f:min``
@@ -641,7 +641,7 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_cuckoo_fill``
      - both
      - ``inv_cuckoo_fill:inv_fce_nic.f:min``
-     - signed off only with the port delays from the ideal edge (section 5.4.2)
+     - signed off (section 5.4.1)
    * - ``inv_cuckoo_search``
      - both
      - ``inv_cuckoo_search:inv_fce_nic.f:default``
@@ -1227,7 +1227,16 @@ eight cores, beside a two-core CI run and the simulations of other work
 those of a loaded machine. ``inv_resolve`` and ``inv_tcam_upd`` were
 continued from the clock tree databases of their second attempts, with the
 same RTL, scripts and constraints, and their run time is the sum of the
-steps of both parts. The hold buffer count is the number of hold buffers in the routed design,
+steps of both parts. The later runs, from ``inv_age`` at the minimum point
+on, have the core sizing of section 2.4 and were run in the same way, the
+steps up to the clock tree of some of them in a third lane with
+``NUM_CORES=2``. Every routed database was timed again with the references
+of section 2.2 set for each check by ``make -C syn report-one
+STAGE=final``, and the rows are those of that report. Against the report
+of each run's own flow, which had one reference per port, no hold figure
+changed, and the WC setup slack fell by 16.2 ps in ``inv_age``, by 8.1 ps
+in ``inv_ingress`` and by less than 3 ps in three other runs. The hold
+buffer count is the number of hold buffers in the routed design,
 and the clock columns give the earliest and latest arrival of ``clk_i`` at
 a register or macro clock pin on the routed wires. The results are given
 below.
@@ -1322,21 +1331,38 @@ below.
      - 2.4
    * - ``inv_age``
      - min
-     - 2,707
+     - 2,712
      - 9
      - 0
-     - 131.8
-     - 181.5
-     - 90.2
-     - 120.4
-     - +761.9
-     - +68.0
-     - +1,166.7
-     - +23.5
+     - 135.1
+     - 181.3
+     - 90.6
+     - 120.9
+     - +759.2
+     - +68.1
+     - +1,175.9
+     - +19.1
      - 0
      - 0
-     - 26
-     - 3.6
+     - 20
+     - 3.4
+   * - ``inv_profile``
+     - default
+     - 5,976
+     - 0
+     - 0
+     - 117.4
+     - 137.0
+     - 63.8
+     - 76.4
+     - +1,003.6
+     - +91.0
+     - +1,285.9
+     - +41.4
+     - 0
+     - 0
+     - 21
+     - 2.7
    * - ``inv_lookup_cmd``
      - default
      - 6,403
@@ -1346,7 +1372,7 @@ below.
      - 167.5
      - 75.6
      - 94.6
-     - +528.0
+     - +525.2
      - +85.5
      - +721.2
      - +37.7
@@ -1354,6 +1380,23 @@ below.
      - 0
      - 59
      - 3.6
+   * - ``inv_cuckoo_fill``
+     - min
+     - 5,839
+     - 0
+     - 0
+     - 126.5
+     - 146.7
+     - 65.2
+     - 76.6
+     - +134.3
+     - +81.6
+     - +480.9
+     - +37.6
+     - 0
+     - 0
+     - 31
+     - 3.8
    * - ``inv_pipe_port``
      - default
      - 7,791
@@ -1363,7 +1406,7 @@ below.
      - 153.0
      - 69.7
      - 87.1
-     - +450.0
+     - +449.1
      - +57.1
      - +681.8
      - +26.7
@@ -1397,9 +1440,9 @@ below.
      - 170.3
      - 83.5
      - 97.6
-     - +930.1
+     - +922.0
      - +87.7
-     - +1,225.2
+     - +1,218.1
      - +39.2
      - 0
      - 0
@@ -1507,6 +1550,23 @@ a fault of the flow scripts counts as an attempt, as in section 5.4.2.
      - default, min for ``inv_tcam_prio`` and ``inv_age``
      - 1
      - signed off (table above)
+   * - ``inv_age``
+     - min
+     - 2
+     - laid out again with the core sizing of section 2.4 and signed off
+       (table above)
+   * - ``inv_profile``, ``inv_cuckoo_fill``
+     - default, min for ``inv_cuckoo_fill``
+     - 1
+     - signed off (table above)
+   * - ``inv_stats``
+     - min
+     - 1
+     - stopped in clock tree synthesis, where hold repair found 458
+       failing macro data pins (-68.1 ps) and stopped with RSZ-3009. The
+       resizer does not buffer a pin of a cell marked dont_touch, and the
+       flow marked the reference macros so. The flow now releases them for
+       the hold pass (section 2.5)
 
 5.4.2 Runs with the port delays from the ideal edge
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
