@@ -75,7 +75,8 @@ written without strobes. A write to EVT_POP without strobes must pop the
 event.
 
 Both top-level testbenches watch every reset at the clock edges, from the
-second edge of the run. While ``rst_ni`` is low and in the two cycles after its release that the reset
+second edge of the run. While ``rst_ni`` is low and in the two cycles after
+its release that the reset
 synchronizer takes, no AXI4-Lite ready, ``bvalid`` or ``rvalid`` may be
 high, nor ``key_ready_o`` and ``res_valid_o`` of the lookup variant or tx
 and exc ``tvalid`` of the nic, and ``irq_o`` must be low once reset has
@@ -145,9 +146,9 @@ the initialization sweep and the aging pass run at all three as well.
 points and, at the maximum point and at 4-bit slices, only the tests of
 what those builds alone have. dv/regress.txt lists the tests that only
 ``make regress`` runs. The tests that run with shorter stimulus or fewer
-checks at the maximum point are listed in the known issues (section 3). The nic tests hand out rule IDs and ternary slots
-from the top of their ranges downward, so the upper bits of both are
-exercised at every point.
+checks at the maximum point are listed in section 3 of the known issues.
+The nic tests hand out rule IDs and ternary slots from the top of their
+ranges downward, so the upper bits of both are exercised at every point.
 
 3. Testbenches
 ==============
@@ -288,15 +289,18 @@ is slower when long runs of keys leave no free slot.
 3.2 Specification trace, nic variant
 ------------------------------------
 
-The table below lists each normative statement of the interface
-specification that applies to ``inv_fce_nic``, the section that makes it,
-and the fce_nic tests whose checks would fail if the statement were broken,
-or "unchecked". "Every test" names the checks that each test makes when it
-settles: every frame against the model, byte for byte with its tdest and
-tuser, every exception record, the port counters and their identities,
-every STATS_READ against its window, and every completion against its
-command. A test that only exercises a feature does not count, and neither
-do the unit testbenches.
+The table below traces each normative statement of the interface
+specification that applies to ``inv_fce_nic`` (a number, a rule, an
+ordering, a register effect or an error response) to the section of the
+specification that makes it and to the fce_nic tests whose checks fail when
+the statement is broken. A test that only exercises a feature is not named,
+and neither are the unit testbenches. A statement that no fce_nic test
+checks is marked unchecked, and a statement checked in part names the part
+left unchecked. "Every test" stands for the checks that each test makes
+when it settles: every frame against the model, byte for byte with its
+tdest and tuser, every exception record, the port counters and their
+identities, every STATS_READ against its window and every completion
+against its command.
 
 .. list-table:: Specification trace, nic variant
    :header-rows: 1
@@ -1091,370 +1095,548 @@ do the unit testbenches.
      - 13.2
      - reset_mid_traffic, reset_doorbell
 
-Of the 170 statements, 142 are checked, 9 are checked in part (the table names
-the part left unchecked) and 19 are unchecked.
+Of the 170 statements, 142 are checked, 9 are checked in part and 19 are
+unchecked.
 
 3.3 Specification trace, lookup variant
 ---------------------------------------
 
 The table below traces each normative statement of the interface
 specification that applies to ``inv_fce_lookup`` (a number, a rule, an
-ordering, a register effect or an error response) to the fce_lookup tests
-whose checks fail when the statement is broken. A test that only exercises
-a feature is not named, and a statement that no top-level test checks is
-marked unchecked. "Every test" stands for checks that the testbench makes
-in every test: the result of each key against the model, each completion
-against its command, the reset monitor and the sweep time at start-up.
-Sections 3.2, 5.2 to 5.4, 6 and 7 do not apply to the lookup variant. Of
-the 126 statements, 115 are checked and 11 are unchecked.
+ordering, a register effect or an error response) to the section of the
+specification that makes it and to the fce_lookup tests whose checks fail
+when the statement is broken. A test that only exercises a feature is not
+named, and neither are the unit testbenches. A statement that no
+fce_lookup test checks is marked unchecked. "Every test" stands for the
+checks that each test makes: every result against the model, every
+completion against its command, the reset window monitor and the sweep
+time at start-up. The specification excludes its sections 3.2, 5.2 to 5.4,
+6 and 7 from the lookup variant, and only its rule for ``key_i`` is traced
+from section 3.2.
 
-+------------------------------------------------+-----------+--------------------------------------------+
-| Statement                                      | Section   | Tests                                      |
-+================================================+===========+============================================+
-| Rule IDs run from 0 to RULE_IDS - 1            | 1.2       | bad_args, reserved_action                  |
-+------------------------------------------------+-----------+--------------------------------------------+
-| TCAM_SLICE_BITS is not visible at the ports    | 1.2       | random (slice4 point)                      |
-+------------------------------------------------+-----------+--------------------------------------------+
-| No transfer during reset and the two           | 1.3, 13.1 | every test (reset monitor),                |
-| synchronizer cycles                            |           | reset_mid_traffic                          |
-+------------------------------------------------+-----------+--------------------------------------------+
-| res_meta_o returns the key's key_meta_i        | 2.2, 14.2 | every test (result matching)               |
-+------------------------------------------------+-----------+--------------------------------------------+
-| key_i is used as given, in_port and flags      | 3.2       | worked_example, random                     |
-| included                                       |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| A profile masks the enabled fields and the IP  | 4.1       | worked_example, random, bad_args           |
-| prefixes                                       |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| After reset every profile is zero and every    | 4.1, 13.1 | reset_mid_traffic                          |
-| key masks to zero                              |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| A bank matches K & mask_b and holds a masked   | 4.1       | random, table_fill                         |
-| key once                                       |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| Command keys may be unmasked and are masked by | 4.1       | random                                     |
-| the bank                                       |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| Bucket choice by CRC-32C with the bank seed    | 4.1       | full_insert                                |
-+------------------------------------------------+-----------+--------------------------------------------+
-| Each bank reaches 90% occupancy before its     | 4.1       | table_fill                                 |
-| first FULL                                     |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| A valid slot matches when ((K xor value) &     | 4.2       | worked_example, random                     |
-| mask) == 0                                     |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| Invalid slots never match                      | 4.2       | random, tie_order                          |
-+------------------------------------------------+-----------+--------------------------------------------+
-| The highest priority wins, unsigned, larger    | 4.3       | worked_example, random, tie_order          |
-| first                                          |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| At equal priority a lower bank wins over a     | 4.3       | tie_order                                  |
-| higher bank                                    |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| At equal priority any bank wins over the       | 4.3       | tie_order                                  |
-| ternary table                                  |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| At equal priority a lower slot wins over a     | 4.3       | tie_order                                  |
-| higher slot                                    |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| Priority 0 is a hit                            | 4.3       | tie_order                                  |
-+------------------------------------------------+-----------+--------------------------------------------+
-| A miss returns hit, rule ID, priority and      | 4.3, 2.2  | every test (result matching)               |
-| action as 0                                    |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| The action is the one last written for the     | 4.3       | random, tie_order                          |
-| rule ID                                        |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| The action follows a rule moved by the exact   | 4.3       | insert_load                                |
-| engine                                         |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| An action of kind 3 completes BAD_ARG and      | 5.1, 9.2  | reserved_action                            |
-| changes nothing                                |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| Action bits map onto CMD_ACT0 to CMD_ACT7      | 5.1, 8.4  | random, register_map                       |
-+------------------------------------------------+-----------+--------------------------------------------+
-| Address bits 1:0, wstrb, awprot and arprot are | 8.1       | register_map                               |
-| ignored                                        |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| A write to a read-only register is ignored     | 8.1       | register_map, smoke                        |
-| with OKAY                                      |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| A write-only register reads 0 with OKAY        | 8.1       | smoke, register_map                        |
-+------------------------------------------------+-----------+--------------------------------------------+
-| An unmapped offset gets SLVERR and reads 0     | 8.1, 8.2  | register_map, smoke                        |
-+------------------------------------------------+-----------+--------------------------------------------+
-| Writes take effect in the order of their       | 8.1       | unchecked                                  |
-| responses                                      |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| Reserved bits read 0 and are ignored on write  | 8.1       | register_map                               |
-+------------------------------------------------+-----------+--------------------------------------------+
-| Every register has its reset value             | 8.2       | register_map, reset_mid_traffic            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| 0x140 to 0x17C is unmapped in the lookup       | 8.2       | register_map, smoke                        |
-| variant                                        |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| CONFIG holds the build parameters and          | 8.3       | smoke, register_map                        |
-| lookup_variant = 1                             |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| STATUS shows ready, cmd_full, cmd_busy and the | 8.3       | register_map, reset_mid_traffic,           |
-| queue levels                                   |           | reset_doorbell, evt_overflow               |
-+------------------------------------------------+-----------+--------------------------------------------+
-| IRQ_STATUS shows the cpl, evt and error causes | 8.3       | register_map, evt_overflow                 |
-+------------------------------------------------+-----------+--------------------------------------------+
-| ERROR bits clear by a written 1                | 8.3       | register_map, evt_overflow                 |
-+------------------------------------------------+-----------+--------------------------------------------+
-| An ERROR bit set in the cycle of its clear     | 8.3, 10.2 | unchecked                                  |
-| stays set                                      |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| AGE_TICK = 0 stops aging                       | 8.3       | smoke, register_map (no event with aging   |
-|                                                |           | off)                                       |
-+------------------------------------------------+-----------+--------------------------------------------+
-| DB_REFUSED and EVT_DROPS count refusals        | 8.3       | register_map, reset_mid_traffic,           |
-|                                                |           | evt_overflow                               |
-+------------------------------------------------+-----------+--------------------------------------------+
-| DB_REFUSED and EVT_DROPS wrap from 0xFFFFFFFF  | 8.3       | unchecked                                  |
-| to 0                                           |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| MISS_CFG and TOKEN_CFGn read and write with no | 8.3, 14.3 | smoke, register_map                        |
-| effect                                         |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| Staging registers keep their values after a    | 8.4       | register_map                               |
-| doorbell                                       |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| A command ignores the staging fields it does   | 8.4       | random, bad_args                           |
-| not use                                        |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| Both queues hold 16 entries                    | 8.5       | register_map, evt_overflow                 |
-+------------------------------------------------+-----------+--------------------------------------------+
-| Head reads do not pop, a pop removes the       | 8.5       | register_map, every test (completion       |
-| oldest entry                                   |           | poller)                                    |
-+------------------------------------------------+-----------+--------------------------------------------+
-| A pop of an empty queue has no effect          | 8.5       | smoke, register_map                        |
-+------------------------------------------------+-----------+--------------------------------------------+
-| Head and data registers of an empty queue read | 8.5       | every test (completion poller), smoke      |
-| 0                                              |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| FRAMES_IN, BYTES_IN, HITS and MISSES count     | 8.6       | every test (settle)                        |
-| keys and results                               |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| Every other counter of the block reads 0       | 8.6       | every test (settle)                        |
-+------------------------------------------------+-----------+--------------------------------------------+
-| The port counters wrap at 32 bits              | 8.6       | unchecked                                  |
-+------------------------------------------------+-----------+--------------------------------------------+
-| The port counters are cleared only by reset    | 8.6       | reset_mid_traffic                          |
-+------------------------------------------------+-----------+--------------------------------------------+
-| Commands execute in FIFO order, one completion | 9         | every test (completion poller), random     |
-| each, in order                                 |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| A full completion queue delays commands and    | 9         | register_map, reset_mid_traffic            |
-| loses none                                     |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| A doorbell with 8 commands waiting gets        | 9         | register_map, reset_mid_traffic            |
-| SLVERR, sets ERROR and DB_REFUSED and is not   |           |                                            |
-| queued                                         |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| The executing command does not count against   | 9         | unchecked                                  |
-| the 8 entries                                  |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| NOP and opcodes 9 to 15 complete BAD_ARG and   | 9.1, 9.2  | reserved_action, reset_doorbell, random,   |
-| change nothing                                 |           | bad_args                                   |
-+------------------------------------------------+-----------+--------------------------------------------+
-| The tag is returned in the completion          | 9.1       | every test (completion poller)             |
-+------------------------------------------------+-----------+--------------------------------------------+
-| EXACT_INSERT adds the masked key and writes    | 9.1       | random, counters_directed                  |
-| the action                                     |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| EXACT_INSERT and TCAM_WRITE clear the rule's   | 9.1, 11.1 | delete_in_flight                           |
-| counters                                       |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| EXACT_INSERT and TCAM_WRITE arm the idle timer | 9.1, 11.2 | smoke, reserve_updates, accept_rate        |
-+------------------------------------------------+-----------+--------------------------------------------+
-| EXACT_DELETE and TCAM_DELETE remove the rule   | 9.1       | random, tie_order                          |
-+------------------------------------------------+-----------+--------------------------------------------+
-| A delete or a retire disarms the rule's idle   | 9.1, 11.2 | age_rules                                  |
-| timer                                          |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| EXACT_MODIFY and TCAM_MODIFY rewrite priority  | 9.1       | random, tie_order                          |
-| and action                                     |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| TCAM_MODIFY sets the timeout and re-arms the   | 9.1, 11.2 | smoke, reserve_updates, age_rules          |
-| timer                                          |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| EXACT_MODIFY sets the timeout and re-arms the  | 9.1, 11.2 | age_rules                                  |
-| timer                                          |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| TCAM_WRITE with retire_en invalidates the      | 9.1, 9.3  | random                                     |
-| retire slot at its commit point                |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| PROFILE_SET sets the profile of an empty bank  | 9.1       | every test (setup), random                 |
-+------------------------------------------------+-----------+--------------------------------------------+
-| STATS_READ returns packets and bytes, and      | 9.1, 11.1 | counters_directed, lane_toggle,            |
-| clears them with clear = 1                     |           | accept_rate, credit_window                 |
-+------------------------------------------------+-----------+--------------------------------------------+
-| A status other than OK changes no table,       | 9.2       | reserved_action, table_fill, full_insert,  |
-| action, counter or timer                       |           | bad_args                                   |
-+------------------------------------------------+-----------+--------------------------------------------+
-| Argument checks come before EXISTS and BUSY    | 9.2       | bad_args                                   |
-+------------------------------------------------+-----------+--------------------------------------------+
-| EXISTS for an insert of a present masked key   | 9.2       | table_fill, random                         |
-+------------------------------------------------+-----------+--------------------------------------------+
-| NOT_FOUND for an absent key or an invalid slot | 9.2       | random                                     |
-+------------------------------------------------+-----------+--------------------------------------------+
-| FULL when no way, path or stash entry is free  | 9.2       | table_fill, full_insert                    |
-+------------------------------------------------+-----------+--------------------------------------------+
-| BUSY for TCAM_WRITE to a valid slot or         | 9.2       | random                                     |
-| PROFILE_SET of a bank in use                   |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| BAD_ARG for bank >= NUM_BANKS                  | 9.2       | bad_args (not encodable at the maximum     |
-|                                                |           | point), random                             |
-+------------------------------------------------+-----------+--------------------------------------------+
-| BAD_ARG for rule_id >= RULE_IDS                | 9.2       | bad_args, reserved_action                  |
-+------------------------------------------------+-----------+--------------------------------------------+
-| BAD_ARG for slot or retire_slot >=             | 9.2       | bad_args (not encodable at the maximum     |
-| TCAM_ENTRIES                                   |           | point)                                     |
-+------------------------------------------------+-----------+--------------------------------------------+
-| BAD_ARG for retire_en with retire_slot = slot  | 9.2       | bad_args                                   |
-+------------------------------------------------+-----------+--------------------------------------------+
-| BAD_ARG for a prefix length above 32           | 9.2       | bad_args, random                           |
-+------------------------------------------------+-----------+--------------------------------------------+
-| Retiring an invalid slot has no effect on the  | 9.2       | random                                     |
-| status                                         |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| Only STATS_READ with OK carries data, every    | 9.2       | every test (completion poller), bad_args   |
-| other completion 0                             |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| One commit point: keys before it see the old   | 9.3, 10.1 | random, reserve_updates, tie_order         |
-| state, keys after it the new                   |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| A removing command completes after drain, with | 9.3, 14.3 | delete_in_flight (an EXACT_DELETE that     |
-| final counters                                 |           | skipped drain by 12 cycles passed it)      |
-+------------------------------------------------+-----------+--------------------------------------------+
-| A removed rule ID can be reused at its         | 9.3, 10.2 | delete_in_flight                           |
-| completion                                     |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| TCAM_WRITE completes within 1,024 cycles under | 9.3       | reserve_updates, lane_toggle (with         |
-| load                                           |           | polling)                                   |
-+------------------------------------------------+-----------+--------------------------------------------+
-| A rule moved by an insert keeps matching in    | 9.3, 10.2 | insert_load                                |
-| every cycle                                    |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| EXACT_INSERT completes within 500 cycles, OK   | 9.4       | insert_load, full_insert                   |
-| or FULL                                        |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| EXACT_INSERT completing EXISTS within 500      | 9.4       | unchecked                                  |
-| cycles                                         |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| One insert at a time at that pace is never     | 9.4       | insert_load, full_insert                   |
-| refused                                        |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| Keys are looked up one per cycle in the order  | 10.1      | every test (result matching)               |
-| accepted                                       |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| Table updates never delay or drop a key        | 10.1      | smoke, random, counters_directed           |
-|                                                |           | (reservation monitor), accept_rate         |
-+------------------------------------------------+-----------+--------------------------------------------+
-| A key accepted after a completion is read sees | 10.1      | random, reserve_updates, lane_toggle,      |
-| its commit                                     |           | tie_order                                  |
-+------------------------------------------------+-----------+--------------------------------------------+
-| Two commands on one rule run in doorbell order | 10.2      | random                                     |
-+------------------------------------------------+-----------+--------------------------------------------+
-| A hit sees the old rule or the new one, never  | 10.2      | random                                     |
-| a mix                                          |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| STATS_READ returns every hit that left L = 64  | 10.2,     | every test with reads (window check)       |
-| cycles before its response and none looked up  | 11.1      |                                            |
-| after its completion                           |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| STATS_READ with clear returns each hit exactly | 10.2,     | counters_directed, lane_toggle,            |
-| once                                           | 11.1      | accept_rate, credit_window                 |
-+------------------------------------------------+-----------+--------------------------------------------+
-| An insert stream into a full bank completes    | 10.2      | full_insert                                |
-| FULL with no backlog                           |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| An expiry event of a deleted rule is never     | 10.2      | unchecked                                  |
-| queued after the delete's completion           |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| A cpl cause cannot be cleared by a write       | 10.2, 12  | register_map                               |
-+------------------------------------------------+-----------+--------------------------------------------+
-| Every hit adds one packet and key_len_i bytes  | 11.1,     | counters_directed, lane_toggle,            |
-|                                                | 14.2      | accept_rate, credit_window                 |
-+------------------------------------------------+-----------+--------------------------------------------+
-| The 64-bit rule counters wrap                  | 11.1      | unchecked                                  |
-+------------------------------------------------+-----------+--------------------------------------------+
-| The hit bit is cleared only by the scan,       | 11.1      | unchecked                                  |
-| EXACT_INSERT and TCAM_WRITE                    |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| A rule hit on every cycle is counted without   | 11.1      | accept_rate, credit_window, lane_toggle    |
-| loss while reads and aging progress            |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| STATS_READ completes within 96 cycles at any   | 11.1      | reserve_updates, accept_rate,              |
-| key rate                                       |           | credit_window                              |
-+------------------------------------------------+-----------+--------------------------------------------+
-| A hit clears the idle count                    | 11.2      | age_rules                                  |
-+------------------------------------------------+-----------+--------------------------------------------+
-| The idle count saturates at 65,535             | 11.2      | unchecked                                  |
-+------------------------------------------------+-----------+--------------------------------------------+
-| An idle rule with timeout 1 is reported at its | 11.2      | smoke, accept_rate, reserve_updates        |
-| first visit                                    |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| An idle rule with timeout T is reported at the | 11.2      | age_rules                                  |
-| T-th idle visit                                |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| A reported rule raises no further event until  | 11.2      | smoke, evt_overflow, age_rules             |
-| inserted or modified                           |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| An event refused by a full queue counts in     | 11.2      | evt_overflow                               |
-| EVT_DROPS, sets ERROR and is offered again     |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| A pass takes at least 2 x RULE_IDS and at most | 11.2      | reserve_updates                            |
-| 11 x RULE_IDS cycles                           |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| The expiry comes within T x AGE_TICK + P of    | 11.2      | reserve_updates (T = 1)                    |
-| the insert                                     |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| The block never deletes an expired rule        | 11.2      | age_rules                                  |
-+------------------------------------------------+-----------+--------------------------------------------+
-| irq_o is IRQ_STATUS & IRQ_ENABLE within two    | 12        | evt_overflow, reset_doorbell               |
-| cycles                                         |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| The cpl and evt causes fall only when the last | 12        | register_map                               |
-| entry is popped                                |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| Commands queued at reset are lost without      | 13.1      | reset_mid_traffic, reset_doorbell          |
-| completion                                     |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| Reset empties the queues and clears counters,  | 13.1      | reset_mid_traffic                          |
-| profiles and slots                             |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| The sweep ends within RULE_IDS + 64 cycles,    | 13.2      | every test (start-up), reset_mid_traffic   |
-| shown by STATUS.ready                          |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| Registers work and doorbells queue during the  | 13.2      | reset_doorbell                             |
-| sweep                                          |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| key_ready_o is low during the sweep            | 13.2,     | reset_mid_traffic                          |
-|                                                | 14.1      |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| An access in the first cycle after reset       | 13.2      | reset_mid_traffic, reset_doorbell          |
-| completes normally                             |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| key_ready_o does not depend on key_valid_i     | 14.1      | random, counters_directed (reservation     |
-|                                                |           | monitor)                                   |
-+------------------------------------------------+-----------+--------------------------------------------+
-| RESERVE = N holds ready low in exactly one     | 14.1      | random, counters_directed, smoke           |
-| cycle of N, never for 0                        |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| RESERVE = 1 holds ready low in every cycle     | 14.1      | unchecked                                  |
-+------------------------------------------------+-----------+--------------------------------------------+
-| The credit holds ready low at most W / 4 + 40  | 14.1      | credit_window                              |
-| cycles of any W                                |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| At RESERVE = 3 a key is accepted in exactly    | 14.1      | accept_rate                                |
-| two of every three cycles                      |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
-| One result per key, exactly 21 cycles after    | 14.2      | every test (result matching)               |
-| acceptance, in key order                       |           |                                            |
-+------------------------------------------------+-----------+--------------------------------------------+
+.. list-table:: Specification trace, lookup variant
+   :header-rows: 1
+   :widths: 6 52 10 32
+
+   * - No.
+     - Statement
+     - Section
+     - Tests
+   * - 1
+     - Rule IDs run from 0 to RULE_IDS - 1
+     - 1.2
+     - bad_args, reserved_action
+   * - 2
+     - TCAM_SLICE_BITS is not visible at the ports
+     - 1.2
+     - random (slice4 point)
+   * - 3
+     - No transfer takes place during reset and the two synchronizer cycles
+     - 1.3, 13.1
+     - every test (reset window monitor), reset_mid_traffic
+   * - 4
+     - res_meta_o returns the key's key_meta_i
+     - 2.2, 14.2
+     - every test (result matching)
+   * - 5
+     - key_i is used as given, in_port and flags included
+     - 3.2
+     - worked_example, random
+   * - 6
+     - A profile masks the enabled fields and the IP prefixes
+     - 4.1
+     - worked_example, random, bad_args
+   * - 7
+     - After reset every profile is zero and every key masks to zero
+     - 4.1, 13.1
+     - reset_mid_traffic
+   * - 8
+     - A bank matches K & mask_b and holds a masked key once
+     - 4.1
+     - random, table_fill
+   * - 9
+     - Command keys may be unmasked and are masked by the bank
+     - 4.1
+     - random
+   * - 10
+     - The bucket pair of a masked key follows CRC-32C with the bank seed
+     - 4.1
+     - full_insert
+   * - 11
+     - Each bank reaches 90% occupancy before its first FULL
+     - 4.1
+     - table_fill
+   * - 12
+     - A valid slot matches when ((K xor value) & mask) == 0
+     - 4.2
+     - worked_example, random
+   * - 13
+     - Invalid slots never match
+     - 4.2
+     - random, tie_order
+   * - 14
+     - The highest priority wins, unsigned, larger first
+     - 4.3
+     - worked_example, random, tie_order
+   * - 15
+     - At equal priority a lower bank wins over a higher bank
+     - 4.3
+     - tie_order
+   * - 16
+     - At equal priority any bank wins over the ternary table
+     - 4.3
+     - tie_order
+   * - 17
+     - At equal priority a lower slot wins over a higher slot
+     - 4.3
+     - tie_order
+   * - 18
+     - Priority 0 is a hit
+     - 4.3
+     - tie_order
+   * - 19
+     - A miss returns hit, rule ID, priority and action as 0
+     - 2.2, 4.3
+     - every test (result matching)
+   * - 20
+     - The action is the one last written for the rule ID
+     - 4.3
+     - random, tie_order
+   * - 21
+     - The action follows a rule moved by the exact engine
+     - 4.3
+     - insert_load
+   * - 22
+     - An action of kind 3 completes BAD_ARG and changes nothing
+     - 5.1, 9.2
+     - reserved_action
+   * - 23
+     - Action bits map onto CMD_ACT0 to CMD_ACT7
+     - 5.1, 8.4
+     - random, register_map
+   * - 24
+     - Address bits 1:0, wstrb, awprot and arprot are ignored
+     - 8.1
+     - register_map
+   * - 25
+     - A write to a read-only register is ignored with OKAY
+     - 8.1
+     - register_map, smoke
+   * - 26
+     - A write-only register reads 0 with OKAY
+     - 8.1
+     - smoke, register_map
+   * - 27
+     - An unmapped offset gets SLVERR and reads 0
+     - 8.1, 8.2
+     - register_map, smoke
+   * - 28
+     - Writes take effect in the order of their responses
+     - 8.1
+     - unchecked
+   * - 29
+     - Reserved bits read 0 and are ignored on write
+     - 8.1
+     - register_map
+   * - 30
+     - Every register has its reset value
+     - 8.2
+     - register_map, reset_mid_traffic
+   * - 31
+     - 0x140 to 0x17C is unmapped in the lookup variant
+     - 8.2
+     - register_map, smoke
+   * - 32
+     - CONFIG holds the build parameters and lookup_variant = 1
+     - 8.3
+     - smoke, register_map
+   * - 33
+     - STATUS shows ready, cmd_full, cmd_busy and the queue levels
+     - 8.3
+     - register_map, reset_mid_traffic, reset_doorbell, evt_overflow
+   * - 34
+     - IRQ_STATUS shows the cpl, evt and error causes
+     - 8.3
+     - register_map, evt_overflow
+   * - 35
+     - ERROR bits clear by a written 1
+     - 8.3
+     - register_map, evt_overflow
+   * - 36
+     - An ERROR bit set in the cycle of its clear stays set
+     - 8.3, 10.2
+     - unchecked
+   * - 37
+     - AGE_TICK = 0 stops aging
+     - 8.3
+     - smoke, register_map (no event with aging off)
+   * - 38
+     - DB_REFUSED and EVT_DROPS count refusals
+     - 8.3
+     - register_map, reset_mid_traffic, evt_overflow
+   * - 39
+     - DB_REFUSED and EVT_DROPS wrap from 0xFFFFFFFF to 0
+     - 8.3
+     - unchecked
+   * - 40
+     - MISS_CFG and TOKEN_CFGn read and write with no effect
+     - 8.3, 14.3
+     - smoke, register_map
+   * - 41
+     - Staging registers keep their values after a doorbell
+     - 8.4
+     - register_map
+   * - 42
+     - A command ignores the staging fields it does not use
+     - 8.4
+     - random, bad_args
+   * - 43
+     - Both queues hold 16 entries
+     - 8.5
+     - register_map, evt_overflow
+   * - 44
+     - Head reads do not pop, a pop removes the oldest entry
+     - 8.5
+     - register_map, every test (host bus model)
+   * - 45
+     - A pop of an empty queue has no effect
+     - 8.5
+     - smoke, register_map
+   * - 46
+     - Head and data registers of an empty queue read 0
+     - 8.5
+     - every test (host bus model), smoke
+   * - 47
+     - FRAMES_IN, BYTES_IN, HITS and MISSES count keys and results
+     - 8.6
+     - every test (settle)
+   * - 48
+     - Every other counter of the block reads 0
+     - 8.6
+     - every test (settle)
+   * - 49
+     - The port counters wrap at 32 bits
+     - 8.6
+     - unchecked
+   * - 50
+     - The port counters are cleared only by reset
+     - 8.6
+     - reset_mid_traffic
+   * - 51
+     - Commands execute in FIFO order, one completion each, in order
+     - 9
+     - every test (host bus model), random
+   * - 52
+     - A full completion queue delays commands and loses none
+     - 9
+     - register_map, reset_mid_traffic
+   * - 53
+     - A doorbell with 8 commands waiting gets SLVERR, sets ERROR and
+       DB_REFUSED and is not queued
+     - 9
+     - register_map, reset_mid_traffic
+   * - 54
+     - The executing command does not count against the 8 entries
+     - 9
+     - unchecked
+   * - 55
+     - NOP and opcodes 9 to 15 complete BAD_ARG and change nothing
+     - 9.1, 9.2
+     - reserved_action, reset_doorbell, random, bad_args
+   * - 56
+     - The tag is returned in the completion
+     - 9.1
+     - every test (host bus model)
+   * - 57
+     - EXACT_INSERT adds the masked key and writes the action
+     - 9.1
+     - random, counters_directed
+   * - 58
+     - EXACT_INSERT and TCAM_WRITE clear the rule's counters
+     - 9.1, 11.1
+     - delete_in_flight
+   * - 59
+     - EXACT_INSERT and TCAM_WRITE arm the idle timer
+     - 9.1, 11.2
+     - smoke, reserve_updates, accept_rate
+   * - 60
+     - EXACT_DELETE and TCAM_DELETE remove the rule
+     - 9.1
+     - random, tie_order
+   * - 61
+     - A delete or a retire disarms the rule's idle timer
+     - 9.1, 11.2
+     - age_rules
+   * - 62
+     - EXACT_MODIFY and TCAM_MODIFY rewrite priority and action
+     - 9.1
+     - random, tie_order
+   * - 63
+     - TCAM_MODIFY sets the timeout and re-arms the timer
+     - 9.1, 11.2
+     - smoke, reserve_updates, age_rules
+   * - 64
+     - EXACT_MODIFY sets the timeout and re-arms the timer
+     - 9.1, 11.2
+     - age_rules
+   * - 65
+     - TCAM_WRITE with retire_en invalidates the retire slot at its commit
+       point
+     - 9.1, 9.3
+     - random
+   * - 66
+     - PROFILE_SET sets the profile of an empty bank
+     - 9.1
+     - every test (setup), random
+   * - 67
+     - STATS_READ returns packets and bytes, and clears them with clear = 1
+     - 9.1, 11.1
+     - counters_directed, lane_toggle, accept_rate, credit_window
+   * - 68
+     - A status other than OK changes no table, action, counter or timer
+     - 9.2
+     - reserved_action, table_fill, full_insert, bad_args
+   * - 69
+     - Argument checks come before EXISTS and BUSY
+     - 9.2
+     - bad_args
+   * - 70
+     - EXISTS for an insert of a present masked key
+     - 9.2
+     - table_fill, random
+   * - 71
+     - NOT_FOUND for an absent key or an invalid slot
+     - 9.2
+     - random
+   * - 72
+     - FULL when no way, path or stash entry is free
+     - 9.2
+     - table_fill, full_insert
+   * - 73
+     - BUSY for TCAM_WRITE to a valid slot or PROFILE_SET of a bank in use
+     - 9.2
+     - random
+   * - 74
+     - BAD_ARG for bank >= NUM_BANKS
+     - 9.2
+     - bad_args (not encodable at the maximum point), random
+   * - 75
+     - BAD_ARG for rule_id >= RULE_IDS
+     - 9.2
+     - bad_args, reserved_action
+   * - 76
+     - BAD_ARG for slot or retire_slot >= TCAM_ENTRIES
+     - 9.2
+     - bad_args (not encodable at the maximum point)
+   * - 77
+     - BAD_ARG for retire_en with retire_slot = slot
+     - 9.2
+     - bad_args
+   * - 78
+     - BAD_ARG for a prefix length above 32
+     - 9.2
+     - bad_args, random
+   * - 79
+     - Retiring an invalid slot has no effect on the status
+     - 9.2
+     - random
+   * - 80
+     - Only STATS_READ with OK carries data, every other completion 0
+     - 9.2
+     - every test (host bus model), bad_args
+   * - 81
+     - A command has one commit point, before which keys see the old state
+       and after which they see the new
+     - 9.3, 10.1
+     - random, reserve_updates, tie_order
+   * - 82
+     - A removing command completes after drain, with final counters
+     - 9.3, 14.3
+     - delete_in_flight (an EXACT_DELETE that skipped drain by 12 cycles passed
+       it)
+   * - 83
+     - A removed rule ID can be reused at its completion
+     - 9.3, 10.2
+     - delete_in_flight
+   * - 84
+     - TCAM_WRITE completes within 1,024 cycles under load
+     - 9.3
+     - reserve_updates, lane_toggle (with polling)
+   * - 85
+     - A rule moved by an insert keeps matching in every cycle
+     - 9.3, 10.2
+     - insert_load
+   * - 86
+     - EXACT_INSERT completes within 500 cycles, OK or FULL
+     - 9.4
+     - insert_load, full_insert
+   * - 87
+     - An EXACT_INSERT that completes EXISTS does so within 500 cycles
+     - 9.4
+     - unchecked
+   * - 88
+     - One insert at a time at that pace is never refused
+     - 9.4
+     - insert_load, full_insert
+   * - 89
+     - Keys are looked up one per cycle in the order accepted
+     - 10.1
+     - every test (result matching)
+   * - 90
+     - Table updates never delay or drop a key
+     - 10.1
+     - smoke, random, counters_directed (reservation monitor), accept_rate
+   * - 91
+     - A key accepted after a completion is read sees its commit
+     - 10.1
+     - random, reserve_updates, lane_toggle, tie_order
+   * - 92
+     - Two commands on one rule run in doorbell order
+     - 10.2
+     - random
+   * - 93
+     - A hit sees the old rule or the new one, never a mix
+     - 10.2
+     - random
+   * - 94
+     - STATS_READ returns every hit that left L = 64 cycles before its response
+       and none looked up after its completion
+     - 10.2, 11.1
+     - every test with reads (window check)
+   * - 95
+     - STATS_READ with clear returns each hit exactly once
+     - 10.2, 11.1
+     - counters_directed, lane_toggle, accept_rate, credit_window
+   * - 96
+     - An insert stream into a full bank completes FULL with no backlog
+     - 10.2
+     - full_insert
+   * - 97
+     - An expiry event of a deleted rule is never queued after the delete's
+       completion
+     - 10.2
+     - unchecked
+   * - 98
+     - A cpl cause cannot be cleared by a write
+     - 10.2, 12
+     - register_map
+   * - 99
+     - Every hit adds one packet and key_len_i bytes
+     - 11.1, 14.2
+     - counters_directed, lane_toggle, accept_rate, credit_window
+   * - 100
+     - The 64-bit rule counters wrap
+     - 11.1
+     - unchecked
+   * - 101
+     - The hit bit is cleared only by the scan, EXACT_INSERT and TCAM_WRITE
+     - 11.1
+     - unchecked
+   * - 102
+     - A rule hit on every cycle is counted without loss while reads and aging
+       progress
+     - 11.1
+     - accept_rate, credit_window, lane_toggle
+   * - 103
+     - STATS_READ completes within 96 cycles at any key rate
+     - 11.1
+     - reserve_updates, accept_rate, credit_window
+   * - 104
+     - A hit clears the idle count
+     - 11.2
+     - age_rules
+   * - 105
+     - The idle count saturates at 65,535
+     - 11.2
+     - unchecked
+   * - 106
+     - An idle rule with timeout 1 is reported at its first visit
+     - 11.2
+     - smoke, accept_rate, reserve_updates
+   * - 107
+     - An idle rule with timeout T is reported at the T-th idle visit
+     - 11.2
+     - age_rules
+   * - 108
+     - A reported rule raises no further event until inserted or modified
+     - 11.2
+     - smoke, evt_overflow, age_rules
+   * - 109
+     - An event refused by a full queue counts in EVT_DROPS, sets ERROR and is
+       offered again
+     - 11.2
+     - evt_overflow
+   * - 110
+     - A pass takes at least 2 x RULE_IDS and at most 11 x RULE_IDS cycles
+     - 11.2
+     - reserve_updates
+   * - 111
+     - The expiry comes within T x AGE_TICK + P of the insert
+     - 11.2
+     - reserve_updates (T = 1)
+   * - 112
+     - The block never deletes an expired rule
+     - 11.2
+     - age_rules
+   * - 113
+     - irq_o is IRQ_STATUS & IRQ_ENABLE within two cycles
+     - 12
+     - evt_overflow, reset_doorbell
+   * - 114
+     - The cpl and evt causes fall only when the last entry is popped
+     - 12
+     - register_map
+   * - 115
+     - Commands queued at reset are lost without completion
+     - 13.1
+     - reset_mid_traffic, reset_doorbell
+   * - 116
+     - Reset empties the queues and clears counters, profiles and slots
+     - 13.1
+     - reset_mid_traffic
+   * - 117
+     - The sweep ends within RULE_IDS + 64 cycles, shown by STATUS.ready
+     - 13.2
+     - every test (start-up), reset_mid_traffic
+   * - 118
+     - Registers work and doorbells queue during the sweep
+     - 13.2
+     - reset_doorbell
+   * - 119
+     - key_ready_o is low during the sweep
+     - 13.2, 14.1
+     - reset_mid_traffic
+   * - 120
+     - An access in the first cycle after reset completes normally
+     - 13.2
+     - reset_mid_traffic, reset_doorbell
+   * - 121
+     - key_ready_o does not depend on key_valid_i
+     - 14.1
+     - random, counters_directed (reservation monitor)
+   * - 122
+     - RESERVE = N holds ready low in exactly one cycle of N, never for 0
+     - 14.1
+     - random, counters_directed, smoke
+   * - 123
+     - RESERVE = 1 holds ready low in every cycle
+     - 14.1
+     - unchecked
+   * - 124
+     - The credit holds ready low at most W / 4 + 40 cycles of any W
+     - 14.1
+     - credit_window
+   * - 125
+     - At RESERVE = 3 a key is accepted in exactly two of every three cycles
+     - 14.1
+     - accept_rate
+   * - 126
+     - Each key gives one result, exactly 21 cycles after acceptance, in key
+       order
+     - 14.2
+     - every test (result matching)
+
+Of the 126 statements, 115 are checked and 11 are unchecked.
 
 4. Formal proofs
 ================
@@ -1535,7 +1717,8 @@ idle              any table image with the engine idle, 32         51     no    
 
 The ``reset`` task never reaches a kick search, because filling both
 buckets of a key from empty tables takes far more than its 30 steps. The
-``kick`` tasks therefore start where the search begins. The held command is an insert of a key that is
+``kick`` tasks therefore start where the search begins. The held command is
+an insert of a key that is
 absent from the bank, whose two buckets are full, and the engine waits in
 its search state with the probe results captured. The bank holds any image
 that a bank can reach: every valid entry in its own bucket of its half or
@@ -1639,7 +1822,8 @@ Lookup window      A chain task allows its lookup in a window of issue
 =================  ========================================================
 
 The reductions to one lookup, the earliest timing and the lookup windows,
-the single bank and the image conditions at idle are argued, not proved. So is the step from a move read in the fastest run,
+the single bank and the image conditions at idle are argued, not proved. So
+is the step from a move read in the fastest run,
 where the write of the move before is still in the slot pipeline, to the
 idle pipeline at which a chain task starts. Only a run that waits for that
 grant reaches that state, and the timing reduction maps the fastest run
@@ -1696,7 +1880,8 @@ Pairs are counted in breadth-first order, the root pair and then 4, 16 and
 looked at its children or the search has skipped it because both its
 nodes are dead. A failed search must report only after all 85 pairs are
 done and with no read outstanding. The task is a k-induction of depth 2
-with reads issued and returned at any time. The lemmas that make the property inductive are
+with reads issued and returned at any time. The lemmas that make the
+property inductive are
 asserted in the same task: the issue pointer stays on a pair of levels 1
 to 3 until every pair is issued, the search's count of outstanding reads
 equals the reads in the queue and the capture register, the pipeline is
