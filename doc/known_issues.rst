@@ -249,9 +249,9 @@ by a failing test.
   plus its pin channel and halo), not of least outline area. On outline
   area alone deep arrays would take hundreds of small macros for about 15%
   less area.
-- The specification traces of doc/verification.rst (sections 3.2 and 3.3)
-  leave 19 statements of the nic variant and 11 of the lookup variant
-  without a top-level check, among them the wrap of the 32-bit port and
+- The specification traces of the verification document (sections 3.2
+  and 3.3) leave 19 statements of the nic variant and 11 of the lookup
+  variant without a top-level check, and 9 and 1 checked in part, among them the wrap of the 32-bit port and
   64-bit rule counters, writes taking effect in response order, and the
   executing command not counting against the eight command FIFO entries.
   The tables name each one.

@@ -1107,7 +1107,8 @@ ordering, a register effect or an error response) to the section of the
 specification that makes it and to the fce_lookup tests whose checks fail
 when the statement is broken. A test that only exercises a feature is not
 named, and neither are the unit testbenches. A statement that no
-fce_lookup test checks is marked unchecked. "Every test" stands for the
+fce_lookup test checks is marked unchecked, and a statement checked in part
+names the part left unchecked. "Every test" stands for the
 checks that each test makes: every result against the model, every
 completion against its command, the reset window monitor and the sweep
 time at start-up. The specification excludes its sections 3.2, 5.2 to 5.4,
@@ -1452,8 +1453,8 @@ from section 3.2.
    * - 82
      - A removing command completes after drain, with final counters
      - 9.3, 14.3
-     - delete_in_flight (an EXACT_DELETE that skipped drain by 12 cycles passed
-       it)
+     - delete_in_flight for the final counters; the wait for drain is
+       unchecked (an EXACT_DELETE that skipped drain by 12 cycles passed it)
    * - 83
      - A removed rule ID can be reused at its completion
      - 9.3, 10.2
@@ -1636,7 +1637,8 @@ from section 3.2.
      - 14.2
      - every test (result matching)
 
-Of the 126 statements, 115 are checked and 11 are unchecked.
+Of the 126 statements, 114 are checked, 1 is checked in part and 11 are
+unchecked.
 
 4. Formal proofs
 ================
