@@ -251,10 +251,11 @@ by a failing test.
   less area.
 - The specification traces of the verification document (sections 3.2
   and 3.3) leave 19 statements of the nic variant and 11 of the lookup
-  variant without a top-level check, and 9 and 1 checked in part, among them the wrap of the 32-bit port and
-  64-bit rule counters, writes taking effect in response order, and the
-  executing command not counting against the eight command FIFO entries.
-  The tables name each one.
+  variant without a top-level check, and 9 and 1 checked only in part.
+  Among them are the wrap of the 32-bit port and 64-bit rule counters,
+  writes taking effect in response order, and the executing command not
+  counting against the eight command FIFO entries. The tables name each
+  one.
 - ``fce_lookup/delete_in_flight`` does not catch a removal that completes
   without waiting for the drain: with the drain skipped on a copy of the
   RTL the EXACT_DELETE completed 12 cycles early, and the STATS_READ behind
