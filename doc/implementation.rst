@@ -689,7 +689,7 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_edit_disp``
      - nic
      - ``inv_edit_disp:inv_fce_nic.f:default``
-     - signed off only with the port delays from the ideal edge (section 5.4.2)
+     - signed off (section 5.4.1)
    * - ``inv_edit_excq``
      - nic
      - ``inv_edit_excq:inv_fce_nic.f:default``
@@ -1397,6 +1397,23 @@ below.
      - 0
      - 31
      - 3.8
+   * - ``inv_edit_disp``
+     - default
+     - 7,833
+     - 12
+     - 0
+     - 182.0
+     - 234.3
+     - 106.7
+     - 143.3
+     - +362.4
+     - +84.0
+     - +635.8
+     - +24.5
+     - 0
+     - 0
+     - 70
+     - 3.6
    * - ``inv_pipe_port``
      - default
      - 7,791
@@ -1555,7 +1572,7 @@ a fault of the flow scripts counts as an attempt, as in section 5.4.2.
      - 2
      - laid out again with the core sizing of section 2.4 and signed off
        (table above)
-   * - ``inv_profile``, ``inv_cuckoo_fill``
+   * - ``inv_profile``, ``inv_cuckoo_fill``, ``inv_edit_disp``
      - default, min for ``inv_cuckoo_fill``
      - 1
      - signed off (table above)
