@@ -142,22 +142,24 @@ fully measured. Measured figures name the make target that measured them.
        for the whole CI run, and a CI run must end within 120 minutes on a
        machine of two cores. On two cores of this machine (``taskset -c
        0,1``, clean clone, empty HOME), with the other six cores loaded by
-       two layouts and a CI run, .ci/run took 6,500 s (108.3 minutes) in all
-       and passed, on the code before the earliest store-and-forward frame
-       was added to ``fce_nic/stats_edge``. ``make lint elab test`` took
-       4,175 s (303 tests), ``make rewrite`` 2 s, ``make mutants`` 924 s,
-       ``make formal`` 1,384 s on its own after the mutants and ``make
-       coverage`` 14 s. The run is within the 120 minutes but above the aim
-       of 90 minutes and above 100 minutes. An earlier run of the same steps
-       on 292 tests, with less load on the other cores, took 5,988 s (3,665 s
-       for the tests). In that run the two CPUs were busy for almost all of
-       ``make test`` (3,588 s against 3,561 s for its CPU time spread over
-       two), so only less work can shorten it. Of its 7,123 CPU seconds,
-       3,879 went to the 34 testbench builds, nearly all in the C++ compiler,
-       and 3,244 to the simulations. On six of the eight cores, beside two
-       layouts and a two-core CI run, the latest .ci/run took 3,052 s in all,
-       bounded by ``make formal`` (3,031 s beside the other steps), with
-       1,912 s for ``make lint elab test`` (303 tests), so neither the
+       two layouts and a CI run, .ci/run took 6,118 s (102.0 minutes) in all
+       and passed: ``make lint elab test`` 3,590 s (319 tests), ``make
+       rewrite`` 3 s, ``make mutants`` 970 s, ``make formal`` 1,538 s on its
+       own after the mutants and ``make coverage`` 17 s. The run is within
+       the 120 minutes but above the aim of 90 minutes and above 100
+       minutes. The tests took 585 s less than in the previous two-core run
+       (4,175 s for 303 tests), because the top testbenches now keep their
+       response waits and pure helper functions out of line, which cut their
+       generated C++ by 20% (nic) and 28% (lookup). The best figure, 5,988 s
+       (99.8 minutes), was taken on 292 tests with less load beside the run.
+       The two CPUs are busy for almost all of ``make test``, so only less
+       work can shorten it further: C++ compilation of the testbench builds
+       is about half of its CPU time, and Verilator refuses to keep the
+       tasks that touch testbench state (register access, frame send, the
+       test tasks) out of line. On six of the eight cores, beside two
+       layouts and a two-core CI run, the latest .ci/run took 3,176 s in all,
+       bounded by ``make formal`` (3,157 s beside the other steps), with
+       1,635 s for ``make lint elab test`` (319 tests), so neither the
        ten-minute nor the half-hour aim was met on that loaded machine.
 
 3. Reduced checks at the maximum point
