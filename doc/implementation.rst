@@ -685,7 +685,7 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_edit_line``
      - nic
      - ``inv_edit_line:inv_fce_nic.f:default``
-     - signed off only with the port delays from the ideal edge (section 5.4.2)
+     - signed off (section 5.4.1)
    * - ``inv_edit_disp``
      - nic
      - ``inv_edit_disp:inv_fce_nic.f:default``
@@ -1448,6 +1448,23 @@ below.
      - 0
      - 36
      - 3.2
+   * - ``inv_edit_line``
+     - default
+     - 11,098
+     - 12
+     - 2
+     - 179.4
+     - 232.4
+     - 99.9
+     - 141.7
+     - +452.4
+     - +78.9
+     - +1,034.2
+     - +15.7
+     - 0
+     - 0
+     - 43
+     - 5.7
    * - ``inv_ingress``
      - default
      - 11,337
@@ -1486,12 +1503,13 @@ below.
 ``inv_nic_route`` and ``inv_exact_issue`` have one clock sink or a
 handful behind a short net, so their results equal those with the port
 delays from the ideal edge. In the other units the clock reaches the
-registers 50 to 182 ps after the port, and none of them needs a hold
-buffer with the references. Their WC setup slack is 8 to 128 ps lower
-than with the port delays from the ideal edge
-(``inv_ingress`` +930.1 ps against +1,020.9 ps, ``inv_key_arb`` +626.3 ps
+registers 50 to 234 ps after the port, and only ``inv_edit_line`` needs
+hold buffers with the references (2). Their WC setup slack is 10 to 134 ps
+lower than with the port delays from the ideal edge
+(``inv_ingress`` +922.0 ps against +1,020.9 ps, ``inv_key_arb`` +626.3 ps
 against +751.1 ps), because an input path now starts at the latest clock
-pin instead of the ideal edge. The hold repair of
+pin instead of the ideal edge. ``inv_edit_line`` has 235.9 ps more than
+in its earlier run, which had 14,430 cells against 11,098. The hold repair of
 ``inv_edit_ofifo`` inserted 4 hold buffers after clock tree synthesis,
 where the earlier model needed 10,755 in its signed-off run. The repair of
 ``inv_lookup_action`` at the minimum point inserted 90 after clock tree
@@ -1572,7 +1590,8 @@ a fault of the flow scripts counts as an attempt, as in section 5.4.2.
      - 2
      - laid out again with the core sizing of section 2.4 and signed off
        (table above)
-   * - ``inv_profile``, ``inv_cuckoo_fill``, ``inv_edit_disp``
+   * - ``inv_profile``, ``inv_cuckoo_fill``, ``inv_edit_disp``,
+       ``inv_edit_line``
      - default, min for ``inv_cuckoo_fill``
      - 1
      - signed off (table above)
