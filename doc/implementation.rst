@@ -713,11 +713,13 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_stats``
      - both
      - ``inv_stats:inv_fce_nic.f:min``
-     - not yet run with the port references
+     - not signed off. Its first attempt stopped in clock tree
+       synthesis on a flow fault, since mended (section 5.4.1)
    * - ``inv_stats_lane``
      - both
      - ``inv_stats:inv_fce_nic.f:min``
-     - not yet run with the port references
+     - not signed off. Its first attempt stopped in clock tree
+       synthesis on a flow fault, since mended (section 5.4.1)
    * - ``inv_age``
      - both
      - ``inv_age:inv_fce_nic.f:min``
@@ -725,27 +727,33 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_ctrl``
      - both
      - ``inv_ctrl:inv_fce_nic.f:default``
-     - not yet run with the port references
+     - not signed off. Its first attempt missed BC hold by 5.4 ps
+       (section 5.4.1)
    * - ``inv_ctrl_axil``
      - both
      - ``inv_ctrl:inv_fce_nic.f:default``
-     - not yet run with the port references
+     - not signed off. Its first attempt missed BC hold by 5.4 ps
+       (section 5.4.1)
    * - ``inv_ctrl_regs``
      - both
      - ``inv_ctrl:inv_fce_nic.f:default``
-     - not yet run with the port references
+     - not signed off. Its first attempt missed BC hold by 5.4 ps
+       (section 5.4.1)
    * - ``inv_ctrl_seq``
      - both
      - ``inv_ctrl:inv_fce_nic.f:default``
-     - not yet run with the port references
+     - not signed off. Its first attempt missed BC hold by 5.4 ps
+       (section 5.4.1)
    * - ``inv_ctrl_queues``
      - both
      - ``inv_ctrl:inv_fce_nic.f:default``
-     - not yet run with the port references
+     - not signed off. Its first attempt missed BC hold by 5.4 ps
+       (section 5.4.1)
    * - ``inv_ctrl_counters``
      - both
      - ``inv_ctrl:inv_fce_nic.f:default``
-     - not yet run with the port references
+     - not signed off. Its first attempt missed BC hold by 5.4 ps
+       (section 5.4.1)
    * - ``inv_fifo``
      - both
      - the runs of ``inv_ctrl``, ``inv_stats``, ``inv_age``, ``inv_excp``,
@@ -1603,6 +1611,19 @@ a fault of the flow scripts counts as an attempt, as in section 5.4.2.
        resizer does not buffer a pin of a cell marked dont_touch, and the
        flow marked the reference macros so. The flow now releases them for
        the hold pass (section 2.5)
+   * - ``inv_ctrl``
+     - default
+     - 1
+     - routed with every net connected and no DRC violation (41,949 cells,
+       20 macros, 87 hold buffers), WC setup +85.0 ps, WC hold +51.8 ps,
+       BC setup +773.1 ps, but BC hold missed by 5.4 ps at 35 endpoints
+       (-76.6 ps in total), all at the write data of command FIFO tiles
+       driven from the command flops of the register block through one
+       gate. Hold had been repaired to the 10 ps margin after global
+       routing on estimated wires, and the routed wires took more than the
+       margin. Its clock tree and global routing ran before the references
+       of section 2.2 were set per check. It took 193 minutes from start to
+       the final report
 
 5.4.2 Runs with the port delays from the ideal edge
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -2286,16 +2307,15 @@ The items below are open.
        three hours and more than 10 GB (section 5.3), and the machine has
        been given to the layouts of section 5.4
    * - Layout of every run of the plan
-     - Signed off with the port references: 10 of the 28 runs
+     - Signed off with the port references: 14 of the 28 runs
        (section 5.4.1). ``inv_lookup_action`` (minimum point) did not
        finish detailed routing in three attempts and is listed with its
        best figure, after global routing with no negative slack.
        ``inv_edit_ofifo`` did not finish detailed routing in its first
-       attempt. Sixteen runs have not been laid out with the port references,
-       and ``inv_stats`` (minimum point), ``inv_cuckoo_slots``,
-       ``inv_exact``, ``inv_cuckoo_seq``, ``inv_cuckoo_search``,
-       ``inv_ctrl``, ``inv_edit_shift`` and ``inv_excp`` have never
-       finished a layout (section 5.4)
+       attempt, ``inv_stats`` (minimum point) stopped in its first attempt
+       on a flow fault since mended, and ``inv_ctrl`` missed BC hold by
+       5.4 ps in its first. Ten runs have not been laid out with the port
+       references (section 5.4)
    * - ``inv_age`` at the default point
      - two attempts failed in detailed routing (section 5.4), so the unit
        is laid out at the minimum point only
