@@ -46,26 +46,29 @@ fully measured. Measured figures name the make target that measured them.
        laid out again. Signed off with the port references (every net
        routed, no DRC violation, no negative slack at WC or BC, ``make -C
        syn pnr-one``, routed databases timed again by ``make -C syn
-       report-one STAGE=final``): 13 of the 28 runs, ``inv_nic_route``,
+       report-one STAGE=final``): 14 of the 28 runs, ``inv_nic_route``,
        ``inv_exact_issue``, ``inv_resolve``, ``inv_tcam_upd``,
        ``inv_key_arb``, ``inv_ingress``, ``inv_pipe_port``,
-       ``inv_lookup_cmd``, ``inv_profile``, ``inv_edit_disp``, and
-       ``inv_tcam_prio``, ``inv_age`` and ``inv_cuckoo_fill`` at the minimum
-       point. The timer keeps one reference pin per port, and the earlier
-       flow had left one check of each port made against the nearer pin.
-       Timed again with the references of each check, no signed-off run
-       changed a hold figure and none lost its sign-off. Fifteen runs are not signed off:
+       ``inv_lookup_cmd``, ``inv_profile``, ``inv_edit_disp``,
+       ``inv_edit_line``, and ``inv_tcam_prio``, ``inv_age`` and
+       ``inv_cuckoo_fill`` at the minimum point. The timer keeps one
+       reference pin per port, and the earlier flow had left one check of
+       each port made against the nearer pin. Timed again with the
+       references of each check, no signed-off run changed a hold figure
+       and none lost its sign-off. Fourteen runs are not signed off:
        ``inv_lookup_action`` and ``inv_edit_ofifo`` (rows below),
        ``inv_stats`` at the minimum point (one attempt, stopped in clock
-       tree synthesis by a fault of the flow, now mended), ``inv_ctrl``
-       (one attempt, stopped for time in detailed routing), and
+       tree synthesis by a fault of the flow, now mended), ``inv_ctrl`` (one
+       attempt, routed clean but BC hold missed by 5.4 ps at 35 command
+       FIFO write-data pins, WC setup +85.0 ps, because the routed wires
+       took more than the 10 ps hold margin set after global routing), and
        ``inv_cuckoo_slots``, ``inv_exact`` at the minimum point,
        ``inv_cuckoo_seq``, ``inv_cuckoo_search``, ``inv_edit_shift``,
-       ``inv_excp``, ``inv_edit_line``, ``inv_tcam_slice``,
-       ``inv_edit_excq``, ``inv_edit_rewrite`` and ``inv_tcam_match`` at the
-       minimum point, not yet laid out with the port references (the last
-       five signed off earlier with the port delays from the ideal edge,
-       which is not sign-off). The core of a unit with macros is now sized
+       ``inv_excp``, ``inv_tcam_slice``, ``inv_edit_excq``,
+       ``inv_edit_rewrite`` and ``inv_tcam_match`` at the minimum point, not
+       yet laid out with the port references (the last four signed off
+       earlier with the port delays from the ideal edge, which is not
+       sign-off). The core of a unit with macros is now sized
        from its cells and macro rows (doc/implementation.rst section 2.4),
        which gives ``inv_lookup_action`` about 49,000 um2 instead of
        67,647 um2.
