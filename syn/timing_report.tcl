@@ -33,11 +33,6 @@ if {$stage == "synth"} {
   set checks {max min}
 }
 
-# The port references are taken on the wires of this stage, so that
-# sign-off never rests on the tree as it stood before routing. Each check
-# at each corner gets its own below.
-set clock_extremes [inv_refer_port_delays setup WC]
-
 set block [ord::get_db_block]
 
 # -----------------------------------------------------------------------------
@@ -112,9 +107,13 @@ set summary [dict create]
 set paths_file [open $reports/${stage}_failing_paths.txt w]
 puts $paths_file [format "%-6s %-4s %10s %6s  %s -> %s" corner chk slack_ps levels startpoint endpoint]
 
+# The port references are taken on the wires of this stage, so that
+# sign-off never rests on the tree as it stood before routing, and each
+# check at each corner gets its own.
+set clock_extremes {}
 foreach corner $corners {
   foreach check $checks {
-    inv_refer_port_delays [expr {$check == "max" ? "setup" : "hold"}] $corner
+    set clock_extremes [inv_refer_port_delays [expr {$check == "max" ? "setup" : "hold"}] $corner]
     set worst [worst_slack -corner $corner -$check]
     set tns [total_negative_slack -corner $corner -$check]
     dict set summary $corner $check [list $worst $tns]
