@@ -100,11 +100,14 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
 
 # Hold is repaired on estimated wires before detailed routing, and the
-# routed wires can take a few picoseconds off. Repair aims 10 ps high to
-# leave the routed hold slack non-negative at the fast corner.
-export HOLD_SLACK_MARGIN   = 10
-export PRE_CTS_TCL          = $(SYN_DIR)/repair_limits.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/repair_limits.tcl
+# routed wires can take picoseconds off. Repair after the clock tree aims
+# 10 ps high. Detailed routing of inv_ctrl took up to 15.4 ps off the hold
+# slack of macro data pins, so the last repair, on global routes, aims
+# 25 ps high to leave the routed hold slack non-negative at the fast corner.
+export HOLD_SLACK_MARGIN      = 10
+export INV_ROUTE_HOLD_MARGIN  = 25
+export PRE_CTS_TCL            = $(SYN_DIR)/repair_limits.tcl
+export PRE_GLOBAL_ROUTE_TCL   = $(SYN_DIR)/route_margin.tcl
 
 # Recovery and removal checks are off until the reset tree is buffered.
 # The floorplan hook also enlarges the core of a unit that is mostly RAM.
