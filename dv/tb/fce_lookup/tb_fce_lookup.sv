@@ -709,6 +709,7 @@ module tb_fce_lookup #(
   // ===========================================================================
   `include "tb_fce_lookup_tests.svh"
   `include "tb_fce_lookup_corner_tests.svh"
+  `include "tb_fce_lookup_spec.svh"
 
   // ===========================================================================
   // Main
@@ -735,7 +736,7 @@ module tb_fce_lookup #(
          TCAM_ENTRIES,
          TCAM_SLICE_BITS
          ));
-    if (test_exists(test_name)) begin
+    if (test_exists(test_name) || spec_test_exists(test_name)) begin
       start_test = 1'b1;
       wait (test_finished);
       // Reads after the last settle. Keys still unmatched are settled

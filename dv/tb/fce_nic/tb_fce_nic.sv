@@ -1223,6 +1223,9 @@ module tb_fce_nic #(
   // ===========================================================================
   `include "tb_fce_nic_tests.svh"
   `include "tb_fce_nic_spec.svh"
+  `include "tb_fce_nic_spec_path.svh"
+  `include "tb_fce_nic_spec_regs.svh"
+  `include "tb_fce_nic_spec_age.svh"
 
   // ===========================================================================
   // Main
@@ -1249,7 +1252,9 @@ module tb_fce_nic #(
          TCAM_ENTRIES,
          TCAM_SLICE_BITS
          ));
-    if (test_exists(test_name) || spec_test_exists(test_name)) begin
+    if (test_exists(test_name) || spec_test_exists(test_name) ||
+        spec_path_test_exists(test_name) || spec_regs_test_exists(test_name) ||
+        spec_age_test_exists(test_name)) begin
       start_test = 1'b1;
       wait (test_finished);
       // Reads after the last settle. Frames still unmatched are settled
