@@ -165,9 +165,15 @@ minimum point went from 34.0% to 33.7%, and was laid out again with it).
 
 Every input of a RAM macro has a hold time of 50 ps, and most of them are
 driven from a flop through one gate, so at the fast corner each such pin
-needs a chain of hold buffers. Hold is repaired after clock tree synthesis
-and again after global routing, on estimated wires, with a margin of 10 ps
-so that the routed result stays non-negative. ``syn/repair_limits.tcl``
+needs a chain of hold buffers. Hold is repaired after clock tree synthesis,
+with a margin of 10 ps, and again after global routing, on estimated wires,
+with a margin of 25 ps (``INV_ROUTE_HOLD_MARGIN``, set by
+``syn/route_margin.tcl``) so that the routed result stays non-negative.
+The second margin was 10 ps for the runs signed off before
+``inv_ctrl``'s first attempt, whose routed wires took up to 15.4 ps off the
+hold slack of its command FIFO write-data pins (section 5.4.1). The margin
+only steers the repair, and every run is signed off on its routed hold
+slack. ``syn/repair_limits.tcl``
 raises the resizer's cap on inserted buffers from 20% to 60% of the
 instances, because a unit with several hundred macro pins reaches the
 default cap before its hold is met.
