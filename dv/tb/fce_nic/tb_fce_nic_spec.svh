@@ -15,12 +15,15 @@ task automatic read_counts(input int unsigned rule_id, output longint unsigned p
   bytes   = rec.data1;
 endtask
 
+// a refused command completes with zero data
 task automatic expect_status(input inv_cmd_t cmd, input inv_status_e status, input string what);
   inv_cmd_rec rec;
   u_host.run(cmd, rec);
   check(rec.done && rec.status == status, $sformatf(
         "%s: %s, %s expected", what, rec.done ? rec.status.name() : "no completion",
         status.name()));
+  check(rec.data0 == 0 && rec.data1 == 0, $sformatf(
+        "%s: completion data %h %h, zero expected", what, rec.data0, rec.data1));
 endtask
 
 task automatic send_flow(input int unsigned port, input inv_frame_spec_t spec,
@@ -199,7 +202,10 @@ task automatic test_command_errors();
   cmd.rule_id = RULE_ID_W'(RULE_IDS);
   cmd.clear = 1'b1;
   expect_status(cmd, ST_BAD_ARG, "STATS_READ of rule ID RULE_IDS");
-  expect_status(blank_cmd(CMD_NOP), ST_BAD_ARG, "NOP");
+  cmd = blank_cmd(CMD_NOP);
+  cmd.rule_id = RULE_ID_W'(exact_flow.rule_id);
+  cmd.clear = 1'b1;
+  expect_status(cmd, ST_BAD_ARG, "NOP");
   for (int opcode = 9; opcode < 16; opcode++) begin
     cmd = blank_cmd(inv_opcode_e'(opcode));
     cmd.bank = 0;
