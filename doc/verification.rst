@@ -1927,6 +1927,94 @@ unwrapped is 2, visited first when port 1 has priority. Its request bit is
 out of range and its winner value truncates to port 0, the loop's default,
 so the winner never changes.
 
+5.1 Planted faults of the specification trace tests
+---------------------------------------------------
+
+The faults below are deliberate test bugs as well. Each was applied by hand
+to a copy of the tree, once, to show that a test of the specification
+traces fails on the fault by its own comparisons, and none is part of
+``make mutants``. For ``command_errors`` and ``malformed_edits`` the copy
+was built with ``-DSYNTHESIS``, which compiles out the RTL assertion macros,
+while the testbench kept its own assertions. Every run was at the minimum
+point.
+
+.. list-table:: Planted faults with the RTL assertions compiled out
+   :header-rows: 1
+   :widths: 6 22 26 24 22
+
+   * - ID
+     - Line
+     - Fault
+     - Caught by the test (assertions off)
+     - With the RTL assertions on
+   * - C1
+     - rtl/ctrl/inv_ctrl_seq.sv:131
+     - ``head_lookup = !head_act_reserved`` made ``1'b1``
+     - command_errors, 57 errors (a reserved action kind completes OK or
+       EXISTS instead of BAD_ARG)
+     - stopped by ``seq_reserved_action_out``
+   * - C2
+     - rtl/lookup/inv_tcam_upd.sv:119
+     - retire of the written slot itself no longer refused
+     - command_errors, 24 errors (TCAM_WRITE retiring its own slot
+       completes OK)
+     - caught by the test
+   * - C3
+     - rtl/lookup/inv_cuckoo_seq.sv:327
+     - source prefix bound 32 made 33
+     - command_errors, 2 errors (prefix 33 completes BUSY)
+     - caught by the test
+   * - C4
+     - rtl/lookup/inv_cuckoo_seq.sv:368
+     - a refused PROFILE_SET writes the profile
+     - command_errors, 52 errors (frames of bank 0's rule miss)
+     - caught by the test
+   * - C5
+     - rtl/ctrl/inv_ctrl_seq.sv:133
+     - STATS_READ rule bound check removed
+     - command_errors, 3 errors (STATS_READ of RULE_IDS completes OK)
+     - stopped by ``stats_host_rule_in_range``
+   * - C6
+     - rtl/ctrl/inv_ctrl_seq.sv:134
+     - NOP read and cleared as STATS_READ
+     - command_errors (data on a NOP completion and cleared counters)
+     - caught by the test
+   * - C7
+     - rtl/lookup/inv_cuckoo_seq.sv:426
+     - a NOT_FOUND EXACT_DELETE lowers the bank's entry count
+     - command_errors (PROFILE_SET of a bank with an entry completes OK)
+     - caught by the test
+   * - C8
+     - rtl/lookup/inv_tcam_upd.sv:284
+     - TCAM_WRITE test inverted (mutant M30)
+     - command_errors and malformed_edits, 37 and 59 errors
+     - stopped by ``slot_rule_in_range``
+   * - E1
+     - rtl/packet/inv_edit_disp.sv:149
+     - malformed IPv4 headers taken as complete
+     - malformed_edits, 65 errors (byte differences, TTL drops)
+     - stopped by ``ip_header_complete``
+   * - E2
+     - rtl/packet/inv_edit_disp.sv:316
+     - L4 edit enable ``&&`` made ``||`` (mutant M24)
+     - malformed_edits, 20 errors
+     - caught by the test
+   * - E3
+     - rtl/packet/inv_edit_disp.sv:164
+     - TTL decrement on malformed headers
+     - malformed_edits, 61 errors
+     - caught by the test
+   * - E4
+     - rtl/packet/inv_edit_disp.sv:315
+     - frame marked IPv4 on a malformed header
+     - malformed_edits, 20 errors
+     - stopped by ``ip_header_complete``
+   * - E5
+     - rtl/packet/inv_edit_rewrite.sv:151
+     - IPv4 checksum rewritten on every frame
+     - malformed_edits, 30 errors
+     - caught by the test
+
 6. Coverage
 ===========
 
