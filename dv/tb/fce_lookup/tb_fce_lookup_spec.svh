@@ -208,12 +208,16 @@ endtask
 
 task automatic rule_counter_wrap();
   rule_t rule;
+  inv_cmd_rec rec;
   logic [63:0] packets;
   logic [63:0] bytes;
   int unsigned hits;
-  add_rule(0, 0, rule);
-  u_host.wait_done(rule.rec, 20000);
-  check(rule.rec.status == ST_OK, $sformatf("rule insert: %s", rule.rec.status.name()));
+  // the top priority, so its keys hit it whatever else they match
+  rule.key = random_key();
+  rule.rule_id = alloc_rule();
+  exact_cmd(CMD_EXACT_INSERT, 0, rule.key, rule.rule_id, 16'hFFFF, random_action(), 0, rec);
+  u_host.wait_done(rec, 20000);
+  check(rec.status == ST_OK, $sformatf("rule insert: %s", rec.status.name()));
   settle();
 
   // both lanes near the top, with the sum 2 packets and 1000 bytes short
@@ -224,14 +228,18 @@ task automatic rule_counter_wrap();
   bytes = 64'hFFFF_FFFF_FFFF_FC18;
   raw_stats_read(rule.rule_id, 1'b0, packets, bytes, "preloaded rule counters");
 
-  hits = 12;
-  for (int idx = 0; idx < int'(hits); idx++) begin
-    int unsigned length;
-    length = 1000 + rng.below(8000);
-    offer_key(rule.key, length);
-    packets += 1;
-    bytes += 64'(length);
+  for (int idx = 0; idx < 12; idx++) offer_key(rule.key, 1000 + rng.below(8000));
+  drain();
+  hits = 0;
+  foreach (u_keys.results[idx]) begin
+    if (idx < u_keys.accepted.size() && u_keys.results[idx].hit &&
+        u_keys.results[idx].rule_id == RULE_ID_W'(rule.rule_id)) begin
+      hits++;
+      packets += 1;
+      bytes += 64'(u_keys.accepted[idx].length);
+    end
   end
+  check(hits == 12, $sformatf("%0d of 12 keys hit rule %0d", hits, rule.rule_id));
   settle();
   repeat (64) @(posedge clk);
   raw_stats_read(rule.rule_id, 1'b0, packets, bytes, "rule counters counted across 2^64");
