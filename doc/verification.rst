@@ -1234,7 +1234,10 @@ from section 3.2.
    * - 28
      - Writes take effect in the order of their responses
      - 8.1
-     - unchecked
+     - spec_register_order (24 STATS_READ commands of four rules staged and
+       rung back to back, each returning the counters of the rule ID written
+       just before its doorbell, and repeated writes of CMD_SEED, IRQ_ENABLE
+       and RESERVE keeping the last value)
    * - 29
      - Reserved bits read 0 and are ignored on write
      - 8.1
@@ -1266,7 +1269,9 @@ from section 3.2.
    * - 36
      - An ERROR bit set in the cycle of its clear stays set
      - 8.3, 10.2
-     - unchecked
+     - spec_register_order (ERROR.evt_overflow cleared in the cycle of a
+       refused expiry event, placed by irq_o against clears one cycle before
+       and one cycle after, stays set)
    * - 37
      - AGE_TICK = 0 stops aging
      - 8.3
@@ -1278,7 +1283,9 @@ from section 3.2.
    * - 39
      - DB_REFUSED and EVT_DROPS wrap from 0xFFFFFFFF to 0
      - 8.3
-     - unchecked
+     - spec_counter_wrap (EVT_DROPS) and spec_command_fifo (DB_REFUSED), each
+       preloaded to 0xFFFFFFFE by hierarchical name in the testbench and then
+       counted across the wrap by refused events and doorbells
    * - 40
      - MISS_CFG and TOKEN_CFGn read and write with no effect
      - 8.3, 14.3
@@ -1318,7 +1325,9 @@ from section 3.2.
    * - 49
      - The port counters wrap at 32 bits
      - 8.6
-     - unchecked
+     - spec_counter_wrap (FRAMES_IN, BYTES_IN, HITS and MISSES preloaded just
+       below 2^32 by hierarchical name in the testbench, then counted across
+       the wrap by keys)
    * - 50
      - The port counters are cleared only by reset
      - 8.6
@@ -1339,7 +1348,8 @@ from section 3.2.
    * - 54
      - The executing command does not count against the 8 entries
      - 9
-     - unchecked
+     - spec_command_fifo (a command held by RESERVE = 0 under a key in every
+       cycle, exactly 8 doorbells queued behind it and the ninth refused)
    * - 55
      - NOP and opcodes 9 to 15 complete BAD_ARG and change nothing
      - 9.1, 9.2
@@ -1453,8 +1463,11 @@ from section 3.2.
    * - 82
      - A removing command completes after drain, with final counters
      - 9.3, 14.3
-     - delete_in_flight for the final counters; the wait for drain is
-       unchecked (an EXACT_DELETE that skipped drain by 12 cycles passed it)
+     - spec_drain_read (the completion of EXACT_DELETE, TCAM_DELETE and a
+       retiring TCAM_WRITE raises irq_o no earlier than the result of the last
+       key that hit the rule, and a STATS_READ queued behind it returns every
+       hit; a completion that skips the drain fails it, section 5.1),
+       delete_in_flight
    * - 83
      - A removed rule ID can be reused at its completion
      - 9.3, 10.2
@@ -1474,7 +1487,8 @@ from section 3.2.
    * - 87
      - An EXACT_INSERT that completes EXISTS does so within 500 cycles
      - 9.4
-     - unchecked
+     - spec_command_fifo (EXACT_INSERT of 16 present keys of one hash, in the
+       buckets and the stash, completes EXISTS within 500 cycles under keys)
    * - 88
      - One insert at a time at that pace is never refused
      - 9.4
@@ -1516,7 +1530,10 @@ from section 3.2.
      - An expiry event of a deleted rule is never queued after the delete's
        completion
      - 10.2
-     - unchecked
+     - spec_aging_rules in part (deletes at offsets of -105 to +20 cycles
+       around the expiry of due rules, with both queue levels read from STATUS,
+       so an event queued after the completion by less than one STATUS read, 3
+       to 4 cycles, is not resolved)
    * - 98
      - A cpl cause cannot be cleared by a write
      - 10.2, 12
@@ -1528,11 +1545,16 @@ from section 3.2.
    * - 100
      - The 64-bit rule counters wrap
      - 11.1
-     - unchecked
+     - spec_counter_wrap (both counter lanes of a rule preloaded near 2^64 by
+       hierarchical name in the testbench, then counted across the wrap by hits
+       and read with and without clear)
    * - 101
      - The hit bit is cleared only by the scan, EXACT_INSERT and TCAM_WRITE
      - 11.1
-     - unchecked
+     - spec_aging_rules (a rule hit once and then given STATS_READ, STATS_READ
+       with clear, EXACT_MODIFY, TCAM_MODIFY or a failing EXACT_INSERT,
+       TCAM_WRITE, delete, modify, PROFILE_SET or NOP reports one pass after
+       its idle partner, and after a delete and reinsert in the same pass)
    * - 102
      - A rule hit on every cycle is counted without loss while reads and aging
        progress
@@ -1549,7 +1571,9 @@ from section 3.2.
    * - 105
      - The idle count saturates at 65,535
      - 11.2
-     - unchecked
+     - spec_counter_wrap (idle counts preloaded to 65,535 and 65,534 by
+       hierarchical name in the testbench; the rules report at the next visit
+       for timeouts 9 and 65,535 and never for timeout 0)
    * - 106
      - An idle rule with timeout 1 is reported at its first visit
      - 11.2
@@ -1622,7 +1646,8 @@ from section 3.2.
    * - 123
      - RESERVE = 1 holds ready low in every cycle
      - 14.1
-     - unchecked
+     - spec_command_fifo (key_ready low in each of 3,000 cycles with a key
+       offered while commands complete)
    * - 124
      - The credit holds ready low at most W / 4 + 40 cycles of any W
      - 14.1
