@@ -919,8 +919,11 @@ endtask
 // Port 0 takes a 60-byte frame in every cycle, all hitting one rule, so
 // hits outrun the counters and discard operations pile up. Keys that are
 // not looked up leave cycles to table updates, so an insert completes
-// while the overload goes on.
+// while the overload goes on, and the count of waiting operations stays
+// bounded, so frames are on time soon after it.
 localparam int unsigned DISCARD_FRAMES = 4000;
+localparam int unsigned RECOVER_CYCLES = 500;
+localparam int unsigned RECOVER_FRAMES = 100;
 
 task automatic discard_overload();
   flow_t flow;
@@ -928,6 +931,8 @@ task automatic discard_overload();
   inv_cmd_rec rec;
   longint start;
   int unsigned left_at_done;
+  logic [31:0] start_counts[NUM_COUNTERS];
+  logic [31:0] end_counts[NUM_COUNTERS];
   setup_profiles();
   add_flow_rule(random_flow(0), 0, forward_to(5), 100, flow);
   u_host.wait_done(flow.rec, 5000);
@@ -954,6 +959,27 @@ task automatic discard_overload();
       $sformatf(
       "insert under overload took %0d cycles, %0d frames still to come", rec.latency(), left_at_done
       ));
+
+  // The operations still waiting drain soon after the overload, so frames
+  // within line rate are on time again. The specification says only "a few
+  // cycles", and RECOVER_CYCLES is chosen here.
+  wait_sources();
+  repeat (RECOVER_CYCLES) @(posedge clk);
+  u_host.read_counters(0, start_counts);
+  for (int idx = 0; idx < int'(RECOVER_FRAMES); idx++) begin
+    spec = flow.spec;
+    spec.length = 60 + int'(rng.below(200));
+    send_frame(make_frame(0, spec));
+  end
+  wait_sources();
+  repeat (100) @(posedge clk);
+  u_host.read_counters(0, end_counts);
+  check(end_counts[C_LATE] == start_counts[C_LATE] && end_counts[C_LATE] != 0, $sformatf(
+        "DROP_LATE %0d after the overload, %0d after %0d frames within line rate",
+        start_counts[C_LATE],
+        end_counts[C_LATE],
+        RECOVER_FRAMES
+        ));
   settle();
   allow_late[0] = 1'b0;
   check_stats(flow.rule_id);
