@@ -105,7 +105,6 @@ task automatic enable_variants(input inv_frame_spec_t base, input int unsigned k
                                ref inv_frame list[$]);
   inv_frame_spec_t spec;
   inv_frame frame;
-  byte_q_t data;
 
   list.push_back(make_frame(0, base));
   list.push_back(make_frame(1, base));
