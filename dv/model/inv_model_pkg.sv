@@ -463,6 +463,10 @@ package inv_model_pkg;
     longint unsigned last_packets;
     longint unsigned last_bytes;
     longint          worst_lag;
+    // values written into the counter memory before any hit, until the
+    // first read with clear
+    longint unsigned base_packets;
+    longint unsigned base_bytes;
 
     function void count(int unsigned bytes, bit certain);
       packets_high++;
@@ -487,6 +491,16 @@ package inv_model_pkg;
       packets_high = 0;
       bytes_low    = 0;
       bytes_high   = 0;
+    endfunction
+
+    // counters set to a value that no run reaches; sums wrap at 2^64
+    function void preset(longint unsigned packets, longint unsigned bytes);
+      base_packets = packets;
+      base_bytes   = bytes;
+      packets_low  = packets;
+      packets_high = packets;
+      bytes_low    = bytes;
+      bytes_high   = bytes;
     endfunction
 
     function bit exact();
@@ -529,8 +543,8 @@ package inv_model_pkg;
             high_bytes += hits[idx].bytes;
           end
         end
-        seen_packets = taken_packets + read.data0;
-        seen_bytes = taken_bytes + read.data1;
+        seen_packets = taken_packets + read.data0 - base_packets;
+        seen_bytes = taken_bytes + read.data1 - base_bytes;
 
         // lag the read needs: how long before the response the earliest
         // certain hit it left out had left
@@ -563,6 +577,8 @@ package inv_model_pkg;
         if (read.clear) begin
           taken_packets = seen_packets;
           taken_bytes = seen_bytes;
+          base_packets = 0;
+          base_bytes = 0;
         end
         next_read++;
         count++;
