@@ -371,8 +371,12 @@ against its command.
    * - 14
      - Profile field-enable bit n enables field n, bit 12 all three flags
      - 3.1, 4.1
-     - every test with the standard profiles for fields 0, 2 to 4, 6 to 8, 10
-       and 11, unchecked for fields 1, 5, 9 and 12
+     - spec_profile_hash (a profile enabling field 1, 5, 9 or 12 alone holds
+       one rule given with random disabled fields; frames that change only that
+       field miss, each of the three flags alone for field 12, while frames
+       that change any other field, every other field at once or only the ECN
+       bits hit), and every test with the standard profiles for fields 0, 2 to
+       4, 6 to 8, 10 and 11
    * - 15
      - Up to two VLAN tags (0x8100 or 0x88A8) are parsed, the outer tag gives
        vlan_id and vlan_pcp, the second TCI is ignored
@@ -437,8 +441,13 @@ against its command.
    * - 28
      - The bucket pair of a masked key follows CRC-32C with the bank seed
      - 4.1
-     - full_insert (keys of one hash complete FULL), unchecked for the check
-       value
+     - spec_profile_hash (CRC-32C of the testbench checked against the check
+       value; 16 masked keys of one bucket pair by that hash fill both buckets
+       and the stash, the 17th and a later key of the pair complete FULL, keys
+       one row bit away complete OK, at seeds 0x12345678, 0, 0xFFFFFFFF and a
+       random one), full_insert. The seed is not visible at the ports: CRC-32C
+       is linear in seed and key together, so two keys share a bucket under one
+       seed exactly when they share it under every seed
    * - 29
      - Each bank reaches at least 90% occupancy before its first FULL
      - 4.1
@@ -523,11 +532,16 @@ against its command.
    * - 47
      - A computed UDP checksum of 0x0000 is sent as 0xFFFF
      - 5.4
-     - unchecked (no case produces it)
+     - spec_checksums (a UDP port rewrite solved so that the incremental update
+       gives 0x0000, alone and after address, TTL and push edits, leaves as
+       0xFFFF, and a TCP case solved the same way leaves as 0x0000)
    * - 48
      - An incorrect received checksum stays incorrect by the same amount
      - 5.4
-     - unchecked
+     - spec_checksums (IPv4 header, TCP and UDP checksums wrong by random
+       amounts under VLAN set, push and pop, MAC, IPv4 source and destination,
+       DSCP, L4 ports, TTL and all of them together, each error recomputed on
+       rx and on tx and compared)
    * - 49
      - ICMP checksums are never changed
      - 5.4
@@ -565,8 +579,12 @@ against its command.
      - Frames whose last beat comes at most W_CT = 29 cycles after the first
        are cut through, longer ones stored and forwarded
      - 6.2
-     - stats_edge (completion times), line_rate_paced, unchecked for the
-       store-and-forward latency
+     - spec_output_fifo (frames whose last beat comes 30, 31, 45, 60, 100 or
+       200 cycles after the first, and back-to-back frames of 40 beats and
+       9,216 bytes, never leave before max(t + 43, l + 1), their copies with a
+       MAC error never leave, and a frame spanning exactly 29 cycles leaves at
+       PASS_LATENCY), stats_edge, line_rate_paced. The specification gives no
+       store-and-forward latency beyond the hold until the last beat
    * - 57
      - With input within line rate and ready sinks no frame is late or
        output-full
@@ -576,8 +594,12 @@ against its command.
      - The output FIFO admits a frame only with room for ceil(L / 64) beats
        (plus one for a push), 145 for store-and-forward, else DROP_OUT_FULL
      - 6.3
-     - drops (drops within the model's bounds), unchecked for the exact
-       admission arithmetic
+     - spec_output_fifo (sink held off and the FIFO filled to a random room of
+       r beats on each port: a frame of r + 1 beats is dropped, one of r beats
+       admitted and a one-beat frame after it dropped; a 60-byte push is
+       dropped with 1 beat of room and admitted with 2; a store-and-forward
+       frame is dropped with 144 beats of room and admitted with 145;
+       DROP_OUT_FULL compared exactly), drops
    * - 59
      - Back-to-back 9,216-byte frames pass without drop while the sink is
        ready
@@ -819,7 +841,9 @@ against its command.
    * - 111
      - EXACT_DELETE disarms the rule's idle timer
      - 9.1, 11.2
-     - unchecked
+     - spec_idle_timers (two exact rules and a ternary rule deleted in pass 1
+       never expire through pass 6, two of them with their rule IDs reused
+       without a timeout), spec_aging_pass
    * - 112
      - EXACT_MODIFY rewrites priority and action and keeps the counters
      - 9.1
@@ -858,7 +882,11 @@ against its command.
      - A command whose status is not OK changes no table, action, counter or
        idle timer
      - 9.2
-     - command_errors (tables, actions, counters), unchecked for idle timers
+     - command_errors (tables, actions, counters), spec_idle_timers (refused
+       EXACT_INSERT, EXACT_MODIFY, EXACT_DELETE, TCAM_WRITE and TCAM_MODIFY
+       aimed at an exact and a ternary rule of timeout 5, with timeout 1 after
+       pass 1 and 60 after pass 3, and both rules expire once, between the
+       markers of passes 4 and 6)
    * - 121
      - Argument checks come before EXISTS, NOT_FOUND and BUSY
      - 9.2
@@ -920,7 +948,10 @@ against its command.
      - An EXACT_INSERT completes within 500 cycles of its doorbell response,
        whatever its status
      - 9.4
-     - full_insert (FULL), unchecked for OK and EXISTS at the top level
+     - full_insert (FULL), spec_insert_latency (OK into free ways, into the
+       stash and after a move, then EXISTS for every key, under line rate on
+       both ports, the posting taken from the rise of irq_o with only the cpl
+       cause enabled)
    * - 134
      - A host that rings one insert per bound has at most two commands
        outstanding and no refused doorbell
@@ -956,7 +987,10 @@ against its command.
    * - 141
      - An expiry event may come before a delete's completion, never after it
      - 10.2
-     - unchecked
+     - spec_aging_pass in part (48 exact and ternary deletes per point, rung
+       from 90 cycles before to 30 cycles after their rule's report; every
+       event must come before the CPL_HEAD read that returned the completion,
+       so an event queued between the posting and that read is not resolved)
    * - 142
      - A completion between a queue read and an interrupt service keeps the
        cpl cause asserted
@@ -970,7 +1004,10 @@ against its command.
    * - 144
      - Counters are 64-bit and wrap
      - 11.1
-     - unchecked for the wrap
+     - spec_counter_wrap64 (packet and byte counters of an exact and a ternary
+       rule preloaded a few counts short of 2^64 in both lanes by hierarchical
+       name in the testbench, then counted across the wrap by frames on both
+       ports and read with and without clear)
    * - 145
      - EXACT_INSERT and TCAM_WRITE clear the rule's counters before the
        commit point
@@ -1003,7 +1040,8 @@ against its command.
    * - 151
      - A hit does not re-arm a reported rule
      - 11.2
-     - unchecked
+     - spec_idle_timers (a rule of timeout 1 hit after its event raises no
+       second event through pass 6)
    * - 152
      - A refused event counts EVT_DROPS, sets ERROR.evt_overflow and is
        offered again at the next pass
@@ -1016,11 +1054,15 @@ against its command.
    * - 154
      - A tick during a pass is skipped
      - 11.2
-     - unchecked
+     - spec_aging_pass (with a tick of 2 x (RULE_IDS - 1) - 1 cycles, the
+       marker rule of pass m expires no earlier than (m - 1) x 2 ticks after
+       the tick is set)
    * - 155
      - A pass visits at most one rule ID every two cycles
      - 11.2
-     - unchecked
+     - spec_idle_timers (with a tick of one cycle, the marker rule of pass m
+       expires no earlier than (m - 1) x 2 x (RULE_IDS - 1) cycles after the
+       tick is set)
    * - 156
      - A pass ends within P = 11 x RULE_IDS cycles of its tick under any load
      - 11.2
