@@ -1502,9 +1502,16 @@ task automatic test_spec_error_clear();
   check(value[STATUS_EVT_LEVEL+:5] == EVENT_ENTRIES, $sformatf(
         "STATUS %h with aging stopped and the event queue full", value));
 
+  // irq_o with the evt cause, enabled with 16 events queued and popped to
+  // the last
+  u_host.reg_write(REG_IRQ_ENABLE, 32'h0);
+  u_host.reg_write(REG_ERROR, 32'h3);
+  irq_edge_after(REG_IRQ_ENABLE, 32'h2, 1'b1, "evt enabled");
+  for (int idx = 1; idx < int'(EVENT_ENTRIES); idx++) u_host.reg_write(REG_EVT_POP, 32'h1);
+  check(irq == 1'b1, "irq_o low with one event left and the evt cause enabled");
+  irq_edge_after(REG_EVT_POP, 32'h1, 1'b0, "last event popped");
   u_host.reg_write(REG_IRQ_ENABLE, 32'h0);
   poll_events();
-  u_host.reg_write(REG_ERROR, 32'h3);
   u_host.poll_enable = 1'b1;
   settle();
 endtask
