@@ -539,15 +539,16 @@ endtask
 // malformed_edits
 // =============================================================================
 // The parse corner cases, each with a copy whose TTL byte is 1, hit ternary
-// rules on their own keys whose actions rewrite every field. Malformed
-// frames may take only their MAC and VLAN edits, and only IPv4 frames
-// without header_malformed may expire.
+// rules on their own keys whose actions rewrite every field and push, pop or
+// set the outer tag. Malformed frames may take only their MAC and VLAN edits,
+// and only IPv4 frames without header_malformed may expire.
 task automatic test_malformed_edits();
   inv_frame list[$];
   inv_frame cases[$];
-  inv_action_t actions[2];
+  inv_action_t actions[3];
   inv_cmd_rec rec;
   int unsigned malformed;
+  int unsigned malformed_tagged;
   start_up();
   setup_profiles();
   set_tokens(0, 6, 8);
@@ -575,15 +576,23 @@ task automatic test_malformed_edits();
   actions[1].kind = ACT_TO_HOST;
   actions[1].queue = 8'd23;
   actions[1].vlan_op = VLAN_POP;
+  actions[2] = actions[0];
+  actions[2].queue = 8'd24;
+  actions[2].vlan_op = VLAN_SET;
+  actions[2].vlan_tci = 16'h3A5C;
 
   // frames and their TTL-of-one copies
   directed_frames(list);
   malformed = 0;
+  malformed_tagged = 0;
   foreach (list[idx]) begin
     inv_parse_t parsed;
     inv_frame copy;
     parsed = parse_frame(list[idx].data, list[idx].port);
-    if (parsed.key.flags.header_malformed) malformed++;
+    if (parsed.key.flags.header_malformed) begin
+      malformed++;
+      if (parsed.key.flags.vlan_tagged) malformed_tagged++;
+    end
     cases.push_back(list[idx]);
     if (parsed.key.eth_type == ETYPE_IPV4 && parsed.l3_offset + 8 < list[idx].data.size()) begin
       copy = raw_frame(list[idx].port, list[idx].data);
@@ -593,6 +602,9 @@ task automatic test_malformed_edits();
     end
   end
   check(malformed >= 6, $sformatf("%0d malformed frames among the cases", malformed));
+  // SET rewrites a tagged frame and leaves an untagged one unchanged
+  check(malformed_tagged >= 1 && malformed_tagged < malformed, $sformatf(
+        "%0d of %0d malformed frames tagged", malformed_tagged, malformed));
 
   // each action in a round of its own
   foreach (actions[act]) begin
