@@ -2081,6 +2081,11 @@ point.
      - IPv4 checksum rewritten on every frame
      - malformed_edits, 30 errors
      - caught by the test
+   * - E6
+     - rtl/packet/inv_edit_disp.sv:296
+     - VLAN SET dropped on malformed frames
+     - malformed_edits, 8 errors (outer TCI of the tagged malformed frames)
+     - not run
 
 6. Coverage
 ===========
