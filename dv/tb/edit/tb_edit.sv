@@ -19,6 +19,10 @@ module tb_edit;
   // frames whose beats arrive within this span are cut through
   localparam int CT_SPAN = 16;
   localparam int MAX_LATENCY = 48;
+  // a result is taken 33 cycles after its frame's first rx beat
+  localparam int TAKE = 33 - int'(INGRESS_BEAT_LAT);
+  // discard ops waiting from which the port's frames are late and keys shed
+  localparam int SHED_OWED = 8;
   localparam int WATCHDOG = 400000;
 
   typedef byte unsigned bytes_t[$];
@@ -622,6 +626,11 @@ module tb_edit;
   Frame res_frame[int];
   bit shed_seen[int];
   int shed_results;
+  bit discard_sent[int];
+  int owed_from;
+  int owed_high_cycles;
+  int owed_low_cycles;
+  int owed_late_frames;
   bit pace_beats;
   int last_res_cycle;
   int last_beat_cycle;
@@ -892,6 +901,9 @@ module tb_edit;
         last_activity = cyc;
         check(!fop_full, "frame op sent while the op FIFO is full");
         fops.push_back(fop);
+        if (fop.kind == FOP_DISCARD) begin
+          discard_sent[cyc] = 1;
+        end
       end
 
       // exception records
@@ -978,6 +990,130 @@ module tb_edit;
   int held_latencies[$];
   int dump;
 
+  function automatic int lesser(int left, int right);
+    return (left < right) ? left : right;
+  endfunction
+
+  function automatic int greater(int left, int right);
+    return (left > right) ? left : right;
+  endfunction
+
+  // Discard ops owed, replayed over the cycles since the last call. A frame
+  // that is not classified owes its discard once its result is taken: when
+  // it is due, a late result within the 3 cycles a result may take to be
+  // taken, a MAC error on a held frame within the 2 cycles of the ingress
+  // checks. The early and late counts bound the specification's freedom. The
+  // count is that of cycle c before its own events, and shed_o in c may
+  // follow it in c or in c + 1.
+  function automatic void check_owed();
+    int first;
+    int span;
+    int early_step[];
+    int late_step[];
+    int owed_early[];
+    int owed_late[];
+    int wrong_shed;
+    int wrong_frames;
+    Frame frame;
+    first = owed_from;
+    span  = cyc - first + 2;
+    if (span < 2) begin
+      return;
+    end
+    early_step = new[span];
+    late_step  = new[span];
+    owed_early = new[span];
+    owed_late  = new[span];
+    foreach (early_step[index]) begin
+      early_step[index] = 0;
+      late_step[index]  = 0;
+    end
+
+    // owe events
+    foreach (frames[index]) begin
+      int due;
+      int early;
+      int late;
+      frame = frames[index];
+      if (!frame.has_result || frame.classified) begin
+        continue;
+      end
+      due   = frame.t0 + TAKE;
+      early = greater(due, frame.res_cycle);
+      late  = greater(due, frame.res_cycle + TAKE - DEADLINE);
+      if (frame.drop_mark) begin
+        early = greater(early, frame.last_cycle);
+        late  = greater(late, frame.last_cycle + 2);
+      end
+      if ((early >= first) && (early < first + span)) begin
+        early_step[early-first]++;
+      end
+      if ((late >= first) && (late < first + span)) begin
+        late_step[late-first]++;
+      end
+    end
+
+    // running counts
+    owed_early[0] = 0;
+    owed_late[0]  = 0;
+    for (int index = 1; index < span; index++) begin
+      int sent;
+      sent              = discard_sent.exists(first + index - 1);
+      owed_early[index] = owed_early[index-1] + early_step[index-1] - sent;
+      owed_late[index]  = owed_late[index-1] + late_step[index-1] - sent;
+    end
+
+    // shed_o against the count
+    wrong_shed = 0;
+    for (int index = 0; index + 1 < span; index++) begin
+      bit shed_now;
+      bit wrong;
+      shed_now = shed_seen.exists(first + index);
+      wrong    = 0;
+      if (lesser(owed_late[index], owed_late[index+1]) >= SHED_OWED) begin
+        owed_high_cycles++;
+        wrong = !shed_now;
+      end else if (greater(owed_early[index], owed_early[index+1]) < SHED_OWED) begin
+        owed_low_cycles++;
+        wrong = shed_now;
+      end
+      if (wrong && (wrong_shed < 5)) begin
+        $display("ERROR cycle %0d: shed_o %0d with %0d to %0d discard ops owed", first + index,
+                 shed_now, owed_early[index], owed_late[index]);
+      end
+      wrong_shed += wrong;
+    end
+    check(wrong_shed == 0, $sformatf(
+          "shed_o against discard ops owed wrong in %0d cycles", wrong_shed));
+
+    // frames due with the count at the limit
+    wrong_frames = 0;
+    foreach (frames[index]) begin
+      int due;
+      int own;
+      frame = frames[index];
+      due   = frame.t0 + TAKE;
+      if ((due < first) || (due + 1 >= first + span)) begin
+        continue;
+      end
+      own = frame.has_result && !frame.classified &&
+          (greater(due, frame.res_cycle + TAKE - DEADLINE) == due);
+      if (lesser(owed_late[due-first], owed_late[due-first+1] - own) >= SHED_OWED) begin
+        owed_late_frames++;
+        if (frame.classified) begin
+          wrong_frames++;
+          $display("ERROR: %s classified with %0d discard ops owed", describe(frame),
+                   owed_late[due-first]);
+        end
+      end
+    end
+    check(wrong_frames == 0, $sformatf(
+          "%0d frames classified with %0d discard ops owed", wrong_frames, SHED_OWED));
+    $display("discard ops owed: %0d cycles at %0d or more, %0d below, %0d frames due at the limit",
+             owed_high_cycles, SHED_OWED, owed_low_cycles, owed_late_frames);
+    owed_from = cyc;
+  endfunction
+
   task automatic score();
     int   fop_index;
     int   tx_index;
@@ -1053,6 +1189,7 @@ module tb_edit;
             "%0d discard ops for %0d results and %0d classified frames", discards, results,
             classified));
     end
+    check_owed();
 
     // tx frames in order, output-full drops only where allowed
     tx_index  = 0;
@@ -1442,7 +1579,9 @@ module tb_edit;
     record_open = 0;
     totals      = '{default: 0};
     @(negedge clk);
-    rst_n           = 1'b1;
+    rst_n     = 1'b1;
+    owed_from = cyc;
+    discard_sent.delete();
     last_res_cycle  = cyc;
     last_beat_cycle = cyc;
     line_time       = real'(cyc);
@@ -1711,6 +1850,10 @@ module tb_edit;
     lane_model        = 0;
     pace_beats        = 0;
     shed_results      = 0;
+    owed_from         = 0;
+    owed_high_cycles  = 0;
+    owed_low_cycles   = 0;
+    owed_late_frames  = 0;
     lane_full_cycles  = 0;
     cfg_miss_to_queue = 1'b1;
     cfg_miss_queue    = 8'h5A;
@@ -1748,6 +1891,11 @@ module tb_edit;
     endcase
     if (test_name != "miss_policy") begin
       score();
+    end
+    if (test_name == "fop_overload") begin
+      check((owed_high_cycles > 0) && (owed_low_cycles > 0) && (owed_late_frames > 0), $sformatf(
+            "discard ops owed reached %0d in %0d cycles and stayed below in %0d", SHED_OWED,
+            owed_high_cycles, owed_low_cycles));
     end
     if (dump != 0) begin
       $fclose(dump);
