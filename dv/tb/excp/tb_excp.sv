@@ -195,10 +195,15 @@ module tb_excp;
   int                   last_activity;
 
   int                   n_met_write   [PORTS];
+  // admission outcomes in header order, with the header cycle
+  bit                   outcome_sent  [PORTS] [$];
+  int                   outcome_cycle [PORTS] [$];
+  int                   first_cycle;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       check(!exc_valid, "exc valid during reset");
+      first_cycle = cyc + 1;
     end else begin
       for (int port = 0; port < PORTS; port++) begin
         n_met_write[port] += int'(hdr_valid[port] && cfg.token_write[port]);
@@ -214,6 +219,8 @@ module tb_excp;
             n_sent[port]++;
           end
           n_refused[port] += int'(refused[port]);
+          outcome_sent[port].push_back(sent[port]);
+          outcome_cycle[port].push_back(cyc - 1);
         end else begin
           check(!sent[port] && !refused[port], $sformatf("port %0d: count without a header", port));
         end
@@ -288,6 +295,8 @@ module tb_excp;
       n_offered[port]   = 0;
       n_received[port]  = 0;
       n_met_write[port] = 0;
+      outcome_sent[port].delete();
+      outcome_cycle[port].delete();
     end
   endtask
 
@@ -626,6 +635,81 @@ module tb_excp;
     check((n_received[0] == 8) && (n_received[1] == 8), "records lost after reset");
   endtask
 
+  // The buckets hold the reset value of TOKEN_CFGn (period 16, burst 8) and
+  // are never written, so only the reset fills them. A record every cycle
+  // from the first cycle out of reset takes exactly 8, and the next 8 come
+  // before one period has passed. One period after the bucket is emptied a
+  // record finds a token again.
+  task automatic check_reset_fill(string what);
+    for (int port = 0; port < PORTS; port++) begin
+      for (int index = 0; index < 16; index++) begin
+        offer(port, 0, 0, 1);
+      end
+    end
+
+    // Release between edges, so the first header meets the first rising edge
+    // out of reset.
+    @(posedge clk);
+    #0.5 rst_n = 1'b1;
+    for (int port = 0; port < PORTS; port++) begin
+      offer(port, first_cycle + 7 + 16, 0, 1);
+    end
+    wait_idle(20);
+    check_drained();
+
+    for (int port = 0; port < PORTS; port++) begin
+      check(outcome_sent[port].size() == 17, $sformatf(
+            "%s, port %0d: %0d outcomes", what, port, outcome_sent[port].size()));
+      for (int index = 0; index < outcome_sent[port].size(); index++) begin
+        int cycle_want;
+        cycle_want = first_cycle + ((index < 16) ? index : 7 + 16);
+        check(outcome_cycle[port][index] == cycle_want, $sformatf(
+              "%s, port %0d: record %0d offered at cycle %0d, planned %0d",
+              what,
+              port,
+              index,
+              outcome_cycle[port][index],
+              cycle_want
+              ));
+        check(outcome_sent[port][index] == ((index < 8) || (index == 16)), $sformatf(
+              "%s, port %0d: record %0d of the first period %s",
+              what,
+              port,
+              index,
+              outcome_sent[port][index] ? "sent" : "refused"
+              ));
+      end
+      check(n_received[port] == 9, $sformatf(
+            "%s, port %0d: %0d records received", what, port, n_received[port]));
+    end
+  endtask
+
+  task automatic test_reset_fill();
+    check_reset_fill("first reset");
+
+    // empty the buckets, then reset with traffic still offered
+    clear_counts();
+    for (int index = 0; index < 40; index++) begin
+      offer(0, cyc + 2 + index, below(2));
+      offer(1, cyc + 2 + index, below(2));
+    end
+    repeat (40) @(posedge clk);
+    check((n_refused[0] != 0) && (n_refused[1] != 0), "buckets not emptied before the reset");
+    @(negedge clk);
+    rst_n = 1'b0;
+    for (int port = 0; port < PORTS; port++) begin
+      offers[port].delete();
+      expected[port].delete();
+      busy[port]      = 0;
+      offered_q[port] = 0;
+    end
+    in_record  = 0;
+    hold_valid = 0;
+    repeat (4) @(posedge clk);
+    clear_counts();
+    check_reset_fill("reset in mid traffic");
+  endtask
+
   // random offers with a random sink: every accepted record arrives whole
   task automatic test_random();
     sink_percent = 60;
@@ -669,14 +753,21 @@ module tb_excp;
     for (int port = 0; port < PORTS; port++) begin
       busy[port]      = 0;
       offered_q[port] = 0;
-      set_bucket(port, 16, 8);
+    end
+
+    // TOKEN_CFGn reset value, no write
+    for (int port = 0; port < PORTS; port++) begin
+      cfg.token_period[port] = 16'h0010;
+      cfg.token_burst[port]  = 4'h8;
     end
     clear_counts();
     hdr_valid  = '0;
     beat_valid = '0;
     repeat (5) @(posedge clk);
-    rst_n = 1'b1;
-    repeat (5) @(posedge clk);
+    if (test_name != "reset_fill") begin
+      rst_n = 1'b1;
+      repeat (5) @(posedge clk);
+    end
 
     case (test_name)
       "tokens":       test_tokens();
@@ -687,6 +778,7 @@ module tb_excp;
       "refill_cycle": test_refill_cycle();
       "random":       test_random();
       "reset_mid":    test_reset_mid();
+      "reset_fill":   test_reset_fill();
       default:        $fatal(1, "unknown test %s", test_name);
     endcase
 
