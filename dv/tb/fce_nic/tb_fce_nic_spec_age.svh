@@ -372,8 +372,9 @@ endtask
 // =============================================================================
 // Skipped ticks: with a tick just shorter than the shortest pass, the tick
 // after a pass start always falls inside the pass, so passes start at most
-// every second tick.
-localparam int unsigned SKIP_MARKERS = 5;
+// every second tick. Eight markers are used because a pass that runs a little
+// fast still skips about every other tick, and five passes hide the drift.
+localparam int unsigned SKIP_MARKERS = 8;
 
 // The race: rules of timeout 1 are deleted around the cycle in which the
 // scan reports them. Each target has a leader, a rule some hundred IDs
