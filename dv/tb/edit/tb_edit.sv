@@ -23,6 +23,11 @@ module tb_edit;
   localparam int TAKE = 33 - int'(INGRESS_BEAT_LAT);
   // discard ops waiting from which the port's frames are late and keys shed
   localparam int SHED_OWED = 8;
+  // A discard op stops waiting when it enters the port's frame-op queue of
+  // 4 ops, which the ports do not show, so 8 are surely waiting only from 12
+  // owed at fop_o and surely not below 8.
+  localparam int FOP_QUEUE_OPS = 4;
+  localparam int SHED_SURE = SHED_OWED + FOP_QUEUE_OPS;
   localparam int WATCHDOG = 400000;
 
   typedef byte unsigned bytes_t[$];
@@ -1070,7 +1075,7 @@ module tb_edit;
       bit wrong;
       shed_now = shed_seen.exists(first + index);
       wrong    = 0;
-      if (lesser(owed_late[index], owed_late[index+1]) >= SHED_OWED) begin
+      if (lesser(owed_late[index], owed_late[index+1]) >= SHED_SURE) begin
         owed_high_cycles++;
         wrong = !shed_now;
       end else if (greater(owed_early[index], owed_early[index+1]) < SHED_OWED) begin
@@ -1098,7 +1103,7 @@ module tb_edit;
       end
       own = frame.has_result && !frame.classified &&
           (greater(due, frame.res_cycle + TAKE - DEADLINE) == due);
-      if (lesser(owed_late[due-first], owed_late[due-first+1] - own) >= SHED_OWED) begin
+      if (lesser(owed_late[due-first], owed_late[due-first+1] - own) >= SHED_SURE) begin
         owed_late_frames++;
         if (frame.classified) begin
           wrong_frames++;
@@ -1108,9 +1113,10 @@ module tb_edit;
       end
     end
     check(wrong_frames == 0, $sformatf(
-          "%0d frames classified with %0d discard ops owed", wrong_frames, SHED_OWED));
-    $display("discard ops owed: %0d cycles at %0d or more, %0d below, %0d frames due at the limit",
-             owed_high_cycles, SHED_OWED, owed_low_cycles, owed_late_frames);
+          "%0d frames classified with %0d discard ops owed", wrong_frames, SHED_SURE));
+    $display({"discard ops owed: %0d cycles at %0d or more, %0d below %0d, %0d frames due at ",
+              "the limit"}, owed_high_cycles, SHED_SURE, owed_low_cycles, SHED_OWED,
+             owed_late_frames);
     owed_from = cyc;
   endfunction
 
