@@ -546,7 +546,7 @@ exception record      no token or no room            record refused (section
 
 A frame that is not classified still retires its lookup through the
 frame-op queue, one discard operation per frame, sent when a slot is free.
-While 8 or more of these wait, the port's later frames are dropped as late
+An operation waits until it enters the queue. While 8 or more wait, the port's later frames are dropped as late
 and their keys are not looked up, so the number waiting stays bounded
 however slowly the statistics unit takes operations. After a long overload
 the first frames can therefore be late for a few cycles more.
@@ -776,7 +776,9 @@ Bit   Field          Set when
 ====  =============  ===========================================================
 
 AGE_TICK holds the number of cycles per aging tick (section 11.2) in all
-32 bits. The value 0 stops aging. DB_REFUSED and EVT_DROPS are 32-bit
+32 bits. The value 0 stops aging. No tick comes after the response to
+its write, so no pass starts after it, and a pass already running ends
+normally. DB_REFUSED and EVT_DROPS are 32-bit
 counts that wrap from 0xFFFFFFFF to 0. RESERVE bits 3:0 set the key reservation of the
 lookup variant (section 14.1) and have no effect in the nic.
 

@@ -191,9 +191,14 @@ commit (README, Build and test), with one failure, a fault of the list now
 mended. That commit preceded the mid-traffic reset tests of both tops, the
 register map and first-cycle doorbell tests and the tests kept from the
 seed probe, which have run alone but not inside a whole ``make regress``.
-The eight tests added with the specification traces (four at each top)
-run at the minimum and default points in ``make test``. Their maximum-point
-runs are in ``make regress`` only and have not been run.
+The tests added with the specification traces run at the minimum and
+default points in ``make test``. Their maximum-point runs are in ``make
+regress`` only. Of those, the five lookup tests (``spec_counter_wrap``,
+``spec_command_fifo``, ``spec_drain_read``, ``spec_register_order`` and
+``spec_aging_rules``) and four nic tests (``spec_idle_timers``,
+``spec_aging_pass``, ``spec_insert_latency`` and ``spec_counter_wrap64``)
+passed alone at the maximum point, ``spec_aging_pass`` before its marker
+run was lengthened. The other nic trace tests have not run there.
 
 4. Weaknesses
 =============
@@ -265,18 +270,17 @@ by a failing test.
   area alone deep arrays would take hundreds of small macros for about 15%
   less area.
 - The specification traces of the verification document (sections 3.2
-  and 3.3) leave 19 statements of the nic variant and 11 of the lookup
-  variant without a top-level check, and 9 and 1 checked only in part.
-  Among them are the wrap of the 32-bit port and 64-bit rule counters,
-  writes taking effect in response order, and the executing command not
-  counting against the eight command FIFO entries. The tables name each
-  one.
-- ``fce_lookup/delete_in_flight`` does not catch a removal that completes
-  without waiting for the drain: with the drain skipped on a copy of the
-  RTL the EXACT_DELETE completed 12 cycles early, and the STATS_READ behind
-  it still saw every hit, because its own start covered the remaining
-  counting delay. A read at a fixed cycle right after the completion would
-  catch it.
-- The new nic tests ``command_errors`` and ``malformed_edits`` were shown
-  to fail on a planted fault only through an RTL assertion, which stopped
-  the run before the test's own comparison.
+  and 3.3) check every statement, three of them in part. An expiry event
+  queued after a delete's completion is resolved at the top only to within
+  the reads that place the two (one STATUS read, 3 to 4 cycles, in the
+  lookup variant, and the CPL_HEAD read that returned the completion in
+  the nic), and the rise of ``irq_o`` on a queued event is not timed.
+- Two faults planted against the new trace tests were not caught (section
+  5.1 of the verification document): an EXACT_DELETE that completes
+  without waiting for its age operation, which the drain keeps from
+  breaking any statement, and the removal of the age unit's
+  read-modify-write forwarding, which no test has been shown to need.
+- The statements counted from hierarchical preloads (the 32-bit and 64-bit
+  wraps and the idle count saturation) rest on the testbench writing the
+  register or RAM model by name, so a renamed instance fails the build
+  rather than the check.

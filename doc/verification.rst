@@ -624,7 +624,14 @@ against its command.
      - With 8 discard operations waiting, later frames are late and not
        looked up
      - 6.4
-     - unchecked
+     - spec_output_fifo (a 60-byte hit on every cycle of port 0 for 4,000
+       cycles, an EXACT_INSERT completing while the overload runs, and frames
+       within line rate 500 cycles later never late), overload, late_burst, and
+       in the edit unit edit/fop_overload and its seed2 twin, which hold the
+       frame-op input full and check in every cycle from the unit's ports that
+       shed_o is high from 12 discard operations owed (8 waiting and 4 in the
+       frame-op queue), low below 8, and that no frame due at 12 or more is
+       classified. The count is visible at no port of the block
    * - 64
      - A miss offers a MISS record and follows the port's miss policy,
        independent of the record
@@ -682,7 +689,12 @@ against its command.
      - A TOKEN_CFGn write and a record of its port in one cycle are taken
        write first
      - 7.2, 10.2
-     - unchecked
+     - spec_tokens (the TOKEN_CFG0 write response placed from 6 cycles before
+       to 14 after the record offer, one cycle a step, so that one step puts
+       both in one cycle; with one token of an empty bucket of one, the probe
+       record takes the refilled token whenever the response is no later than
+       the offer, and with one token of two the write comes first at the same
+       steps)
    * - 76
      - With a ready sink and token_period of at least 6 no record with a
        token is refused for room
@@ -710,7 +722,10 @@ against its command.
    * - 81
      - token_period 0 acts as 1 and token_burst above 8 acts as 8
      - 8.3
-     - unchecked
+     - spec_tokens (burst 1 with token_period 0, 1 and 2 against a miss in
+       every cycle: all 8 records at periods 0 and 1 and at most 5 at period 2;
+       token_burst 5, 8, 9, 12 and 15 against 12 misses: exactly min(burst, 8)
+       records, the first ones)
    * - 82
      - Address bits 1:0, wstrb, awprot and arprot are ignored
      - 8.1
@@ -731,7 +746,10 @@ against its command.
    * - 86
      - Writes take effect in the order of their responses
      - 8.1
-     - unchecked
+     - spec_register_order (CMD_CTRL rewritten right after each doorbell
+       response, so that each completion carries the tag and opcode staged
+       before its doorbell; back-to-back writes of IRQ_ENABLE, MISS_CFG and
+       TOKEN_CFG1, of which the later holds)
    * - 87
      - Every register has the reset value of the register summary, CONFIG the
        build parameters
@@ -760,7 +778,11 @@ against its command.
    * - 93
      - A new error in the cycle of its clear leaves the bit set
      - 8.3, 10.2
-     - unchecked
+     - spec_error_clear (the ERROR.evt_overflow clear placed one cycle per
+       aging pass against a refused event, bisected over 17 steps from a set
+       bit: the bit stays set up to a last step and clears after it, and at
+       that last step, where the clear and the refusal meet, irq_o does not
+       fall)
    * - 94
      - DB_REFUSED counts refused doorbells
      - 8.3
@@ -772,15 +794,25 @@ against its command.
    * - 96
      - DB_REFUSED, EVT_DROPS and the port counters wrap from 0xFFFFFFFF to 0
      - 8.3, 8.6
-     - unchecked
+     - spec_counter_wrap (DB_REFUSED and every port counter but DROP_NOT_READY
+       preloaded near 0xFFFFFFFF by hierarchical name in the testbench and
+       counted across the wrap by refused doorbells and real frames, under the
+       model and the identities), spec_error_clear (EVT_DROPS preloaded the
+       same way and wrapped by refused events), spec_reset_sweep
+       (DROP_NOT_READY and FRAMES_IN preloaded after a reset)
    * - 97
      - AGE_TICK of 0 stops aging
      - 8.3
-     - unchecked
+     - spec_error_clear (no event for one tick time with AGE_TICK at 0 since
+       reset and 17 rules of timeout 1; after AGE_TICK is written 0, at most
+       the refusal of the pass whose tick came before the write response and
+       none in the two ticks after it)
    * - 98
      - RESERVE has no effect in the nic
      - 8.3
-     - unchecked
+     - spec_register_order (the same commands and frames on one cycle plan at
+       RESERVE 3, 0, 1, 2 and 15: every cut-through frame at PASS_LATENCY, and
+       outputs, latencies, records and STATS_READ counts identical)
    * - 99
      - MISS_CFG sets the miss queue and policy of each port
      - 8.3
@@ -828,7 +860,9 @@ against its command.
    * - 108
      - The executing command does not count against the 8 entries
      - 9
-     - unchecked (smoke and register_map accept 24 or 25 doorbells)
+     - spec_counter_wrap (a TCAM_DELETE held in drain by a frame whose last
+       beat waits 1,500 cycles: exactly 9 doorbells accepted, cmd_full raised
+       with the ninth, the tenth answered SLVERR while no completion is posted)
    * - 109
      - EXACT_INSERT adds the masked key with rule ID and priority, writes the
        action and clears the counters
@@ -995,12 +1029,19 @@ against its command.
      - A completion between a queue read and an interrupt service keeps the
        cpl cause asserted
      - 10.2, 12
-     - unchecked
+     - spec_irq (the pop of a completion already read answered from 12 cycles
+       before to 6 after the next completion is due: that completion stays
+       queued with the cpl cause and irq_o high, and writes to IRQ_STATUS and
+       ERROR do not clear it; both orders occur)
    * - 143
      - A read and a write of one register in one cycle return the old or the
        new value
      - 10.2
-     - unchecked (order free)
+     - spec_register_order (reads of seven registers offered from 3 cycles
+       before to 3 after a write of the same register return only the old or
+       the new value, the old one when the read ends before the write is
+       accepted and the new one when it starts after the response; handshakes
+       in one cycle occur and return the old value)
    * - 144
      - Counters are 64-bit and wrap
      - 11.1
@@ -1080,8 +1121,11 @@ against its command.
      - irq_o is high while IRQ_STATUS & IRQ_ENABLE is not zero and follows
        within two cycles
      - 12
-     - smoke, event_overflow (level within four cycles), unchecked for the
-       two-cycle bound
+     - spec_irq, spec_error_clear in part (rise and fall of irq_o after writes
+       of IRQ_ENABLE, CPL_POP, EVT_POP of the last event, a refused doorbell
+       and the ERROR clear, each within 2 cycles of the write response, and the
+       rise on a completion between the reads that saw the queue empty and
+       full; the rise on a queued event is not timed), smoke, event_overflow
    * - 160
      - The cpl and evt causes equal queue not empty and fall only when the
        last entry is popped
@@ -1109,8 +1153,14 @@ against its command.
      - Reset clears registers, queues, counters, profiles and ternary valid
        bits and fills the token buckets
      - 13.1
-     - reset_mid_traffic, unchecked for the token buckets, which every test
-       writes first
+     - reset_mid_traffic, spec_tokens (after a reset with no TOKEN_CFG write,
+       10 misses in 10 cycles send the first 8 records and at most one more),
+       and in the exception unit excp/reset_fill (TOKEN_CFGn at its reset
+       value, a record offered every cycle from the first cycle after a first
+       reset and after a reset in mid-traffic with the buckets emptied: exactly
+       8 accepted back to back, the next 8 refused, a token again one period
+       later). A bucket left short by reset is not visible at the top, because
+       it refills within 8 x 16 cycles, before the initialization sweep ends
    * - 166
      - The sweep ends within RULE_IDS + 64 cycles and STATUS.ready shows it
      - 13.2
@@ -1124,8 +1174,11 @@ against its command.
    * - 168
      - A frame arriving during the sweep is dropped as not-ready and counted
      - 13.2
-     - reset_mid_traffic (counted when dropped), unchecked that every such
-       frame is dropped
+     - spec_reset_sweep (frames every 4 cycles on both ports from the reset
+       release: every frame that arrives before the last STATUS read with ready
+       = 0 is dropped with no tx frame and no record, every one after the first
+       read with ready = 1 is delivered, and DROP_NOT_READY equals the frames
+       not delivered), reset_mid_traffic
    * - 169
      - A frame arriving after STATUS.ready has read 1 is never dropped as
        not-ready
@@ -1137,8 +1190,8 @@ against its command.
      - 13.2
      - reset_mid_traffic, reset_doorbell
 
-Of the 170 statements, 142 are checked, 9 are checked in part and 19 are
-unchecked.
+Of the 170 statements, 168 are checked and 2 are checked in part (rows
+141 and 159), and none is unchecked.
 
 3.3 Specification trace, lookup variant
 ---------------------------------------
@@ -1704,8 +1757,8 @@ from section 3.2.
      - 14.2
      - every test (result matching)
 
-Of the 126 statements, 114 are checked, 1 is checked in part and 11 are
-unchecked.
+Of the 126 statements, 125 are checked and 1 is checked in part (row
+97), and none is unchecked.
 
 4. Formal proofs
 ================
@@ -2086,6 +2139,128 @@ point.
      - VLAN SET dropped on malformed frames
      - malformed_edits, 8 errors (outer TCI of the tagged malformed frames)
      - not run
+
+The faults below were planted in the same way against the tests of the
+trace rows closed last. Each was applied to a copy at the minimum point,
+and each is caught by the named test's own comparisons. Two planted faults
+were not caught: an EXACT_DELETE that completes without waiting for its
+age operation (the drain still posts the completion after any event, so
+it cannot break row 141 of section 3.2), and the removal of the
+read-modify-write forwarding of the age unit (not shown to break any
+statement).
+
+.. list-table:: Planted faults of the trace tests
+   :header-rows: 1
+   :widths: 6 26 30 38
+
+   * - ID
+     - Line
+     - Fault
+     - Caught by
+   * - D1
+     - rtl/lookup/inv_lookup_cmd.sv:155
+     - completion no longer waits for the drain (``&& !drain_busy`` removed)
+     - fce_lookup/spec_drain_read, 5 errors: EXACT_DELETE, TCAM_DELETE and a retiring TCAM_WRITE complete one cycle before the result of their last hit, and the STATS_READ behind them misses 2 hits; passes on the unchanged tree
+   * - P1
+     - rtl/pkg/inv_pkg.sv, bucket B
+     - bucket B taken one hash bit lower
+     - fce_nic/spec_profile_hash (a pair key completes OK, FULL expected)
+   * - P2
+     - rtl/pkg/inv_pkg.sv, CRC32C_POLY
+     - CRC-32 polynomial in place of CRC-32C
+     - fce_nic/spec_profile_hash
+   * - P3
+     - rtl/pkg/inv_pkg.sv, profile mask
+     - field 5 masked by the VLAN ID enable
+     - fce_nic/spec_profile_hash (tuser check)
+   * - P4
+     - rtl/packet/inv_edit_rewrite.sv
+     - UDP checksum 0 sent as 0x0000
+     - fce_nic/spec_checksums
+   * - P5
+     - rtl/packet/inv_edit_disp.sv
+     - push beat left out of the admission need
+     - fce_nic/spec_output_fifo
+   * - P6
+     - rtl/packet/inv_edit_disp.sv
+     - admission compare ``<=`` made ``<``
+     - fce_nic/spec_output_fifo
+   * - P7
+     - rtl/packet/inv_edit_disp.sv:262
+     - shed threshold 8 made 7
+     - edit/fop_overload
+   * - R1
+     - rtl/packet/inv_excp.sv:82
+     - accept tested on the old token count
+     - fce_nic/spec_tokens
+   * - R2
+     - rtl/packet/inv_excp.sv:79
+     - token_period 0 acts as 2
+     - fce_nic/spec_tokens
+   * - R3
+     - rtl/packet/inv_excp.sv:90
+     - reset fills the bucket to 7
+     - excp/reset_fill (survives fce_nic/spec_tokens, as the top cannot see it)
+   * - R4
+     - rtl/ctrl/inv_ctrl_regs.sv:253
+     - a clear wins over a new error
+     - fce_nic/spec_error_clear, fce_lookup/spec_register_order
+   * - R5
+     - rtl/ctrl/inv_ctrl_regs.sv:255, 258
+     - DB_REFUSED and EVT_DROPS saturate
+     - fce_nic/spec_counter_wrap, fce_lookup/spec_command_fifo and spec_counter_wrap
+   * - R6
+     - rtl/ctrl/inv_ctrl_counters.sv:79
+     - port counters saturate
+     - fce_nic/spec_counter_wrap and spec_reset_sweep, fce_lookup/spec_counter_wrap
+   * - R7
+     - rtl/ctrl/inv_ctrl_seq.sv:102
+     - command FIFO full one entry early
+     - fce_nic/spec_counter_wrap, fce_lookup/spec_command_fifo
+   * - R8
+     - rtl/ctrl/inv_age.sv:111
+     - AGE_TICK 0 acts as 1
+     - fce_nic/spec_error_clear
+   * - R9
+     - rtl/top/inv_pipe_port.sv:89
+     - reservation compare ``>=`` made ``>``
+     - fce_lookup/spec_command_fifo (key_ready high at RESERVE 1)
+   * - A1
+     - rtl/ctrl/inv_age.sv
+     - a delete leaves the rule active
+     - fce_nic/spec_idle_timers and spec_aging_pass
+   * - A2
+     - rtl/lookup/inv_tcam_upd.sv:160
+     - a BUSY TCAM_WRITE still issues its rule operation
+     - fce_nic/spec_idle_timers, with the RTL assertions compiled out
+   * - A3
+     - rtl/ctrl/inv_age.sv
+     - a scan hit clears the reported flag
+     - fce_nic/spec_idle_timers (second event)
+   * - A4
+     - rtl/ctrl/inv_age.sv
+     - tick counter kept during a pass
+     - fce_nic/spec_aging_pass
+   * - A5
+     - rtl/ctrl/inv_stats.sv:276
+     - side operations ignore the lane slot
+     - fce_nic/spec_idle_timers and spec_aging_pass, with the RTL assertions compiled out
+   * - A6
+     - rtl/ctrl/inv_stats_lane.sv:148
+     - high counter word saturates
+     - fce_nic/spec_counter_wrap64, fce_lookup/spec_counter_wrap
+   * - A7
+     - rtl/ctrl/inv_age.sv:251
+     - idle count wraps at 65,535
+     - fce_lookup/spec_counter_wrap
+   * - A8
+     - rtl/ctrl/inv_stats.sv:195
+     - STATS_READ with clear also clears the hit bit
+     - fce_nic/spec_idle_timers, fce_lookup/spec_aging_rules
+   * - A9
+     - rtl/ctrl/inv_ctrl_seq.sv:242
+     - modify commands clear counters and the hit bit
+     - fce_lookup/spec_aging_rules
 
 6. Coverage
 ===========

@@ -1317,6 +1317,8 @@ endtask
 // the refusal cycle of every later pass to within the read time.
 localparam int CLEAR_FIRST = -12;
 localparam int CLEAR_LAST = 4;
+// cycles by which a tick may follow its place counted from the tick write
+localparam int TICK_PHASE = 4;
 
 // EVT_DROPS read back to back until it moves, and the cycle of the read that
 // saw the move
@@ -1363,6 +1365,7 @@ task automatic test_spec_error_clear();
   logic [31:0] drops;
   logic [31:0] value;
   longint tick;
+  longint tick_set;
   longint period;
   longint anchor;
   longint latency;
@@ -1397,6 +1400,7 @@ task automatic test_spec_error_clear();
   @(negedge clk);
   u_dut.u_ctrl.u_regs.evt_drops_q = 32'hFFFF_FFFE;
   u_host.reg_write(REG_AGE_TICK, 32'(tick));
+  tick_set = cycle;
   next_refusal(32'hFFFF_FFFE, cycle + tick + age_pass_bound(), drops, refusal[0]);
   check(drops == 32'hFFFF_FFFF, $sformatf(
         "EVT_DROPS %h after the first pass, FFFFFFFF expected", drops));
@@ -1470,33 +1474,41 @@ task automatic test_spec_error_clear();
   // ---------------------------------------------------------------------------
   // AGE_TICK of 0 stops aging
   // ---------------------------------------------------------------------------
-  // Aging stopped right after a refusal must refuse nothing in the next two
-  // ticks.
+  // No pass starts after the write of 0, and a pass already running ends.
+  // Ticks come every AGE_TICK cycles from the write of the tick, so a
+  // refusal after the write is allowed only from the pass of a tick that
+  // came before the write response, give or take the tick's phase.
   begin
     logic [1:0] resp;
     longint accepted;
     longint stopped;
     longint seen;
+    longint pass;
+    longint pass_tick;
     u_host.u_master.write_timed(REG_AGE_TICK, 32'h0, resp, accepted, stopped);
     next_refusal(drops, stopped + 2 * period, value, seen);
+    if (value != drops) begin
+      pass = (seen - refusal[0] + tick / 2) / tick + 1;
+      pass_tick = tick_set + pass * tick;
+      check(value == drops + 32'h1 && pass_tick <= stopped + TICK_PHASE, $sformatf(
+            {
+              "EVT_DROPS %h in cycle %0d after AGE_TICK was set to 0 in cycle %0d, from the ",
+              "pass of a tick near cycle %0d"
+            },
+            value,
+            seen,
+            stopped,
+            pass_tick
+            ));
+      note($sformatf("with AGE_TICK 0: the pass running at the write refused in cycle %0d",
+                     seen));
+      drops = value;
+      next_refusal(drops, seen + 2 * period, value, seen);
+    end
     check(value == drops, $sformatf(
-          {
-            "EVT_DROPS %h two ticks after AGE_TICK was set to 0, %h expected; it moved in cycle ",
-            "%0d, %0d cycles after the write response and %0d after the last refusal"
-          },
-          value,
-          drops,
-          seen,
-          seen - stopped,
-          seen - anchor
+          "EVT_DROPS %h two ticks after the last pass with AGE_TICK 0, %h expected", value, drops
           ));
     reg_check(REG_AGE_TICK, 32'h0, "AGE_TICK after a write of 0");
-    if (value != drops) begin
-      next_refusal(value, cycle + 2 * period, drops, seen);
-      note($sformatf(
-           "with AGE_TICK 0: EVT_DROPS %h, %0d cycles after the write of 0", drops, seen - stopped
-           ));
-    end
   end
   u_host.reg_read(REG_STATUS, value);
   check(value[STATUS_EVT_LEVEL+:5] == EVENT_ENTRIES, $sformatf(
