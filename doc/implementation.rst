@@ -169,11 +169,11 @@ needs a chain of hold buffers. Hold is repaired after clock tree synthesis,
 with a margin of 10 ps, and again after global routing, on estimated wires,
 with a margin of 25 ps (``INV_ROUTE_HOLD_MARGIN``, set by
 ``syn/route_margin.tcl``) so that the routed result stays non-negative.
-The second margin was 10 ps for the runs signed off before
-``inv_ctrl``'s first attempt, whose routed wires took up to 15.4 ps off the
-hold slack of its command FIFO write-data pins (section 5.4.1). The margin
-only steers the repair, and every run is signed off on its routed hold
-slack. ``syn/repair_limits.tcl``
+The second margin was raised from 10 ps after the first attempt of
+``inv_ctrl``, whose routed wires took up to 15.4 ps off the hold slack of
+its command FIFO write-data pins (section 5.4.1), so the 14 runs signed off
+before were repaired with 10 ps. The margin only steers the repair, and
+every run is signed off on its routed hold slack. ``syn/repair_limits.tcl``
 raises the resizer's cap on inserted buffers from 20% to 60% of the
 instances, because a unit with several hundred macro pins reaches the
 default cap before its hold is met.
@@ -643,7 +643,7 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_cuckoo_seq``
      - both
      - ``inv_cuckoo_seq:inv_fce_nic.f:default``
-     - not yet run with the port references
+     - not signed off. Taken through the clock tree only (section 5.4.1)
    * - ``inv_cuckoo_fill``
      - both
      - ``inv_cuckoo_fill:inv_fce_nic.f:min``
@@ -651,11 +651,11 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_cuckoo_search``
      - both
      - ``inv_cuckoo_search:inv_fce_nic.f:default``
-     - not yet run with the port references
+     - not signed off. Its first attempt was stopped in detailed routing (section 5.4.1)
    * - ``inv_cuckoo_slots``
      - both
      - ``inv_cuckoo_slots:inv_fce_nic.f:default``
-     - not yet run with the port references
+     - not signed off. Global placement did not converge in its first attempt (section 5.4.1)
    * - ``inv_tcam_path``
      - both
      - none, parts only
@@ -719,13 +719,15 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_stats``
      - both
      - ``inv_stats:inv_fce_nic.f:min``
-     - not signed off. Its first attempt stopped in clock tree
-       synthesis on a flow fault, since mended (section 5.4.1)
+     - not signed off. Its first attempt stopped on a flow fault, since
+       mended, and its second in detailed routing, whose memory grew past
+       12 GB in the first pass (section 5.4.1)
    * - ``inv_stats_lane``
      - both
      - ``inv_stats:inv_fce_nic.f:min``
-     - not signed off. Its first attempt stopped in clock tree
-       synthesis on a flow fault, since mended (section 5.4.1)
+     - not signed off. Its first attempt stopped on a flow fault, since
+       mended, and its second in detailed routing, whose memory grew past
+       12 GB in the first pass (section 5.4.1)
    * - ``inv_age``
      - both
      - ``inv_age:inv_fce_nic.f:min``
@@ -733,33 +735,27 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_ctrl``
      - both
      - ``inv_ctrl:inv_fce_nic.f:default``
-     - not signed off. Its first attempt missed BC hold by 5.4 ps
-       (section 5.4.1)
+     - signed off (section 5.4.1)
    * - ``inv_ctrl_axil``
      - both
      - ``inv_ctrl:inv_fce_nic.f:default``
-     - not signed off. Its first attempt missed BC hold by 5.4 ps
-       (section 5.4.1)
+     - signed off (section 5.4.1)
    * - ``inv_ctrl_regs``
      - both
      - ``inv_ctrl:inv_fce_nic.f:default``
-     - not signed off. Its first attempt missed BC hold by 5.4 ps
-       (section 5.4.1)
+     - signed off (section 5.4.1)
    * - ``inv_ctrl_seq``
      - both
      - ``inv_ctrl:inv_fce_nic.f:default``
-     - not signed off. Its first attempt missed BC hold by 5.4 ps
-       (section 5.4.1)
+     - signed off (section 5.4.1)
    * - ``inv_ctrl_queues``
      - both
      - ``inv_ctrl:inv_fce_nic.f:default``
-     - not signed off. Its first attempt missed BC hold by 5.4 ps
-       (section 5.4.1)
+     - signed off (section 5.4.1)
    * - ``inv_ctrl_counters``
      - both
      - ``inv_ctrl:inv_fce_nic.f:default``
-     - not signed off. Its first attempt missed BC hold by 5.4 ps
-       (section 5.4.1)
+     - signed off (section 5.4.1)
    * - ``inv_fifo``
      - both
      - the runs of ``inv_ctrl``, ``inv_stats``, ``inv_age``, ``inv_excp``,
@@ -1513,6 +1509,23 @@ below.
      - 0
      - 47
      - 5.3
+   * - ``inv_ctrl``
+     - default
+     - 42,455
+     - 20
+     - 593
+     - 264.4
+     - 303.1
+     - 157.4
+     - 190.6
+     - +97.8
+     - +71.0
+     - +782.6
+     - +8.5
+     - 0
+     - 0
+     - 220
+     - 12.7
 
 ``inv_nic_route`` and ``inv_exact_issue`` have one clock sink or a
 handful behind a short net, so their results equal those with the port
@@ -1630,6 +1643,44 @@ a fault of the flow scripts counts as an attempt, as in section 5.4.2.
        margin. Its clock tree and global routing ran before the references
        of section 2.2 were set per check. It took 193 minutes from start to
        the final report
+   * - ``inv_ctrl``
+     - default
+     - 2
+     - with 25 ps on global routes: routed and signed off (table above).
+       It took 220 minutes beside other runs and simulations
+   * - ``inv_stats``
+     - min
+     - 2
+     - with the mended hold pass and 25 ps on global routes: 735 hold
+       buffers after the clock tree and 56 more after global routing
+       (791). After global routing WC setup +353.2 ps, WC hold +36.1 ps,
+       BC setup +560.7 ps, BC hold +3.2 ps (``make -C syn report-one
+       STAGE=grt``). Detailed routing reached 20% of its first pass in 38
+       minutes with 1,479 violations, and its memory had doubled from 5.9
+       GB at 10% to 12.1 GB, so it was stopped before it could exhaust the
+       machine. Its core of 293 um square at 35.2% holds 72 counter tiles,
+       and the floorplan needs to change before a third attempt
+   * - ``inv_cuckoo_slots``
+     - default
+     - 1
+     - its 13,367 ports set a core of 372 um square at 1.9% utilization
+       for 18,280 cells, and global placement did not converge: its
+       overflow swung between 0.33 and 0.59 for 3,500 iterations over 65
+       minutes, and the run was stopped. A unit with this many ports
+       needs to be laid out together with its neighbour or with its ports
+       registered in a smaller block
+   * - ``inv_cuckoo_search``
+     - default
+     - 1
+     - no hold violation after the clock tree (30,535 cells synthesized,
+       no macro, core at 39.9%). Detailed routing reached 80% of its first
+       pass with 4,499 violations at 9.3 GB and was stopped to leave the
+       memory to the CI run beside it, so it did not finish
+   * - ``inv_cuckoo_seq``
+     - default
+     - 1
+     - taken through the clock tree (180 hold buffers, no setup
+       violation) and not routed, for lack of a route slot
 
 5.4.2 Runs with the port delays from the ideal edge
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

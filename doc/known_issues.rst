@@ -46,24 +46,29 @@ fully measured. Measured figures name the make target that measured them.
        laid out again. Signed off with the port references (every net
        routed, no DRC violation, no negative slack at WC or BC, ``make -C
        syn pnr-one``, routed databases timed again by ``make -C syn
-       report-one STAGE=final``): 14 of the 28 runs, ``inv_nic_route``,
+       report-one STAGE=final``): 15 of the 28 runs, ``inv_nic_route``,
        ``inv_exact_issue``, ``inv_resolve``, ``inv_tcam_upd``,
        ``inv_key_arb``, ``inv_ingress``, ``inv_pipe_port``,
        ``inv_lookup_cmd``, ``inv_profile``, ``inv_edit_disp``,
        ``inv_edit_line``, and ``inv_tcam_prio``, ``inv_age`` and
-       ``inv_cuckoo_fill`` at the minimum point. The timer keeps one
+       ``inv_cuckoo_fill`` at the minimum point, and ``inv_ctrl`` in its second
+       attempt, with the hold repair on global routes aimed 25 ps high
+       (WC setup +97.8 ps, BC hold +8.5 ps, 593 hold buffers). The timer keeps one
        reference pin per port, and the earlier flow had left one check of
        each port made against the nearer pin. Timed again with the
        references of each check, no signed-off run changed a hold figure
-       and none lost its sign-off. Fourteen runs are not signed off:
+       and none lost its sign-off. Thirteen runs are not signed off:
        ``inv_lookup_action`` and ``inv_edit_ofifo`` (rows below),
-       ``inv_stats`` at the minimum point (one attempt, stopped in clock
-       tree synthesis by a fault of the flow, now mended), ``inv_ctrl`` (one
-       attempt, routed clean but BC hold missed by 5.4 ps at 35 command
-       FIFO write-data pins, WC setup +85.0 ps, because the routed wires
-       took more than the 10 ps hold margin set after global routing), and
-       ``inv_cuckoo_slots``, ``inv_exact`` at the minimum point,
-       ``inv_cuckoo_seq``, ``inv_cuckoo_search``, ``inv_edit_shift``,
+       ``inv_stats`` at the minimum point (two attempts, the first
+       stopped in clock tree synthesis by a fault of the flow, now mended,
+       the second stopped in detailed routing, whose memory doubled to
+       12.1 GB between 10% and 20% of its first pass; best figure after
+       global routing: BC hold +3.2 ps, WC setup +353.2 ps, 791 hold
+       buffers), ``inv_cuckoo_slots`` (attempt 1: global placement did not converge
+       on a core of 1.9% set by its 13,367 ports), ``inv_cuckoo_search``
+       (attempt 1 stopped at 80% of the first detailed routing pass with
+       4,499 violations), ``inv_cuckoo_seq`` (taken through the clock tree
+       only), and ``inv_exact`` at the minimum point, ``inv_edit_shift``,
        ``inv_excp``, ``inv_tcam_slice``, ``inv_edit_excq``,
        ``inv_edit_rewrite`` and ``inv_tcam_match`` at the minimum point, not
        yet laid out with the port references (the last four signed off
@@ -164,6 +169,14 @@ fully measured. Measured figures name the make target that measured them.
        bounded by ``make formal`` (3,157 s beside the other steps), with
        1,635 s for ``make lint elab test`` (319 tests), so neither the
        ten-minute nor the half-hour aim was met on that loaded machine.
+       The two-core figures above predate the 37 tests added with the
+       specification traces, which add 356 - 319 tests to ``make test``;
+       the two-core run has not been measured with them. On six cores
+       beside one layout the latest .ci/run took 2,703 s in all, with
+       1,899 s for ``make lint elab test`` (356 tests), 509 s for ``make
+       mutants`` and ``make formal`` (2,598 s) beside them. Several of the
+       new tests run 40 to 90 s at the default point, because their checks
+       need several aging passes.
 
 3. Reduced checks at the maximum point
 ======================================
