@@ -170,7 +170,7 @@ fully measured. Measured figures name the make target that measured them.
        1,635 s for ``make lint elab test`` (319 tests), so neither the
        ten-minute nor the half-hour aim was met on that loaded machine.
        The two-core figures above predate the 37 tests added with the
-       specification traces, which add 356 - 319 tests to ``make test``;
+       specification traces (356 tests in ``make test`` against 319);
        the two-core run has not been measured with them. On six cores
        beside one layout the latest .ci/run took 2,703 s in all, with
        1,899 s for ``make lint elab test`` (356 tests), 509 s for ``make
