@@ -597,6 +597,21 @@ module tb_excp;
   endtask
 
   // reset in mid traffic: buckets full again and records whole afterwards
+  // reset asserted for 4 cycles, with the offers and scoreboard dropped
+  task automatic enter_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    for (int port = 0; port < PORTS; port++) begin
+      offers[port].delete();
+      expected[port].delete();
+      busy[port]      = 0;
+      offered_q[port] = 0;
+    end
+    in_record  = 0;
+    hold_valid = 0;
+    repeat (4) @(posedge clk);
+  endtask
+
   task automatic test_reset_mid();
     // the traffic empties the buckets, so only the reset refills them after
     sink_percent = 50;
@@ -610,17 +625,7 @@ module tb_excp;
       end
     end
     repeat (range(150, 300)) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b0;
-    for (int port = 0; port < PORTS; port++) begin
-      offers[port].delete();
-      expected[port].delete();
-      busy[port]      = 0;
-      offered_q[port] = 0;
-    end
-    in_record  = 0;
-    hold_valid = 0;
-    repeat (4) @(posedge clk);
+    enter_reset();
     @(negedge clk);
     rst_n = 1'b1;
     clear_counts();
@@ -695,17 +700,7 @@ module tb_excp;
     end
     repeat (40) @(posedge clk);
     check((n_refused[0] != 0) && (n_refused[1] != 0), "buckets not emptied before the reset");
-    @(negedge clk);
-    rst_n = 1'b0;
-    for (int port = 0; port < PORTS; port++) begin
-      offers[port].delete();
-      expected[port].delete();
-      busy[port]      = 0;
-      offered_q[port] = 0;
-    end
-    in_record  = 0;
-    hold_valid = 0;
-    repeat (4) @(posedge clk);
+    enter_reset();
     clear_counts();
     check_reset_fill("reset in mid traffic");
   endtask
