@@ -671,7 +671,7 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_tcam_slice``
      - both
      - ``inv_tcam_slice:inv_fce_nic.f:default``
-     - signed off only with the port delays from the ideal edge (section 5.4.2)
+     - signed off (section 5.4.1)
    * - ``inv_tcam_prio``
      - both
      - ``inv_tcam_prio:inv_fce_nic.f:min``
@@ -699,7 +699,7 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_edit_excq``
      - nic
      - ``inv_edit_excq:inv_fce_nic.f:default``
-     - signed off only with the port delays from the ideal edge (section 5.4.2)
+     - signed off (section 5.4.1)
    * - ``inv_edit_shift``
      - nic
      - ``inv_edit_shift:inv_fce_nic.f:default``
@@ -707,7 +707,7 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_edit_rewrite``
      - nic
      - ``inv_edit_rewrite:inv_fce_nic.f:default``
-     - signed off only with the port delays from the ideal edge (section 5.4.2)
+     - signed off (section 5.4.1)
    * - ``inv_edit_ofifo``
      - nic
      - ``inv_edit_ofifo:inv_fce_nic.f:default``
@@ -1526,6 +1526,67 @@ below.
      - 0
      - 220
      - 12.7
+   * - ``inv_tcam_slice``
+     - default
+     - 10,636
+     - 16
+     - 0
+     - 160.8
+     - 211.9
+     - 100.7
+     - 131.8
+     - +576.8
+     - +110.2
+     - +1,052.4
+     - +35.7
+     - 0
+     - 0
+     - 22
+     - 7.2
+   * - ``inv_edit_excq``
+     - default
+     - 17,916
+     - 0
+     - 0
+     - 157.9
+     - 189.5
+     - 88.4
+     - 110.8
+     - +606.4
+     - +85.4
+     - +1,079.4
+     - +38.5
+     - 0
+     - 0
+     - 31
+     - 6.6
+   * - ``inv_edit_rewrite``
+     - default
+     - 20,853
+     - 0
+     - 0
+     - 155.2
+     - 197.8
+     - 88.3
+     - 117.0
+     - +35.9
+     - +81.4
+     - +833.0
+     - +36.8
+     - 0
+     - 0
+     - 48
+     - 7.4
+
+``inv_tcam_slice``, ``inv_edit_excq`` and ``inv_edit_rewrite`` were laid
+out with ``NUM_CORES=3``, two at a time on three cores each, beside a
+two-core CI run, with the 25 ps margin on global routes, and none needed a
+hold buffer. Their run times are those of that lighter load. Against their
+earlier runs with the port delays from the ideal edge (section 5.4.2), the
+WC setup slack of ``inv_edit_rewrite`` fell from +175.3 ps to +35.9 ps and
+that of ``inv_edit_excq`` rose from +427.6 ps to +606.4 ps, and both have
+fewer cells (20,853 against 22,752 and 17,916 against 20,467), because the
+earlier model's hold buffers are gone.
 
 ``inv_nic_route`` and ``inv_exact_issue`` have one clock sink or a
 handful behind a short net, so their results equal those with the port
@@ -1681,6 +1742,10 @@ a fault of the flow scripts counts as an attempt, as in section 5.4.2.
      - 1
      - taken through the clock tree (180 hold buffers, no setup
        violation) and not routed, for lack of a route slot
+   * - ``inv_tcam_slice``, ``inv_edit_excq``, ``inv_edit_rewrite``
+     - default
+     - 1
+     - signed off (table above)
 
 5.4.2 Runs with the port delays from the ideal edge
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

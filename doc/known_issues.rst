@@ -46,18 +46,19 @@ fully measured. Measured figures name the make target that measured them.
        laid out again. Signed off with the port references (every net
        routed, no DRC violation, no negative slack at WC or BC, ``make -C
        syn pnr-one``, routed databases timed again by ``make -C syn
-       report-one STAGE=final``): 15 of the 28 runs, ``inv_nic_route``,
+       report-one STAGE=final``): 18 of the 28 runs, ``inv_nic_route``,
        ``inv_exact_issue``, ``inv_resolve``, ``inv_tcam_upd``,
        ``inv_key_arb``, ``inv_ingress``, ``inv_pipe_port``,
        ``inv_lookup_cmd``, ``inv_profile``, ``inv_edit_disp``,
-       ``inv_edit_line``, and ``inv_tcam_prio``, ``inv_age`` and
+       ``inv_edit_line``, ``inv_tcam_slice``, ``inv_edit_excq``,
+       ``inv_edit_rewrite``, and ``inv_tcam_prio``, ``inv_age`` and
        ``inv_cuckoo_fill`` at the minimum point, and ``inv_ctrl`` in its second
        attempt, with the hold repair on global routes aimed 25 ps high
        (WC setup +97.8 ps, BC hold +8.5 ps, 593 hold buffers). The timer keeps one
        reference pin per port, and the earlier flow had left one check of
        each port made against the nearer pin. Timed again with the
        references of each check, no signed-off run changed a hold figure
-       and none lost its sign-off. Thirteen runs are not signed off:
+       and none lost its sign-off. Ten runs are not signed off:
        ``inv_lookup_action`` and ``inv_edit_ofifo`` (rows below),
        ``inv_stats`` at the minimum point (two attempts, the first
        stopped in clock tree synthesis by a fault of the flow, now mended,
@@ -69,9 +70,8 @@ fully measured. Measured figures name the make target that measured them.
        (attempt 1 stopped at 80% of the first detailed routing pass with
        4,499 violations), ``inv_cuckoo_seq`` (taken through the clock tree
        only), and ``inv_exact`` at the minimum point, ``inv_edit_shift``,
-       ``inv_excp``, ``inv_tcam_slice``, ``inv_edit_excq``,
-       ``inv_edit_rewrite`` and ``inv_tcam_match`` at the minimum point, not
-       yet laid out with the port references (the last four signed off
+       ``inv_excp`` and ``inv_tcam_match`` at the minimum point, not
+       yet laid out with the port references (the last one signed off
        earlier with the port delays from the ideal edge, which is not
        sign-off). The core of a unit with macros is now sized
        from its cells and macro rows (doc/implementation.rst section 2.4),
@@ -169,14 +169,20 @@ fully measured. Measured figures name the make target that measured them.
        bounded by ``make formal`` (3,157 s beside the other steps), with
        1,635 s for ``make lint elab test`` (319 tests), so neither the
        ten-minute nor the half-hour aim was met on that loaded machine.
-       The two-core figures above predate the 37 tests added with the
-       specification traces (356 tests in ``make test`` against 319);
-       the two-core run has not been measured with them. On six cores
-       beside one layout the latest .ci/run took 2,703 s in all, with
-       1,899 s for ``make lint elab test`` (356 tests), 509 s for ``make
-       mutants`` and ``make formal`` (2,598 s) beside them. Several of the
-       new tests run 40 to 90 s at the default point, because their checks
-       need several aging passes.
+       With the 37 tests added with the specification traces (356 tests
+       in ``make test``), .ci/run on two cores, beside two layouts on six
+       of the other cores, took 3,823 s (63.7 minutes) and passed: ``make
+       lint elab test`` 2,343 s, ``make rewrite`` 3 s, ``make mutants``
+       565 s, ``make formal`` 865 s on its own after the mutants and
+       ``make coverage`` 10 s. That is within the 120 minutes and below
+       the aim of 90 minutes on two cores. The earlier
+       two-core figures above were taken with more load on the other cores
+       (two layouts and a second CI run). On six cores beside one layout
+       the latest .ci/run took 2,703 s in all, with 1,899 s for ``make
+       lint elab test`` (356 tests), 509 s for ``make mutants`` and ``make
+       formal`` (2,598 s) beside them. Several of the trace tests run 40 to
+       90 s at the default point, because their checks need several aging
+       passes.
 
 3. Reduced checks at the maximum point
 ======================================
@@ -206,12 +212,10 @@ register map and first-cycle doorbell tests and the tests kept from the
 seed probe, which have run alone but not inside a whole ``make regress``.
 The tests added with the specification traces run at the minimum and
 default points in ``make test``. Their maximum-point runs are in ``make
-regress`` only. Of those, the five lookup tests (``spec_counter_wrap``,
-``spec_command_fifo``, ``spec_drain_read``, ``spec_register_order`` and
-``spec_aging_rules``) and four nic tests (``spec_idle_timers``,
-``spec_aging_pass``, ``spec_insert_latency`` and ``spec_counter_wrap64``)
-passed alone at the maximum point, ``spec_aging_pass`` before its marker
-run was lengthened. The other nic trace tests have not run there.
+regress`` only. All 18 of them (``python3 dv/run_tests.py --suite
+regress`` with the ``spec_`` tests of both tops at the maximum point)
+passed on the current code, in one run of their own and not inside a
+whole ``make regress``.
 
 4. Weaknesses
 =============
