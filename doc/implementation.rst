@@ -635,7 +635,7 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_exact``
      - both
      - ``inv_exact:inv_fce_nic.f:min``
-     - not yet run with the port references
+     - not signed off, one attempt stopped in detailed routing (section 5.4.1)
    * - ``inv_cuckoo``
      - both
      - none, parts only
@@ -1746,6 +1746,18 @@ a fault of the flow scripts counts as an attempt, as in section 5.4.2.
      - default
      - 1
      - signed off (table above)
+   * - ``inv_exact``
+     - min
+     - 1
+     - 3,060 hold buffers after the clock tree and 293 more after global
+       routing (3,353, 33,389 cells and 38 macros). After global routing
+       WC setup +100.9 ps, WC hold +10.0 ps, BC setup +805.8 ps, BC hold
+       +8.5 ps (``make -C syn report-one STAGE=grt``). Detailed routing
+       reached 90% of
+       its first pass in 19 minutes with 5,015 violations at 12.6 GB, beside
+       the route of ``inv_cuckoo_seq`` at 11.3 GB, so the machine had to
+       swap. It was stopped to leave the memory to that route, and it needs
+       the machine with one route beside it at most 10 GB
 
 5.4.2 Runs with the port delays from the ideal edge
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -69,7 +69,10 @@ fully measured. Measured figures name the make target that measured them.
        on a core of 1.9% set by its 13,367 ports), ``inv_cuckoo_search``
        (attempt 1 stopped at 80% of the first detailed routing pass with
        4,499 violations), ``inv_cuckoo_seq`` (taken through the clock tree
-       only), and ``inv_exact`` at the minimum point, ``inv_edit_shift``,
+       only), ``inv_exact`` at the minimum point (attempt 1 stopped at 90%
+       of the first detailed routing pass at 12.6 GB beside another route;
+       after global routing 3,353 hold buffers, WC setup +100.9 ps, BC hold
+       +8.5 ps), and ``inv_edit_shift``,
        ``inv_excp`` and ``inv_tcam_match`` at the minimum point, not
        yet laid out with the port references (the last one signed off
        earlier with the port delays from the ideal edge, which is not
