@@ -643,7 +643,7 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_cuckoo_seq``
      - both
      - ``inv_cuckoo_seq:inv_fce_nic.f:default``
-     - not signed off. Taken through the clock tree only (section 5.4.1)
+     - signed off (section 5.4.1)
    * - ``inv_cuckoo_fill``
      - both
      - ``inv_cuckoo_fill:inv_fce_nic.f:min``
@@ -1577,11 +1577,29 @@ below.
      - 0
      - 48
      - 7.4
+   * - ``inv_cuckoo_seq``
+     - default
+     - 28,158
+     - 0
+     - 180
+     - 177.1
+     - 258.2
+     - 105.3
+     - 170.7
+     - +359.4
+     - +80.0
+     - +620.7
+     - +36.0
+     - 0
+     - 0
+     - 71
+     - 13.3
 
-``inv_tcam_slice``, ``inv_edit_excq`` and ``inv_edit_rewrite`` were laid
+``inv_tcam_slice``, ``inv_edit_excq``, ``inv_edit_rewrite`` and
+``inv_cuckoo_seq`` were laid
 out with ``NUM_CORES=3``, two at a time on three cores each, beside a
-two-core CI run, with the 25 ps margin on global routes, and none needed a
-hold buffer. Their run times are those of that lighter load. Against their
+two-core CI run, with the 25 ps margin on global routes, and only
+``inv_cuckoo_seq`` needed hold buffers (180). Their run times are those of that lighter load. Against their
 earlier runs with the port delays from the ideal edge (section 5.4.2), the
 WC setup slack of ``inv_edit_rewrite`` fell from +175.3 ps to +35.9 ps and
 that of ``inv_edit_excq`` rose from +427.6 ps to +606.4 ps, and both have
@@ -1742,6 +1760,8 @@ a fault of the flow scripts counts as an attempt, as in section 5.4.2.
      - 1
      - taken through the clock tree (180 hold buffers, no setup
        violation) and not routed, for lack of a route slot
+       in an earlier run. Laid out again from synthesis and signed off
+       (table above), with detailed routing beside a second route
    * - ``inv_tcam_slice``, ``inv_edit_excq``, ``inv_edit_rewrite``
      - default
      - 1
