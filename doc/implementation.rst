@@ -1596,10 +1596,12 @@ below.
      - 13.3
 
 ``inv_tcam_slice``, ``inv_edit_excq``, ``inv_edit_rewrite`` and
-``inv_cuckoo_seq`` were laid
-out with ``NUM_CORES=3``, two at a time on three cores each, beside a
-two-core CI run, with the 25 ps margin on global routes, and only
-``inv_cuckoo_seq`` needed hold buffers (180). Their run times are those of that lighter load. Against their
+``inv_cuckoo_seq`` were laid out with ``NUM_CORES=3``, two at a time on
+three cores each, with the 25 ps margin on global routes. The first three
+ran beside a two-core CI run, and their run times are those of that
+lighter load. The detailed routing of ``inv_cuckoo_seq`` ran beside that of
+``inv_exact`` at the minimum point until the machine swapped, and then on
+its own. Only ``inv_cuckoo_seq`` needed hold buffers (180). Against their
 earlier runs with the port delays from the ideal edge (section 5.4.2), the
 WC setup slack of ``inv_edit_rewrite`` fell from +175.3 ps to +35.9 ps and
 that of ``inv_edit_excq`` rose from +427.6 ps to +606.4 ps, and both have
@@ -1760,8 +1762,10 @@ a fault of the flow scripts counts as an attempt, as in section 5.4.2.
      - 1
      - taken through the clock tree (180 hold buffers, no setup
        violation) and not routed, for lack of a route slot
-       in an earlier run. Laid out again from synthesis and signed off
-       (table above), with detailed routing beside a second route
+   * - ``inv_cuckoo_seq``
+     - default
+     - 2
+     - laid out again from synthesis and signed off (table above)
    * - ``inv_tcam_slice``, ``inv_edit_excq``, ``inv_edit_rewrite``
      - default
      - 1
@@ -1773,10 +1777,9 @@ a fault of the flow scripts counts as an attempt, as in section 5.4.2.
        routing (3,353, 33,389 cells and 38 macros). After global routing
        WC setup +100.9 ps, WC hold +10.0 ps, BC setup +805.8 ps, BC hold
        +8.5 ps (``make -C syn report-one STAGE=grt``). Detailed routing
-       reached 90% of
-       its first pass in 19 minutes with 5,015 violations at 12.6 GB, beside
-       the route of ``inv_cuckoo_seq`` at 11.3 GB, so the machine had to
-       swap. It was stopped to leave the memory to that route, and it needs
+       reached 90% of its first pass in 19 minutes with 5,015 violations
+       at 12.6 GB, beside the route of ``inv_cuckoo_seq`` at 11.3 GB, so
+       the machine had to swap. It was stopped to leave the memory to that route, and it needs
        the machine with one route beside it at most 10 GB
 
 5.4.2 Runs with the port delays from the ideal edge

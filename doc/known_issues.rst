@@ -51,8 +51,8 @@ fully measured. Measured figures name the make target that measured them.
        ``inv_key_arb``, ``inv_ingress``, ``inv_pipe_port``,
        ``inv_lookup_cmd``, ``inv_profile``, ``inv_edit_disp``,
        ``inv_edit_line``, ``inv_tcam_slice``, ``inv_edit_excq``,
-       ``inv_edit_rewrite``, ``inv_cuckoo_seq``, and ``inv_tcam_prio``, ``inv_age`` and
-       ``inv_cuckoo_fill`` at the minimum point, and ``inv_ctrl`` in its second
+       ``inv_edit_rewrite``, ``inv_cuckoo_seq``, and ``inv_tcam_prio``,
+       ``inv_age`` and ``inv_cuckoo_fill`` at the minimum point, and ``inv_ctrl`` in its second
        attempt, with the hold repair on global routes aimed 25 ps high
        (WC setup +97.8 ps, BC hold +8.5 ps, 593 hold buffers). The timer keeps one
        reference pin per port, and the earlier flow had left one check of
@@ -68,12 +68,11 @@ fully measured. Measured figures name the make target that measured them.
        buffers), ``inv_cuckoo_slots`` (attempt 1: global placement did not converge
        on a core of 1.9% set by its 13,367 ports), ``inv_cuckoo_search``
        (attempt 1 stopped at 80% of the first detailed routing pass with
-       4,499 violations), ``inv_exact`` at the minimum point (attempt 1 stopped at 90%
-       of the first detailed routing pass at 12.6 GB beside another route;
-       after global routing 3,353 hold buffers, WC setup +100.9 ps, BC hold
-       +8.5 ps), and ``inv_edit_shift``,
-       ``inv_excp`` and ``inv_tcam_match`` at the minimum point, not
-       yet laid out with the port references (the last one signed off
+       4,499 violations), ``inv_exact`` at the minimum point (attempt 1
+       stopped at 90% of the first detailed routing pass at 12.6 GB beside
+       another route, and after global routing 3,353 hold buffers, WC setup
+       +100.9 ps and BC hold +8.5 ps), and ``inv_edit_shift``, ``inv_excp``
+       and ``inv_tcam_match`` at the minimum point, not yet laid out with the port references (the last one signed off
        earlier with the port delays from the ideal edge, which is not
        sign-off). The core of a unit with macros is now sized
        from its cells and macro rows (doc/implementation.rst section 2.4),
