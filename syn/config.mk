@@ -119,3 +119,11 @@ export PRE_MACRO_PLACE_TCL          = $(SYN_DIR)/reset_untimed.tcl
 export PRE_IO_PLACEMENT_TCL         = $(SYN_DIR)/pin_tracks.tcl
 export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(SYN_DIR)/reset_untimed.tcl
 export PRE_GLOBAL_PLACE_TCL         = $(SYN_DIR)/reset_untimed.tcl
+
+# The action unit at the minimum point fills a core sized for its cells
+# with macro rows. Its clock tree then reached the registers in the pin
+# channels over 291 ps to 696 ps at BC, and hold repair on the inputs
+# stopped at the buffer cap, so its macros count at the target as well.
+ifeq ($(DESIGN_NAME):$(INV_POINT),inv_lookup_action:min)
+  export INV_MACROS_AT_TARGET = 1
+endif

@@ -61,6 +61,14 @@ set grid_side [expr {2 * 5.4}]
 set utilization $::env(CORE_UTILIZATION)
 set area_side [expr {sqrt($macro_area + $cell_area * 100.0 / $utilization)}]
 
+# A unit whose macro rows would fill that core spreads its registers over
+# the pin channels, and its clock tree skew can exceed what hold repair on
+# the input ports can meet. Such a unit counts its macros at the target
+# too, which leaves its logic one open area beside the rows.
+if {[info exists ::env(INV_MACROS_AT_TARGET)] && $::env(INV_MACROS_AT_TARGET)} {
+  set area_side [expr {sqrt($design_area * 100.0 / $utilization)}]
+}
+
 # Pins that would leave the cells at less than a quarter of the target go on
 # every track of INV_PIN_TRACK_LAYERS instead, and the core is sized for that
 # pitch. Each layer serves the two edges across its direction. The mark on
