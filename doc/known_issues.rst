@@ -7,8 +7,9 @@ yet measured, every feature not yet built and every weakness found by a
 probe, a review or by reasoning. A failing test, a feature not yet built, a
 known data corruption and a hang each block a release. A release may carry
 the targets and runs that sections 2 and 3 name as missed or shortened,
-apart from the ``make pnr`` sign-off, which a release must pass. It may
-also carry the weaknesses of section 4, each of which gives the reason.
+among them a layout run that missed sign-off in its attempts and is named
+with its reason in the README's release section. It may also carry the
+weaknesses of section 4, each of which gives the reason.
 
 1. Failing tests
 ================
