@@ -59,6 +59,25 @@ UNITS      ?= inv_ingress inv_key_arb inv_profile inv_exact inv_cuckoo \
               inv_excp inv_stats inv_age inv_ctrl
 UNIT_RUNS  ?= $(foreach unit,$(UNITS),$(unit):inv_fce_nic.f:default)
 
+# Every part whose logic grows with the table sizes, at the maximum point,
+# synthesized side by side by make synth-max.
+MAX_RUNS   ?= inv_exact_issue:inv_fce_nic.f:max \
+              inv_profile:inv_fce_nic.f:max \
+              inv_exact:inv_fce_nic.f:max \
+              inv_cuckoo_seq:inv_fce_nic.f:max \
+              inv_cuckoo_search:inv_fce_nic.f:max \
+              inv_cuckoo_fill:inv_fce_nic.f:max \
+              inv_cuckoo_slots:inv_fce_nic.f:max \
+              inv_tcam_slice:inv_fce_nic.f:max \
+              inv_tcam_match:inv_fce_nic.f:max \
+              inv_tcam_prio:inv_fce_nic.f:max \
+              inv_tcam_upd:inv_fce_nic.f:max \
+              inv_resolve:inv_fce_nic.f:max \
+              inv_lookup_action:inv_fce_nic.f:max \
+              inv_stats:inv_fce_nic.f:max \
+              inv_age:inv_fce_nic.f:max \
+              inv_ctrl:inv_fce_nic.f:max
+
 run_design = $(word 1,$(subst :, ,$(1)))
 run_point  = $(word 3,$(subst :, ,$(1)))
 run_rtl    = $(BUILD_DIR)/rtl/$(call run_design,$(1))/$(call run_point,$(1))
@@ -73,7 +92,7 @@ snapshot = mkdir -p $(call run_rtl,$(1)) && \
 
 summary_of = $(BUILD_DIR)/reports/asap7/$(call run_design,$(1))/$(call run_point,$(1))/$(2)_summary.txt
 
-.PHONY: synth synth-units synth-one pnr pnr-one
+.PHONY: synth synth-units synth-max synth-one pnr pnr-one
 
 # -----------------------------------------------------------------------------
 # Synthesis, timed at the slow corner
@@ -93,6 +112,9 @@ synth:
 
 synth-units:
 	$(MAKE) --no-print-directory synth SYNTH_RUNS="$(UNIT_RUNS)"
+
+synth-max:
+	$(MAKE) --no-print-directory synth SYNTH_RUNS="$(MAX_RUNS)"
 
 synth-one:
 	rm -f $(call summary_of,$(RUN),synth)
