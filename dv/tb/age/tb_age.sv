@@ -21,6 +21,7 @@ module tb_age
   );
   localparam longint unsigned MAX_CYCLES = 4_000_000 + 44 * longint'(RULE_IDS);
   localparam int unsigned IDLE_MAX = 65535;
+  localparam int unsigned COLLIDE_VISITS = 4;
 
   // ===========================================================================
   // Clock, reset, DUT
@@ -93,31 +94,98 @@ module tb_age
   int unsigned     offers_refused;
   int unsigned     events_exact;
   int unsigned     refuse_rule_left[int unsigned];
+  bit              deact_done      [RULE_IDS];
+  int unsigned     offer_visit     [RULE_IDS];
+
+  // The directed tests apply each visit and op to the model in the cycle
+  // it is issued into the pipeline, so the model follows the read order.
+  typedef struct {
+    int unsigned rule;
+    bit          hit;
+  } visit_t;
+
+  bit              directed;
+  visit_t          visit_wait      [$];
+  int unsigned     visit_issued    [RULE_IDS];
+  // an insert or modify between a visit and its offer overrides the mark
+  bit              offer_open      [RULE_IDS];
+  bit              offer_rearmed   [RULE_IDS];
+
+  // directed ops, sent back to back, the first at its place against a visit
+  typedef enum {
+    PLACE_ANY,
+    PLACE_BEFORE_VISIT,
+    PLACE_AFTER_VISIT
+  } place_e;
+
+  typedef struct {
+    longint unsigned cycle;
+    bit              scan;
+  } issue_t;
+
+  inv_rule_op_t    burst_ops       [$];
+  inv_rule_op_t    burst_sent      [$];
+  place_e          burst_place;
+  bit              burst_open;
+  longint unsigned burst_cycles    [$];
+  int unsigned     burst_visits;
+
+  // reads, writes and offers of the rule under test
+  int unsigned     watch_rule;
+  issue_t          watch_issues    [$];
+  longint unsigned watch_writes    [$];
+  int unsigned     watch_offers    [$];
+  int unsigned     collide_cases;
 
   function automatic void model_reset();
     for (int unsigned rule = 0; rule < RULE_IDS; rule++) begin
-      m_active[rule]    = 1'b0;
-      m_reported[rule]  = 1'b0;
-      m_timeout[rule]   = 0;
-      m_idle[rule]      = 0;
-      wild[rule]        = 1'b0;
-      hit_bit[rule]     = 1'b0;
-      visit_until[rule] = 0;
-      visits_out[rule]  = 0;
-      visit_count[rule] = 0;
+      m_active[rule]      = 1'b0;
+      m_reported[rule]    = 1'b0;
+      m_timeout[rule]     = 0;
+      m_idle[rule]        = 0;
+      wild[rule]          = 1'b0;
+      hit_bit[rule]       = 1'b0;
+      visit_until[rule]   = 0;
+      visits_out[rule]    = 0;
+      visit_count[rule]   = 0;
+      offer_open[rule]    = 1'b0;
+      offer_rearmed[rule] = 1'b0;
     end
     expect_offer.delete();
   endfunction
 
   // one visit: hit clears the idle count, else it grows; an expiry is offered
   function automatic void model_visit(input int unsigned rule, input bit hit);
-    visit_count[rule]++;
     if (wild[rule]) return;
     m_idle[rule] = hit ? 0 : (m_idle[rule] == IDLE_MAX) ? IDLE_MAX : m_idle[rule] + 1;
     if (m_active[rule] && !m_reported[rule] && m_timeout[rule] != 0
         && m_idle[rule] >= m_timeout[rule]) begin
       expect_offer.push_back(rule);
+      offer_open[rule]    = directed;
+      offer_rearmed[rule] = 1'b0;
     end
+  endfunction
+
+  function automatic void model_op(input inv_rule_op_t rule_op);
+    int unsigned rule;
+    rule = int'(rule_op.rule_id);
+    if (offer_open[rule] && rule_op.kind != RULE_DEACTIVATE) offer_rearmed[rule] = 1'b1;
+    case (rule_op.kind)
+      RULE_PREP: begin
+        m_active[rule]   = 1'b1;
+        m_reported[rule] = 1'b0;
+        m_timeout[rule]  = int'(rule_op.timeout);
+        m_idle[rule]     = 0;
+        wild[rule]       = 1'b0;
+        deact_done[rule] = 1'b0;
+      end
+      RULE_TIMEOUT: begin
+        m_reported[rule] = 1'b0;
+        m_timeout[rule]  = int'(rule_op.timeout);
+        m_idle[rule]     = 0;
+      end
+      default: m_active[rule] = 1'b0;
+    endcase
   endfunction
 
   // ===========================================================================
@@ -157,7 +225,9 @@ module tb_age
       entry = scan_pend.pop_front();
       // the stats unit returns the hit bit and clears it
       hit_bit[entry.rule] = 1'b0;
-      model_visit(entry.rule, scan_hit);
+      visit_count[entry.rule]++;
+      if (directed) visit_wait.push_back('{rule: entry.rule, hit: scan_hit});
+      else model_visit(entry.rule, scan_hit);
       last_rsp_rule  = entry.rule;
       last_rsp_cycle = cycle;
       visits_out[entry.rule]--;
@@ -185,9 +255,6 @@ module tb_age
   // Event sink: an offer is taken or refused in its cycle
   // ===========================================================================
 
-  bit          deact_done [RULE_IDS];
-  int unsigned offer_visit[RULE_IDS];
-
   function automatic void evt_drive();
     evt_ready = $urandom_range(99) < evt_ready_percent;
   endfunction
@@ -198,6 +265,7 @@ module tb_age
     rule = int'(evt.rule_id);
     offers++;
     offer_visit[rule] = visit_count[rule];
+    if (directed && rule == watch_rule) watch_offers.push_back(visit_issued[rule]);
     check(evt.kind == EVT_EXPIRY && evt.info == 32'h0, "event kind or info");
     check(rule < RULE_IDS, "event rule in range");
     check(!deact_done[rule], $sformatf("expiry of rule %0d after its deactivation", rule));
@@ -213,10 +281,12 @@ module tb_age
     end
     if (evt_ready) begin
       offers_taken++;
-      m_reported[rule] = 1'b1;
+      if (!offer_rearmed[rule]) m_reported[rule] = 1'b1;
     end else begin
       offers_refused++;
     end
+    offer_open[rule]    = 1'b0;
+    offer_rearmed[rule] = 1'b0;
   endfunction
 
   // ===========================================================================
@@ -230,8 +300,14 @@ module tb_age
   int unsigned  ops_done;
 
   function automatic void op_drive();
-    op_valid = op_pending && !op_taken;
-    op       = op_cur;
+    if (burst_ops.size() != 0) begin
+      if (!burst_open) burst_open = place_open(burst_ops[0]);
+      op_valid = burst_open;
+      op       = burst_ops[0];
+    end else begin
+      op_valid = op_pending && !op_taken;
+      op       = op_cur;
+    end
   endfunction
 
   // The op enters the age pipeline when it is taken, ahead of every visit
@@ -239,6 +315,10 @@ module tb_age
   // in flight, or answered in the last 32 cycles, may come before or after.
   function automatic void op_sample();
     int unsigned rule;
+    if (directed) begin
+      burst_sample();
+      return;
+    end
     rule = int'(op_cur.rule_id);
     if (op_valid && op_ready) begin
       op_taken = 1'b1;
@@ -253,22 +333,7 @@ module tb_age
           if (expect_offer[idx] == rule) expect_offer.delete(idx);
         end
       end else begin
-        case (op_cur.kind)
-          RULE_PREP: begin
-            m_active[rule]   = 1'b1;
-            m_reported[rule] = 1'b0;
-            m_timeout[rule]  = int'(op_cur.timeout);
-            m_idle[rule]     = 0;
-            wild[rule]       = 1'b0;
-            deact_done[rule] = 1'b0;
-          end
-          RULE_TIMEOUT: begin
-            m_reported[rule] = 1'b0;
-            m_timeout[rule]  = int'(op_cur.timeout);
-            m_idle[rule]     = 0;
-          end
-          default: m_active[rule] = 1'b0;
-        endcase
+        model_op(op_cur);
       end
     end
     if (op_done) begin
@@ -286,6 +351,77 @@ module tb_age
         end
       end
     end
+  endfunction
+
+  // ===========================================================================
+  // Directed ops and the pipeline probe
+  // ===========================================================================
+
+  function automatic inv_rule_op_t make_op(input inv_rule_op_e kind, input int unsigned rule,
+                                           input int unsigned timeout);
+    inv_rule_op_t rule_op;
+    rule_op.kind    = kind;
+    rule_op.rule_id = RULE_ID_W'(rule);
+    rule_op.timeout = TIMEOUT_W'(timeout);
+    return rule_op;
+  endfunction
+
+  // Evaluated after the clock edge, from the registers of the block. Before
+  // a visit: the visit of the rule would be issued in this slot, so the op
+  // takes the slot and the visit the next one. After a visit: the visit was
+  // issued one cycle ago, so the op takes the next slot.
+  function automatic bit place_open(input inv_rule_op_t rule_op);
+    case (burst_place)
+      PLACE_BEFORE_VISIT:
+      return u_dut.issue_slot && u_dut.rule_head_valid && u_dut.hit_head_valid
+          && 32'(u_dut.rule_head) == 32'(rule_op.rule_id);
+      PLACE_AFTER_VISIT:
+      return u_dut.p1_valid_q && u_dut.p1_op_q.scan
+          && 32'(u_dut.p1_op_q.rule) == 32'(rule_op.rule_id);
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  function automatic void burst_sample();
+    if (op_valid && op_ready) begin
+      inv_rule_op_t rule_op;
+      rule_op = burst_ops.pop_front();
+      if (burst_ops.size() == 0) burst_open = 1'b0;
+      if (burst_cycles.size() == 0) burst_visits = visit_issued[rule_op.rule_id];
+      burst_cycles.push_back(cycle);
+      burst_sent.push_back(rule_op);
+      model_op(rule_op);
+    end
+    if (op_done) begin
+      check(burst_sent.size() != 0, "op done without an op");
+      if (burst_sent.size() != 0) begin
+        inv_rule_op_t rule_op;
+        rule_op = burst_sent.pop_front();
+        ops_done++;
+        if (rule_op.kind == RULE_DEACTIVATE) deact_done[rule_op.rule_id] = 1'b1;
+      end
+    end
+  endfunction
+
+  // visits enter the model in issue order, behind or ahead of the ops
+  function automatic void issue_probe();
+    if (u_dut.scan_issue) begin
+      if (visit_wait.size() == 0) begin
+        fail("visit issued before its answer");
+      end else begin
+        visit_t visit;
+        visit = visit_wait.pop_front();
+        check(visit.rule == 32'(u_dut.rule_head) && visit.hit == u_dut.hit_head, $sformatf(
+              "visit of rule %0d issued, answer of rule %0d expected", u_dut.rule_head, visit.rule
+              ));
+        model_visit(visit.rule, visit.hit);
+        visit_issued[visit.rule]++;
+      end
+    end
+    if (u_dut.issue_valid && 32'(u_dut.issue_op.rule) == watch_rule) begin
+      watch_issues.push_back('{cycle: cycle, scan: u_dut.issue_op.scan});
+    end
+    if (u_dut.p3_valid_q && 32'(u_dut.p3_rule_q) == watch_rule) watch_writes.push_back(cycle);
   endfunction
 
 
@@ -475,6 +611,7 @@ module tb_age
       scan_sample();
       evt_sample();
       op_sample();
+      if (directed) issue_probe();
       if (!ready) begin
         check(!op_ready && !scan_valid && !evt_valid && !op_done, "activity before the sweep ended");
       end
@@ -803,6 +940,200 @@ module tb_age
   endtask
 
 
+  // ops of the directed tests, all taken through the directed driver
+  task automatic send_ops(input place_e place, input inv_rule_op_t ops[$]);
+    burst_place = place;
+    burst_cycles.delete();
+    foreach (ops[idx]) burst_ops.push_back(ops[idx]);
+    while (burst_ops.size() != 0 || burst_sent.size() != 0) step();
+  endtask
+
+  // Placed right behind a visit of its rule, so the next visit of the rule
+  // is a pass away.
+  task automatic setup_op(input inv_rule_op_e kind, input int unsigned rule,
+                          input int unsigned timeout);
+    inv_rule_op_t ops[$];
+    ops.push_back(make_op(kind, rule, timeout));
+    send_ops(PLACE_AFTER_VISIT, ops);
+  endtask
+
+  task automatic wait_visits(input int unsigned rule, input int unsigned count);
+    int unsigned target;
+    target = visit_issued[rule] + count;
+    while (visit_issued[rule] < target) step();
+    run_cycles(4);
+  endtask
+
+  // The ops meet a visit of their rule, or each other, in consecutive read
+  // slots. Bit n of the expected mask is an offer at visit n, counted from
+  // the visit that met the op, or from the last visit before two ops.
+  task automatic collide_case(input string name, input place_e place, input inv_rule_op_t ops[$],
+                              input bit [COLLIDE_VISITS-1:0] expect_mask);
+    int unsigned             rule;
+    int unsigned             base;
+    longint unsigned         first;
+    longint unsigned         second;
+    bit                      first_scan;
+    bit                      second_scan;
+    bit                      found;
+    longint unsigned         first_write;
+    bit [COLLIDE_VISITS-1:0] seen_mask;
+
+    rule       = int'(ops[0].rule_id);
+    watch_rule = rule;
+    watch_issues.delete();
+    watch_writes.delete();
+    watch_offers.delete();
+    send_ops(place, ops);
+
+    // reads of the two updates
+    case (place)
+      PLACE_BEFORE_VISIT: begin
+        first       = burst_cycles[0];
+        second      = first + 2;
+        first_scan  = 1'b0;
+        second_scan = 1'b1;
+        base        = burst_visits + 1;
+      end
+      PLACE_AFTER_VISIT: begin
+        second      = burst_cycles[0];
+        first       = second - 2;
+        first_scan  = 1'b1;
+        second_scan = 1'b0;
+        base        = burst_visits;
+      end
+      default: begin
+        first       = burst_cycles[0];
+        second      = burst_cycles[1];
+        first_scan  = 1'b0;
+        second_scan = 1'b0;
+        base        = burst_visits;
+      end
+    endcase
+    found = 1'b0;
+    for (int idx = 0; idx + 1 < watch_issues.size(); idx++) begin
+      if (watch_issues[idx].cycle == first && watch_issues[idx].scan == first_scan
+          && watch_issues[idx+1].cycle == second && watch_issues[idx+1].scan == second_scan) begin
+        found = 1'b1;
+      end
+    end
+    check(found && second == first + 2, $sformatf(
+          "%s: rule %0d not read in consecutive slots (cycles %0d and %0d)",
+          name,
+          rule,
+          first,
+          second
+          ));
+
+    // The first update is written after the second read, so only the
+    // forward carries it into the second.
+    first_write = 0;
+    foreach (watch_writes[idx]) begin
+      if (first_write == 0 && watch_writes[idx] > first) first_write = watch_writes[idx];
+    end
+    check(first_write > second, $sformatf(
+          "%s: rule %0d written in cycle %0d, before its second read in cycle %0d",
+          name,
+          rule,
+          first_write,
+          second
+          ));
+
+    // offers over the next visits
+    while (visit_issued[rule] < base + COLLIDE_VISITS - 1) step();
+    run_cycles(4);
+    seen_mask = '0;
+    foreach (watch_offers[idx]) begin
+      if (watch_offers[idx] < base || watch_offers[idx] >= base + COLLIDE_VISITS) begin
+        fail($sformatf("%s: rule %0d offered at visit %0d, outside visits %0d to %0d", name, rule,
+                       watch_offers[idx], base, base + COLLIDE_VISITS - 1));
+      end else begin
+        seen_mask[watch_offers[idx]-base] = 1'b1;
+      end
+    end
+    check(seen_mask == expect_mask && watch_offers.size() == $countones(expect_mask), $sformatf(
+          "%s: rule %0d offered at visits %b from visit %0d, expected %b",
+          name,
+          rule,
+          seen_mask,
+          base,
+          expect_mask
+          ));
+    collide_cases++;
+  endtask
+
+  // Every pair of updates of one rule that can take consecutive read slots:
+  // an op ahead of a visit, a visit ahead of an op, and two ops. Passes run
+  // back to back throughout and every offer is taken.
+  task automatic test_slot_collide(input int unsigned rounds);
+    inv_rule_op_t ops[$];
+    int unsigned  rule;
+    while (!ready) step();
+    directed           = 1'b1;
+    scan_ready_percent = 70;
+    scan_delay_max     = 4;
+    evt_ready_percent  = 100;
+    tick               = 1;
+    for (int round = 0; round < rounds; round++) begin
+      // visit behind an insert with timeout 2 counts as the first idle visit
+      rule = $urandom_range(RULE_IDS - 1);
+      setup_op(RULE_DEACTIVATE, rule, 0);
+      ops = {make_op(RULE_PREP, rule, 2)};
+      collide_case("visit behind insert", PLACE_BEFORE_VISIT, ops, 4'b0010);
+
+      // visit behind a deactivation finds the rule inactive
+      rule = $urandom_range(RULE_IDS - 1);
+      setup_op(RULE_PREP, rule, 2);
+      wait_visits(rule, 1);
+      ops = {make_op(RULE_DEACTIVATE, rule, 0)};
+      collide_case("visit behind deactivation", PLACE_BEFORE_VISIT, ops, 4'b0000);
+
+      // visit behind a modify of a reported rule finds it re-armed
+      rule = $urandom_range(RULE_IDS - 1);
+      setup_op(RULE_PREP, rule, 1);
+      wait_visits(rule, 1);
+      ops = {make_op(RULE_TIMEOUT, rule, 1)};
+      collide_case("visit behind modify", PLACE_BEFORE_VISIT, ops, 4'b0001);
+
+      // insert behind a visit that expires the rule
+      rule = $urandom_range(RULE_IDS - 1);
+      setup_op(RULE_PREP, rule, 1);
+      ops = {make_op(RULE_PREP, rule, 2)};
+      collide_case("insert behind visit", PLACE_AFTER_VISIT, ops, 4'b0101);
+
+      // deactivation behind a visit that expires the rule
+      rule = $urandom_range(RULE_IDS - 1);
+      setup_op(RULE_PREP, rule, 1);
+      ops = {make_op(RULE_DEACTIVATE, rule, 0)};
+      collide_case("deactivation behind visit", PLACE_AFTER_VISIT, ops, 4'b0001);
+
+      // modify behind a visit whose offer marks the rule reported
+      rule = $urandom_range(RULE_IDS - 1);
+      setup_op(RULE_PREP, rule, 1);
+      ops = {make_op(RULE_TIMEOUT, rule, 1)};
+      collide_case("modify behind visit", PLACE_AFTER_VISIT, ops, 4'b0011);
+
+      // modify behind an insert keeps the rule active
+      rule = $urandom_range(RULE_IDS - 1);
+      setup_op(RULE_DEACTIVATE, rule, 0);
+      ops = {make_op(RULE_PREP, rule, 2), make_op(RULE_TIMEOUT, rule, 1)};
+      collide_case("modify behind insert", PLACE_ANY, ops, 4'b0010);
+
+      // modify behind a deactivation leaves the rule inactive
+      rule = $urandom_range(RULE_IDS - 1);
+      setup_op(RULE_PREP, rule, 3);
+      ops = {make_op(RULE_DEACTIVATE, rule, 0), make_op(RULE_TIMEOUT, rule, 1)};
+      collide_case("modify behind deactivation", PLACE_ANY, ops, 4'b0000);
+    end
+    tick = 0;
+    wait_passes_end();
+    check(visit_wait.size() == 0, $sformatf("%0d answered visits never issued", visit_wait.size()));
+    check(collide_cases == 8 * rounds, $sformatf("%0d collision cases run", collide_cases));
+    final_checks();
+    $display("tb_age: %0d collision cases, %0d offers, %0d exact", collide_cases, offers,
+             events_exact);
+  endtask
+
   // Passes of both pairs under the worst frame load with the tick at the
   // pass bound: no tick is skipped, every pass ends within the bound, and
   // host reads are answered within theirs.
@@ -869,6 +1200,13 @@ module tb_age
     foreach (offer_visit[rule]) offer_visit[rule] = 0;
     last_rsp_rule  = RULE_IDS;
     last_rsp_cycle = 0;
+    directed       = 1'b0;
+    burst_open     = 1'b0;
+    burst_place    = PLACE_ANY;
+    burst_visits   = 0;
+    watch_rule     = RULE_IDS;
+    collide_cases  = 0;
+    foreach (visit_issued[rule]) visit_issued[rule] = 0;
 
     repeat (4) @(negedge clk);
     release_reset = 1'b1;
@@ -883,6 +1221,7 @@ module tb_age
       "forward_race":     test_forward_race(30);
       "idle_saturate":    test_idle_saturate();
       "reset_mid":        test_reset_mid();
+      "slot_collide":     test_slot_collide((RULE_IDS == SMALL_RULE_IDS) ? 4 : 1);
       "pass_load":        test_pass_load(3);
       default:            fail($sformatf("unknown test %s", test));
     endcase
