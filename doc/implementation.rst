@@ -252,6 +252,17 @@ Units without macros get the same core as before, and a unit whose rows
 set its size changes by less than one micron of side (``inv_age`` at the
 minimum point went from 34.0% to 33.7%, and was laid out again with it).
 
+On that smaller core the macro rows of ``inv_lookup_action`` leave its
+registers only the pin channels, spread over the whole die. Its clock tree
+then reached them between 291.3 ps and 695.9 ps at BC, against 319.6 ps
+to 460.7 ps on the larger core, and every input bit captured late needed
+that skew, less the minimum input delay, in hold buffers. Hold repair
+stopped at the buffer cap of section 2.5. A unit named in
+``syn/config.mk`` with ``INV_MACROS_AT_TARGET`` therefore counts its
+macros at the utilization target as well, which leaves its logic one open
+area beside the rows. Only ``inv_lookup_action`` at the minimum point is
+named, and it gets a core of about 68,000 um2 at 40%.
+
 2.5 Hold repair
 ---------------
 
@@ -703,11 +714,8 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_lookup_action``
      - both
      - ``inv_lookup_action:inv_fce_nic.f:min``
-     - not signed off. Three attempts with the port references ended
-       before detailed routing finished; the best figure, after global
-       routing, has no negative slack (section 5.4.1). With the port
-       delays from the ideal edge it missed BC hold by 64.0 ps in clock
-       tree synthesis (section 5.4.2)
+     - signed off at the minimum point in its fourth attempt with the
+       port references (section 5.4.1)
    * - ``inv_resolve``
      - both
      - ``inv_resolve:inv_fce_nic.f:default``
@@ -1767,6 +1775,23 @@ below.
      - 0
      - 80
      - 15.5
+   * - ``inv_lookup_action``
+     - min
+     - 14,058
+     - 16
+     - 1,419
+     - 328.7
+     - 444.2
+     - 198.6
+     - 285.3
+     - +673.1
+     - +55.0
+     - +1,088.3
+     - +19.1
+     - 0
+     - 0
+     - 30
+     - 15.1
 
 ``inv_tcam_slice``, ``inv_edit_excq``, ``inv_edit_rewrite`` and
 ``inv_cuckoo_seq`` were laid out with ``NUM_CORES=3``, two at a time on
@@ -1816,6 +1841,17 @@ routing and the final report were continued from that database with
 ``NUM_CORES=3`` (80 minutes, 15.5 GB peak), and needed three passes (4,387
 violations after the first). The run time in the table is that of the
 continued steps only.
+
+``inv_lookup_action`` at the minimum point was signed off in its fourth
+attempt, on the machine without a second layout and with ``NUM_CORES=6``.
+On the core of section 2.4 its clock tree reached the registers between
+291.3 ps and 695.9 ps at BC, and hold repair after the clock tree stopped
+at the buffer cap. It was taken again from the floorplan with its macros
+counted at the utilization target (section 2.4). Hold repair then inserted
+370 buffers after the clock tree and 1,049 after global routing. Detailed
+routing needed four passes (4,697 violations after the first, which took
+7 minutes) and a peak of 15.1 GB. The run time in the table is that of
+the synthesis and of the steps from the second floorplan on.
 
 ``inv_nic_route`` and ``inv_exact_issue`` have one clock sink or a
 handful behind a short net, so their results equal those with the port
@@ -1894,9 +1930,7 @@ a fault of the flow scripts counts as an attempt, as in section 5.4.2.
      - detailed routing taken again from global routing of attempt 2. The
        first pass took 91 minutes and ended with 4,879 violations at a
        peak of 13.1 GB, and the run was stopped for time at the start of
-       the second pass. It has missed at every attempt and is listed with
-       its best figure, that of attempt 2 after global routing
-       (section 7)
+       the second pass
    * - ``inv_key_arb``, ``inv_tcam_prio``, ``inv_age``, ``inv_ingress``,
        ``inv_pipe_port``, ``inv_lookup_cmd``
      - default, min for ``inv_tcam_prio`` and ``inv_age``
@@ -2027,6 +2061,17 @@ a fault of the flow scripts counts as an attempt, as in section 5.4.2.
      - 3
      - the trial below continued from global routing through detailed
        routing and signed off (table above)
+   * - ``inv_lookup_action``
+     - min
+     - 4
+     - laid out from synthesis on the core of section 2.4 (about
+       49,000 um2 at 55.3%). After the clock tree, 2,210 endpoints missed
+       hold at BC, and 13,119 hold buffers at the cap left -105.6 ps at
+       ``slot_q[19]``. Clock tree options tried on the same placement
+       (larger sink clusters, shorter buffer distance, balanced levels)
+       left a BC skew of 242.0 ps to 326.9 ps. Taken again from the
+       floorplan with its macros counted at the target, as in its earlier
+       attempts, and signed off (table above)
 
 5.4.2 Runs with the port delays from the ideal edge
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -2300,8 +2345,8 @@ margin, and every later run uses the margin and the buffer cap of
 section 2.5. ``inv_nic_route`` got past the power grid step only after
 the minimum core size of section 2.4 was added.
 
-``inv_lookup_action`` has missed at every attempt and is listed with its
-best figure in the attempts below. The other runs of the layout plan have
+``inv_lookup_action`` missed at every attempt below and was signed off
+with the port references of section 2.2 (section 5.4.1). The other runs of the layout plan have
 not finished, for the reasons below.
 
 .. list-table:: Layout runs not finished
@@ -2568,7 +2613,11 @@ have about nine times the nets of ``inv_exact_issue`` but about 50 and 65
 times its wire, because their cells take 5% and 3% of the die and their
 nets run 18 um and 26 um on average, against 3.5 um. Their global routing
 used about a tenth of the routing resources with no overflow, so routing
-demand did not set their dies. ``inv_age`` at the default point showed the
+demand did not set their dies. In its fourth attempt ``inv_lookup_action``
+had the same die (69,834 um2) and 399.6 mm of global route wire at 8.5% of
+the resources. With six threads and no second layout on the machine, its
+first pass took 7 minutes (40 minutes of processor time) and peaked at
+14.1 GB, and the whole detailed routing took four passes. ``inv_age`` at the default point showed the
 same with 7.6 GB over 410 um2 of cells (section 5.4.2). The violations left
 after the first pass, 0.10 per net in ``inv_exact_issue`` and 0.18 per net
 in ``inv_edit_ofifo``, are of the same order in both. The core sizing of
@@ -2713,10 +2762,8 @@ The items below are open.
        three hours and more than 10 GB (section 5.3), and the machine has
        been given to the layouts of section 5.4
    * - Layout of every run of the plan
-     - Signed off with the port references: 24 of the 28 runs
-       (section 5.4.1). ``inv_lookup_action`` (minimum point) did not
-       finish detailed routing in three attempts and is listed with its
-       best figure after global routing. ``inv_cuckoo_slots`` has not
+     - Signed off with the port references: 25 of the 28 runs
+       (section 5.4.1). ``inv_cuckoo_slots`` has not
        finished an attempt, and
        ``inv_edit_shift`` and ``inv_excp`` have not been laid out with
        the port references (section 5.4.1)

@@ -51,7 +51,7 @@ fully measured. Measured figures name the make target that measured them.
        laid out again. Signed off with the port references (every net
        routed, no DRC violation, no negative slack at WC or BC, ``make -C
        syn pnr-one``, routed databases timed again by ``make -C syn
-       report-one STAGE=final``): 24 of the 28 runs, ``inv_nic_route``,
+       report-one STAGE=final``): 25 of the 28 runs, ``inv_nic_route``,
        ``inv_exact_issue``, ``inv_resolve``, ``inv_tcam_upd``,
        ``inv_key_arb``, ``inv_ingress``, ``inv_pipe_port``,
        ``inv_lookup_cmd``, ``inv_profile``, ``inv_edit_disp``,
@@ -70,32 +70,21 @@ fully measured. Measured figures name the make target that measured them.
        attempt, 3,353 hold buffers, WC setup +80.0 ps, BC hold +12.9 ps,
        18.3 GB peak), and ``inv_ctrl`` in its second
        attempt, with the hold repair on global routes aimed 25 ps high
-       (WC setup +97.8 ps, BC hold +8.5 ps, 593 hold buffers). The timer keeps one
+       (WC setup +97.8 ps, BC hold +8.5 ps, 593 hold buffers), and
+       ``inv_lookup_action`` at the minimum point in its fourth attempt,
+       with its macros counted at the utilization target (1,419 hold
+       buffers, WC setup +673.1 ps, BC hold +19.1 ps, 15.1 GB peak). The timer keeps one
        reference pin per port, and the earlier flow had left one check of
        each port made against the nearer pin. Timed again with the
        references of each check, no signed-off run changed a hold figure
-       and none lost its sign-off. Four runs are not signed off:
-       ``inv_lookup_action`` (row below),
+       and none lost its sign-off. Three runs are not signed off:
        ``inv_cuckoo_slots`` (attempt 1: global placement did not converge
        on a core of 1.9% set by its 13,367 ports; with its pins now on every
        track of M4 to M7, a trial placed it on a core of 96.7 um at 27.5%
        and globally routed it with no overflow, and its timing and detailed
        routing have not been taken), and ``inv_edit_shift`` and ``inv_excp``, not
-       yet laid out with the port references. The core of a unit with macros is now sized
-       from its cells and macro rows (doc/implementation.rst section 2.4),
-       which gives ``inv_lookup_action`` about 49,000 um2 instead of
-       67,647 um2.
-   * - ``inv_lookup_action`` layout (minimum point)
-     - Not signed off after three attempts with the port references, each
-       ended before detailed routing finished (a flow-script fault, then
-       twice for time). Best figure, after global routing of the second:
-       197 hold buffers, WC setup +558.6 ps, WC hold +42.7 ps, BC setup
-       +1,019.0 ps, BC hold +10.2 ps (``make -C syn report-one
-       STAGE=grt``), against a 64.0 ps hold miss at 14,180 buffers under
-       the earlier port model. Its detailed routing needs more than 13 GB
-       and more than 90 minutes for the first pass, which ended with 4,879
-       violations, so it needs the machine without a second layout for
-       several hours.
+       yet laid out with the port references. The core of a unit with macros is sized
+       from its cells and macro rows (doc/implementation.rst section 2.4).
    * - ``make pnr`` gate-level step
      - ``make pnr`` runs ``gls-top`` once, then the testbenches of
        ``inv_ingress`` and ``inv_stats`` on their routed netlists. On the
@@ -103,7 +92,7 @@ fully measured. Measured figures name the make target that measured them.
        known (217 checks each), and the flattened nic netlist passes the
        smoke test (1,520 checks). The routed ``inv_stats`` netlist of its
        signed-off layout passes its testbench (72 checks, ``make -C syn
-       gls-one``). ``make pnr`` as a whole has not passed, because four of
+       gls-one``). ``make pnr`` as a whole has not passed, because three of
        its runs are not signed off.
    * - Logic outside the layout runs
      - The reset synchronizer of each top (two flops) is in no layout run,

@@ -237,8 +237,9 @@ stats        Counter lanes: back-to-back hits on one rule, random mixed
              under the worst frame load and frame-FIFO room at the highest
              frame rates.
 age          Aging sweep, expiry, event backpressure, command and scan races,
-             tick skipping, idle saturation, reset, and the pass time with the
-             counter unit under the worst frame load.
+             two updates of one rule in consecutive read slots, tick skipping,
+             idle saturation, reset, and the pass time with the counter unit
+             under the worst frame load.
 ctrl         Register reset values, staging and doorbell, FIFO full, in-order
              completions, queue heads, interrupt level and the clear race,
              counters, rule-op join, reset mid-operation.
