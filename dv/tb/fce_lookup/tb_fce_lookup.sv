@@ -710,6 +710,7 @@ module tb_fce_lookup #(
   `include "tb_fce_lookup_tests.svh"
   `include "tb_fce_lookup_corner_tests.svh"
   `include "tb_fce_lookup_spec.svh"
+  `include "tb_fce_lookup_spec_age.svh"
 
   // ===========================================================================
   // Dispatch
@@ -730,7 +731,7 @@ module tb_fce_lookup #(
       "tie_order", "bad_args", "delete_in_flight", "age_rules",
       // specification traces
       "spec_counter_wrap", "spec_command_fifo", "spec_drain_read", "spec_register_order",
-      "spec_aging_rules":
+      "spec_aging_rules", "spec_age_collision":
         return 1'b1;
       default: return 1'b0;
     endcase
@@ -935,6 +936,14 @@ module tb_fce_lookup #(
     wait (start_test);
     if (test_name == "spec_aging_rules") begin
       test_spec_aging_rules();
+      test_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (start_test);
+    if (test_name == "spec_age_collision") begin
+      test_spec_age_collision();
       test_finished = 1'b1;
     end
   end

@@ -1,0 +1,562 @@
+// =============================================================================
+// tb_fce_lookup_spec_age.svh : commands timed against the aging scan
+// =============================================================================
+
+// =============================================================================
+// spec_age_collision
+// =============================================================================
+// Each target rule R is placed between two rules R - 1 and R + 1 of timeout
+// 0, whose aging entries change at every visit. The entries of the three are
+// logged by hierarchical name, which shows where the entry write of a
+// command on R fell against the scan write of R in the same pass. Writes
+// two cycles apart mean that the command and the visit took consecutive
+// slots of the read-modify-write pipeline, and the test counts both orders.
+// The checks themselves are on the event queue. A pacer rule of timeout 0,
+// about 200 IDs below R, times the doorbell: once the pacer is written, the
+// visit of R is predicted from the distance between the two in the last
+// pass in which no command came between them, and the doorbell is swept
+// over it. A target runs one trial in a pass and is set up for its next
+// trial in the pass after, once that pass has visited it. Every other
+// target is kept in the stash of bank 0, behind eight rules of the same
+// hash that fill both of its buckets. The trials, in turn:
+//
+//   0  EXACT_MODIFY from timeout 0 to 1     exactly one event
+//   1  EXACT_INSERT with timeout 1          exactly one event
+//   2  EXACT_DELETE one visit after a       no event
+//      modify to timeout 2
+//   3  EXACT_DELETE of a due rule           at most one event, never queued
+//      (timeout 1)                          after the completion
+localparam int unsigned COLLISION_KINDS = 4;
+localparam int unsigned COLLISION_SWEEP = 8;
+localparam int unsigned COLLISION_OFFSETS = 2 * COLLISION_SWEEP + 1;
+localparam int unsigned COLLISION_ROUNDS = 3;
+localparam longint COLLISION_SETUP_GAP = 200;
+localparam int unsigned COLLISION_FILLERS = 2 * WAYS;
+
+typedef struct {
+  int unsigned rule_id;
+  bit          stash;
+  int unsigned kind;
+  bit          open;
+  int unsigned pass;
+  int          offset;
+  longint      distance;
+  longint      doorbell;
+  longint      completion;
+  int unsigned events;
+  int unsigned early_events;
+} collision_target_t;
+
+collision_target_t    collision_targets  [$];
+int unsigned          collision_watch    [$];
+logic [AGE_ROW_W-1:0] collision_last     [$];
+longint               collision_at       [int unsigned][$];
+logic [AGE_ROW_W-1:0] collision_row      [int unsigned][$];
+bit                   collision_watching = 1'b0;
+inv_key_t             collision_keys     [int unsigned];
+int unsigned          collision_banks    [int unsigned];
+int unsigned          collision_pace;
+
+longint               collision_latency  [2][COLLISION_KINDS];
+int unsigned          collision_trials   [COLLISION_KINDS];
+int unsigned          collision_host_first[COLLISION_KINDS];
+int unsigned          collision_scan_first[COLLISION_KINDS];
+int unsigned          collision_apart    [COLLISION_KINDS];
+int unsigned          collision_unplaced [COLLISION_KINDS];
+int unsigned          collision_early    [COLLISION_KINDS];
+int unsigned          collision_late     [COLLISION_KINDS];
+longint               collision_margin   [2][COLLISION_KINDS];
+int unsigned          collision_skipped;
+int unsigned          collision_due_events;
+int unsigned          collision_tight;
+
+// entry writes of the watched rules
+always @(negedge clk) begin
+  if (collision_watching) begin
+    foreach (collision_watch[idx]) begin
+      logic [AGE_ROW_W-1:0] row;
+      row = u_dut.u_age.u_ram.g_flops.mem_q[collision_watch[idx]];
+      if (row != collision_last[idx]) begin
+        collision_at[collision_watch[idx]].push_back(cycle);
+        collision_row[collision_watch[idx]].push_back(row);
+        collision_last[idx] = row;
+      end
+    end
+  end
+end
+
+function automatic inv_cmd_t collision_command(input int unsigned rule_id,
+                                               input inv_opcode_e opcode,
+                                               input int unsigned timeout);
+  inv_cmd_t cmd;
+  cmd = blank_cmd(opcode);
+  cmd.bank = BANK_W'(collision_banks[rule_id]);
+  cmd.key = collision_keys[rule_id];
+  cmd.rule_id = RULE_ID_W'(rule_id);
+  cmd.prio = 16'd40;
+  cmd.action = forward_action(4);
+  cmd.timeout = TIMEOUT_W'(timeout);
+  return cmd;
+endfunction
+
+function automatic string collision_kind_name(input int unsigned kind);
+  case (kind)
+    0: return "EXACT_MODIFY to timeout 1";
+    1: return "EXACT_INSERT with timeout 1";
+    2: return "EXACT_DELETE before its rule is due";
+    default: return "EXACT_DELETE of a due rule";
+  endcase
+endfunction
+
+// events to the open trial of their rule
+function automatic void collision_take(const ref inv_evt_t events[$], input bit early);
+  foreach (events[idx]) begin
+    int target;
+    target = -1;
+    foreach (collision_targets[pick]) begin
+      if (events[idx].rule_id == RULE_ID_W'(collision_targets[pick].rule_id)) target = pick;
+    end
+    check(target >= 0 && events[idx].kind == EVT_EXPIRY && events[idx].info == 0, $sformatf(
+          "event kind %0d of rule %0d info %h, not an expiry of a target rule",
+          events[idx].kind, events[idx].rule_id, events[idx].info));
+    if (target < 0) continue;
+    check(collision_targets[target].open, $sformatf(
+          "expiry event of rule %0d outside its trials", events[idx].rule_id));
+    collision_targets[target].events++;
+    if (early) collision_targets[target].early_events++;
+  end
+endfunction
+
+// Place the entry write of the trial command against the scan write of
+// its rule, both between the scan writes of the neighbours in the trial
+// pass. Every write falls on a slot of the same parity, two cycles apart.
+// The scan write of R is not seen where the entry is inactive before and
+// after it: after a delete written first, and before an insert written
+// second. It is then taken from the one free slot left between the
+// command and a neighbour.
+function automatic void collision_place(input int target);
+  collision_target_t trial;
+  int unsigned below;
+  int unsigned above;
+  longint written;
+  longint visited;
+  longint low;
+  longint high;
+  string placement;
+  longint posted;
+  trial = collision_targets[target];
+  below = trial.rule_id - 1;
+  above = trial.rule_id + 1;
+  check(collision_at[below].size() > trial.pass && collision_at[above].size() > trial.pass,
+        $sformatf("rule %0d: neighbours not visited in pass %0d", trial.rule_id, trial.pass));
+  if (collision_at[below].size() <= trial.pass || collision_at[above].size() <= trial.pass) begin
+    collision_unplaced[trial.kind]++;
+    return;
+  end
+  low = collision_at[below][trial.pass];
+  high = collision_at[above][trial.pass];
+
+  // command write, then the scan write between the neighbours
+  written = -1;
+  for (int idx = 0; idx < collision_at[trial.rule_id].size(); idx++) begin
+    logic [AGE_ROW_W-1:0] row;
+    longint at;
+    row = collision_row[trial.rule_id][idx];
+    at = collision_at[trial.rule_id][idx];
+    if (written < 0 && at > trial.doorbell) begin
+      if (trial.kind <= 1 && row == {2'b10, TIMEOUT_W'(1), TIMEOUT_W'(0)}) written = at;
+      if (trial.kind >= 2 && !row[AGE_ROW_W-1]) written = at;
+    end
+  end
+  check(written >= 0, $sformatf("rule %0d: entry write of %s rung at %0d not seen",
+                                trial.rule_id, collision_kind_name(trial.kind), trial.doorbell));
+  if (written < 0) begin
+    collision_unplaced[trial.kind]++;
+    return;
+  end
+  visited = -1;
+  for (int idx = 0; idx < collision_at[trial.rule_id].size(); idx++) begin
+    longint at;
+    at = collision_at[trial.rule_id][idx];
+    if (at > low && at < high && at != written) visited = at;
+  end
+  if (visited < 0 && trial.kind >= 2 && written > low && high - written == 4) begin
+    visited = written + 2;
+  end
+  if (visited < 0 && trial.kind == 1 && written < high && written - low == 4) begin
+    visited = written - 2;
+  end
+
+  collision_latency[trial.stash][trial.kind] = written - trial.doorbell;
+  if (written > low) begin
+    collision_targets[target].distance = low + 2 -
+        collision_at[trial.rule_id-collision_pace][trial.pass];
+  end
+  // only the cpl cause is enabled, so irq_o rises with the completion
+  posted = first_after(irq_rises, trial.doorbell);
+  if (posted >= 0 && posted - written < collision_margin[trial.stash][trial.kind]) begin
+    collision_margin[trial.stash][trial.kind] = posted - written;
+  end
+
+  if (visited >= 0 && visited - written == 2) begin
+    collision_host_first[trial.kind]++;
+    placement = "command, then the visit";
+  end else if (visited >= 0 && written - visited == 2) begin
+    collision_scan_first[trial.kind]++;
+    placement = "visit, then the command";
+  end else if (visited >= 0 || written < low || written > high) begin
+    collision_apart[trial.kind]++;
+    placement = "apart";
+  end else begin
+    collision_unplaced[trial.kind]++;
+    placement = "unplaced";
+  end
+  note($sformatf(
+       {"rule %0d %s%s, offset %0d: entry written %0d cycles after the doorbell, visit %0d ",
+        "after, neighbours %0d and %0d after, irq_o %0d after, %s, %0d events (%0d at once)"},
+       trial.rule_id, collision_kind_name(trial.kind), trial.stash ? " in the stash" : "",
+       trial.offset, written - trial.doorbell,
+       (visited >= 0) ? visited - trial.doorbell : -1, low - trial.doorbell,
+       high - trial.doorbell, posted - trial.doorbell, placement, trial.events,
+       trial.early_events));
+endfunction
+
+// A delete of a due rule with STATUS read back to back: an expiry event of
+// the rule must be in the queue in every snapshot that shows the completion.
+task automatic collision_due_delete(input int target, input inv_cmd_t cmd, input longint ring,
+                                    output inv_cmd_rec rec);
+  inv_bus_req req;
+  inv_evt_t events[$];
+  longint seen[$];
+  int unsigned levels[$];
+  logic [31:0] status;
+  int first_cpl;
+  int first_evt;
+  int snapshots;
+  int place;
+  u_host.poll_enable = 1'b0;
+  rec = u_host.queue_command(cmd, 1'b1);
+  rec.ring_at = ring;
+  first_cpl = -1;
+  snapshots = 0;
+  while (cycle < ring + 120 || first_cpl < 0 || snapshots < first_cpl + 4) begin
+    u_host.u_master.read_from(REG_STATUS, 0, req);
+    status = req.data;
+    levels.push_back(status[STATUS_EVT_LEVEL+:5]);
+    if (first_cpl < 0 && status[STATUS_CPL_LEVEL+:5] != 0) first_cpl = snapshots;
+    snapshots++;
+    if (cycle > ring + 4000) break;
+  end
+  u_host.poll_enable = 1'b1;
+  u_host.wait_done(rec, 20000);
+  repeat (16) @(posedge clk);
+  read_events(events, seen);
+  place = -1;
+  foreach (events[idx]) begin
+    if (place < 0 && events[idx].rule_id == RULE_ID_W'(collision_targets[target].rule_id)) begin
+      place = idx;
+    end
+  end
+  collision_take(events, 1'b1);
+  if (place >= 0) begin
+    // nothing is popped during the snapshots, so the event is in the queue
+    // once the level passes its place
+    first_evt = -1;
+    foreach (levels[shot]) if (first_evt < 0 && levels[shot] > place) first_evt = shot;
+    check(first_cpl >= 0 && first_evt >= 0 && first_evt <= first_cpl, $sformatf(
+          {"rule %0d deleted at offset %0d from its visit: its event was queued after the ",
+           "completion (snapshot %0d of the completion, %0d of the event)"},
+          collision_targets[target].rule_id, collision_targets[target].offset, first_cpl,
+          first_evt));
+    collision_due_events++;
+    if (first_evt == first_cpl) collision_tight++;
+  end
+endtask
+
+task automatic collision_trial(input int target, input int unsigned pass, input int offset,
+                               input longint ring);
+  inv_cmd_rec rec;
+  inv_cmd_t cmd;
+  int unsigned rule_id;
+  int unsigned kind;
+  rule_id = collision_targets[target].rule_id;
+  kind = collision_targets[target].kind;
+  case (kind)
+    0: cmd = collision_command(rule_id, CMD_EXACT_MODIFY, 1);
+    1: cmd = collision_command(rule_id, CMD_EXACT_INSERT, 1);
+    default: cmd = collision_command(rule_id, CMD_EXACT_DELETE, 0);
+  endcase
+  collision_targets[target].open = 1'b1;
+  collision_targets[target].pass = pass;
+  collision_targets[target].offset = offset;
+  collision_targets[target].events = 0;
+  collision_targets[target].early_events = 0;
+  collision_trials[kind]++;
+  if (kind == 3) begin
+    collision_due_delete(target, cmd, ring, rec);
+  end else begin
+    inv_evt_t events[$];
+    longint seen[$];
+    rec = u_host.queue_command(cmd, 1'b1);
+    rec.ring_at = ring;
+    u_host.wait_done(rec, 20000);
+    repeat (24) @(posedge clk);
+    read_events(events, seen);
+    collision_take(events, 1'b1);
+  end
+  check(rec.done && rec.status == ST_OK, $sformatf("rule %0d %s: %s", rule_id,
+                                                   collision_kind_name(kind),
+                                                   rec.done ? rec.status.name() : "no completion"));
+  collision_targets[target].doorbell = rec.doorbell_cycle;
+  collision_targets[target].completion = rec.done_cycle;
+endtask
+
+// After the visit that follows the trial pass: the outcome, then the
+// command that sets the rule up for its next trial.
+task automatic collision_close(input int target);
+  inv_evt_t events[$];
+  longint seen[$];
+  collision_target_t trial;
+  inv_cmd_t cmd;
+  int unsigned rule_id;
+  read_events(events, seen);
+  collision_take(events, 1'b0);
+  trial = collision_targets[target];
+  rule_id = trial.rule_id;
+  check(collision_at[rule_id+1].size() > trial.pass + 1, $sformatf(
+        "rule %0d: set up again before the visit after its trial", rule_id));
+  case (trial.kind)
+    0, 1: begin
+      check(trial.events == 1, $sformatf(
+            {"rule %0d %s rung at %0d (offset %0d): %0d expiry events by the second visit ",
+             "after it, 1 expected"}, rule_id, collision_kind_name(trial.kind), trial.doorbell,
+            trial.offset, trial.events));
+      if (trial.early_events != 0) collision_early[trial.kind]++;
+      else collision_late[trial.kind]++;
+    end
+    2: begin
+      check(trial.events == 0, $sformatf(
+            {"rule %0d %s rung at %0d (offset %0d), completion read at %0d: %0d expiry ",
+             "events, none expected"}, rule_id, collision_kind_name(trial.kind),
+            trial.doorbell, trial.offset, trial.completion, trial.events));
+    end
+    default: begin
+      check(trial.events <= 1, $sformatf(
+            "rule %0d %s rung at %0d: %0d expiry events, at most 1 expected", rule_id,
+            collision_kind_name(trial.kind), trial.doorbell, trial.events));
+    end
+  endcase
+  collision_place(target);
+
+  case (trial.kind)
+    0: cmd = collision_command(rule_id, CMD_EXACT_DELETE, 0);
+    1: cmd = collision_command(rule_id, CMD_EXACT_MODIFY, 2);
+    2: cmd = collision_command(rule_id, CMD_EXACT_INSERT, 1);
+    default: cmd = collision_command(rule_id, CMD_EXACT_INSERT, 0);
+  endcase
+  u_host.expect_status(cmd, ST_OK, $sformatf("rule %0d set up after its trial", rule_id));
+  collision_targets[target].open = 1'b0;
+  collision_targets[target].kind = (trial.kind + 1) % COLLISION_KINDS;
+endtask
+
+task automatic test_spec_age_collision();
+  int unsigned count;
+  int unsigned spacing;
+  int unsigned passes;
+  logic [31:0] hash;
+  inv_key_t common_key;
+  start_up();
+  watch_reserve(3);
+  for (int bank = 0; bank < int'(NUM_BANKS); bank++) begin
+    set_profile(bank, '1, 32, 32, 32'h5A11_0000 + bank);
+  end
+  set_profile(FULL_BANK, '1, 32, 32, FULL_SEED);
+  hash = rng.next();
+  common_key = random_key();
+  count = RULE_IDS / 264;
+  if (count > 16) count = 16;
+  if (count < 4) count = 4;
+  spacing = RULE_IDS / count;
+  collision_pace = (3 * spacing / 4 < 200) ? 3 * spacing / 4 : 200;
+
+  // the buckets of one hash in bank 0, filled at the top of the rule IDs
+  for (int idx = 0; idx < int'(COLLISION_FILLERS); idx++) begin
+    int unsigned rule_id;
+    inv_key_t base;
+    rule_id = RULE_IDS - 1 - idx;
+    base = common_key;
+    base.ip_src = 32'(rule_id);
+    collision_keys[rule_id] = key_with_hash(base, hash);
+    collision_banks[rule_id] = FULL_BANK;
+    u_host.expect_status(collision_command(rule_id, CMD_EXACT_INSERT, 0), ST_OK,
+                         $sformatf("rule %0d install", rule_id));
+  end
+
+  // targets with their neighbours and pacers, all idle with timeout 0
+  for (int idx = 0; idx < int'(count); idx++) begin
+    collision_target_t target;
+    target.rule_id = (idx + 1) * spacing - 32;
+    target.stash = idx % 2;
+    target.kind = 0;
+    target.open = 1'b0;
+    collision_targets.push_back(target);
+    for (int member = -1; member <= 2; member++) begin
+      int unsigned rule_id;
+      inv_key_t base;
+      rule_id = (member == 2) ? target.rule_id - collision_pace : target.rule_id + member;
+      base = common_key;
+      base.ip_src = 32'(rule_id);
+      if (member == 0 && target.stash) begin
+        collision_keys[rule_id] = key_with_hash(base, hash);
+        collision_banks[rule_id] = FULL_BANK;
+      end else begin
+        collision_keys[rule_id] = base;
+        collision_banks[rule_id] = rule_id % NUM_BANKS;
+      end
+      u_host.expect_status(collision_command(rule_id, CMD_EXACT_INSERT, 0), ST_OK,
+                           $sformatf("rule %0d install", rule_id));
+      collision_watch.push_back(rule_id);
+    end
+  end
+
+  // The stash is full once the stash targets and the keys below are in,
+  // so a further key of the hash must come back FULL. The model allows
+  // FULL only near the occupancy of section 4.1, so it is told to here.
+  begin
+    inv_cmd_t cmd;
+    int unsigned extra;
+    int unsigned full_percent;
+    full_percent = model.full_percent;
+    model.full_percent = 0;
+    extra = STASH_ENTRIES - (count / 2);
+    for (int idx = 0; idx <= int'(extra); idx++) begin
+      inv_key_t base;
+      base = common_key;
+      base.ip_src = 32'hFFFF_0000 + 32'(idx);
+      cmd = blank_cmd(CMD_EXACT_INSERT);
+      cmd.bank = BANK_W'(FULL_BANK);
+      cmd.key = key_with_hash(base, hash);
+      cmd.rule_id = RULE_ID_W'(RULE_IDS - 1 - COLLISION_FILLERS - idx);
+      cmd.prio = 16'd40;
+      cmd.action = forward_action(4);
+      u_host.expect_status(cmd, (idx < int'(extra)) ? ST_OK : ST_FULL, $sformatf(
+                           "insert %0d of the hash behind %0d stash targets", idx, count / 2));
+    end
+    model.full_percent = full_percent;
+    for (int idx = 0; idx < int'(extra); idx++) begin
+      inv_key_t base;
+      base = common_key;
+      base.ip_src = 32'hFFFF_0000 + 32'(idx);
+      cmd = blank_cmd(CMD_EXACT_DELETE);
+      cmd.bank = BANK_W'(FULL_BANK);
+      cmd.key = key_with_hash(base, hash);
+      u_host.expect_status(cmd, ST_OK, $sformatf("delete %0d of the hash", idx));
+    end
+  end
+  u_host.wait_all(20000);
+  repeat (8) @(negedge clk);
+  foreach (collision_watch[idx]) begin
+    collision_last.push_back(u_dut.u_age.u_ram.g_flops.mem_q[collision_watch[idx]]);
+  end
+  for (int kind = 0; kind < int'(COLLISION_KINDS); kind++) begin
+    for (int stash = 0; stash < 2; stash++) begin
+      collision_latency[stash][kind] = 20;
+      collision_margin[stash][kind] = 1 << 30;
+    end
+  end
+  u_host.reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_CPL);
+  collision_watching = 1'b1;
+  u_host.reg_write(REG_AGE_TICK, 1);
+
+  // trials in even passes, set-ups in odd ones
+  passes = 2 + 2 * ((COLLISION_KINDS * COLLISION_OFFSETS * COLLISION_ROUNDS + count - 1) / count);
+  for (int unsigned pass = 2; pass < passes; pass++) begin
+    for (int target = 0; target < int'(count); target++) begin
+      int unsigned pacer;
+      int unsigned below;
+      int unsigned above;
+      longint start;
+      pacer = collision_targets[target].rule_id - collision_pace;
+      below = collision_targets[target].rule_id - 1;
+      above = collision_targets[target].rule_id + 1;
+      start = cycle;
+      if (pass % 2 == 0) begin
+        int unsigned kind;
+        int offset;
+        longint visit;
+        longint ring;
+        while (collision_at[pacer].size() <= pass && cycle - start < 2 * PASS_BOUND) begin
+          @(posedge clk);
+        end
+        check(collision_at[pacer].size() > pass, $sformatf(
+              "pacer rule %0d: %0d visits by cycle %0d, %0d expected", pacer,
+              collision_at[pacer].size(), cycle, pass + 1));
+        if (collision_at[pacer].size() <= pass) return;
+        kind = collision_targets[target].kind;
+        offset = int'(collision_trials[kind] % COLLISION_OFFSETS) - int'(COLLISION_SWEEP);
+        if (pass == 2) begin
+          collision_targets[target].distance = collision_at[below][1] + 2 -
+              collision_at[pacer][1];
+        end
+        visit = collision_at[pacer][pass] + collision_targets[target].distance;
+        ring = visit - collision_latency[collision_targets[target].stash][kind] + offset;
+        if (cycle + 50 > ring || collision_at[below].size() > pass) begin
+          collision_skipped++;
+          continue;
+        end
+        collision_trial(target, pass, offset, ring);
+      end else if (collision_targets[target].open) begin
+        while (collision_at[above].size() <= pass && cycle - start < 2 * PASS_BOUND) begin
+          @(posedge clk);
+        end
+        repeat (COLLISION_SETUP_GAP) @(posedge clk);
+        collision_close(target);
+      end
+    end
+  end
+
+  // no event of any target after its last set-up
+  u_host.reg_write(REG_AGE_TICK, 0);
+  repeat (PASS_BOUND) @(posedge clk);
+  begin
+    inv_evt_t events[$];
+    longint seen[$];
+    read_events(events, seen);
+    collision_take(events, 1'b0);
+  end
+  collision_watching = 1'b0;
+
+  for (int kind = 0; kind < int'(COLLISION_KINDS); kind++) begin
+    note($sformatf(
+         {"%s: %0d trials, command and visit in consecutive slots %0d times, visit and ",
+          "command %0d, apart %0d, unplaced %0d, entry written %0d (stash %0d) cycles after ",
+          "the doorbell, irq_o rose at least %0d (stash %0d) cycles after the entry write"},
+         collision_kind_name(kind), collision_trials[kind], collision_host_first[kind],
+         collision_scan_first[kind], collision_apart[kind], collision_unplaced[kind],
+         collision_latency[0][kind], collision_latency[1][kind], collision_margin[0][kind],
+         collision_margin[1][kind]));
+  end
+  for (int kind = 0; kind < 2; kind++) begin
+    note($sformatf("%s: event at the visit of the trial %0d times, at the next visit %0d times",
+                   collision_kind_name(kind), collision_early[kind], collision_late[kind]));
+  end
+  note($sformatf(
+       {"due deletes: %0d with an event, %0d of them first seen with the completion, ",
+        "%0d trials skipped"}, collision_due_events, collision_tight, collision_skipped));
+
+  // the races aimed at must have happened
+  for (int kind = 0; kind < int'(COLLISION_KINDS); kind++) begin
+    check(collision_host_first[kind] != 0 && collision_scan_first[kind] != 0, $sformatf(
+          {"%s: command and visit of its rule in consecutive slots %0d times in that order, ",
+           "%0d in the other"}, collision_kind_name(kind), collision_host_first[kind],
+          collision_scan_first[kind]));
+  end
+  for (int kind = 0; kind < 2; kind++) begin
+    check(collision_early[kind] != 0 && collision_late[kind] != 0, $sformatf(
+          "%s: the event came at the visit of the trial %0d times and at the next visit %0d times",
+          collision_kind_name(kind), collision_early[kind], collision_late[kind]));
+  end
+  check(collision_due_events != 0 && collision_due_events < collision_trials[3], $sformatf(
+        "due deletes: %0d of %0d with an event", collision_due_events, collision_trials[3]));
+  check(collision_skipped <= passes, $sformatf("%0d trials skipped", collision_skipped));
+endtask
