@@ -230,7 +230,8 @@ by a failing test. Each says why a release may carry it.
   exhaustive search over the slice's walker states at up to 32 rows, not at
   the 128 rows of a half. The bound is argued, not proved, and the worst
   case measured (``tcam_path/update_worst``) leaves 238 cycles of margin.
-- The exact-path, age and relocation checks read some internal signals by
+- The exact-path, age and relocation checks, and the collision count of
+  ``fce_lookup/spec_age_collision``, read some internal signals by
   hierarchical name. This ties the testbench to RTL names and is a limit of
   the testbench, not of the design. A renamed signal fails the build.
 - Verilator does not count the body of a function called from a
@@ -302,16 +303,14 @@ by a failing test. Each says why a release may carry it.
   in every timed rise ``irq_o`` rose at least 2 cycles before the latest
   allowed cycle, so an ``irq_o`` up to 2 cycles slower would still pass.
   Both are limits of what the tests resolve, not faults of the design.
-- Two faults planted against the new trace tests were not caught (section
-  5.1 of the verification document). One is an EXACT_DELETE that completes
-  without waiting for its age operation, which the drain keeps from
-  breaking any statement. The other is the removal of the age unit's
-  read-modify-write forwarding, which no test has been shown to need. The
-  forwarding acts only when a command's age operation and a scan visit of
-  the same rule take adjacent slots of the age pipeline, which no test
-  arranges. Without it, a visit in the slot after a delete would write the
-  rule back as active. The forwarding is in the RTL, so both are gaps of
-  the tests, not known faults of the design.
+- A fault planted against the trace tests is not caught (A11 in section
+  5.1 of the verification document): an EXACT_DELETE that completes
+  without waiting for its age operation. The completion also waits for the
+  commit to settle and for the drain, which in every delete of
+  ``fce_lookup/spec_age_collision`` ended at least 12 cycles after the age
+  entry was written, so the fault has no effect at the ports. The design
+  waits for the age operation, and the margin is argued, not proved, so a
+  release may carry this gap of the tests.
 - The statements counted from hierarchical preloads (the 32-bit and 64-bit
   wraps and the idle count saturation) rest on the testbench writing the
   register or RAM model by name, so a renamed instance fails the build

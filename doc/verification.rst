@@ -1476,7 +1476,7 @@ from section 3.2.
    * - 59
      - EXACT_INSERT and TCAM_WRITE arm the idle timer
      - 9.1, 11.2
-     - smoke, reserve_updates, accept_rate
+     - smoke, reserve_updates, accept_rate, spec_age_collision
    * - 60
      - EXACT_DELETE and TCAM_DELETE remove the rule
      - 9.1
@@ -1484,7 +1484,7 @@ from section 3.2.
    * - 61
      - A delete or a retire disarms the rule's idle timer
      - 9.1, 11.2
-     - age_rules
+     - age_rules, spec_age_collision
    * - 62
      - EXACT_MODIFY and TCAM_MODIFY rewrite priority and action
      - 9.1
@@ -1496,7 +1496,7 @@ from section 3.2.
    * - 64
      - EXACT_MODIFY sets the timeout and re-arms the timer
      - 9.1, 11.2
-     - age_rules
+     - age_rules, spec_age_collision
    * - 65
      - TCAM_WRITE with retire_en invalidates the retire slot at its commit
        point
@@ -1637,7 +1637,12 @@ from section 3.2.
      - An expiry event of a deleted rule is never queued after the delete's
        completion
      - 10.2
-     - spec_aging_rules in part (deletes at offsets of -105 to +20 cycles
+     - spec_age_collision (96 deletes, due and one visit from due, in a
+       bucket and in the stash, rung from 8 cycles before to 8 after the
+       predicted visit, with the command and the visit in consecutive read
+       slots in both orders; an event must be queued before the
+       completion, and a rule that is not due raises none), and
+       spec_aging_rules in part (deletes at offsets of -105 to +20 cycles
        around the expiry of due rules, with STATUS read back to back and no
        event popped meanwhile. The rule's event, placed by its order among the
        events read afterwards, must be in the queue in every read that shows
@@ -2160,12 +2165,27 @@ point.
 
 The faults below were planted in the same way against the tests of the
 trace rows closed last. Each was applied to a copy at the minimum point,
-and each is caught by the named test's own comparisons. Two planted faults
-were not caught: an EXACT_DELETE that completes without waiting for its
-age operation (the drain still posts the completion after any event, so
-it cannot break row 141 of section 3.2), and the removal of the
-read-modify-write forwarding of the age unit (not shown to break any
-statement).
+and each is caught by the named test's own comparisons, except A11.
+
+The removal of the age unit's read-modify-write forwarding (A10) is caught
+by fce_lookup/spec_age_collision, which rings modifies, inserts and deletes
+of a rule in every cycle from 8 before to 8 after the aging scan's visit of
+that rule. The test counts, from the age entries read by hierarchical name,
+the trials in which the command and the visit took consecutive read slots,
+and fails unless both orders occur for every kind of command. The unit
+tests age/slot_collide and age/forward_race catch it as well.
+
+An EXACT_DELETE that completes without waiting for its age operation (A11)
+is not caught. Row 141 of section 3.2 and row 97 of section 3.3 depend on
+the order, because a visit between the completion and the age operation
+could queue an event of the deleted rule after the completion. The
+completion also waits for the commit to settle and for the drain of
+section 9.3 of the specification, and in every delete of
+spec_age_collision, in a bucket or in the stash, irq_o rose at least 12
+cycles after the age entry was written, with or without the fault. The
+age unit issues command operations ahead of scan updates, so the margin
+does not shrink under load. The fault therefore has no effect at the
+ports in this design. The argument is not proved.
 
 .. list-table:: Planted faults of the trace tests
    :header-rows: 1
@@ -2279,6 +2299,21 @@ statement).
      - rtl/ctrl/inv_ctrl_seq.sv:242
      - modify commands clear counters and the hit bit
      - fce_lookup/spec_aging_rules
+   * - A10
+     - rtl/ctrl/inv_age.sv:247
+     - read-modify-write forward select made ``1'b0``
+     - fce_lookup/spec_age_collision, 14 errors (a modify or insert with
+       timeout 1 written in the slot before its rule's visit raises no
+       event, and a deleted rule raises one after its completion);
+       age/slot_collide, 11 errors at each point (an insert right ahead of
+       a visit of its rule is lost); age/forward_race. It passes every other
+       trace test of the lookup variant run on it
+   * - A11
+     - rtl/lookup/inv_cuckoo_seq.sv:554
+     - EXACT_DELETE leaves its rule wait without the age operation's done
+     - not caught (text above): spec_age_collision, spec_aging_rules,
+       spec_drain_read, delete_in_flight and age_rules pass, and the log of
+       spec_age_collision equals that of the unchanged tree cycle for cycle
 
 6. Coverage
 ===========
