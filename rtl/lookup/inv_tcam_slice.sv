@@ -51,13 +51,13 @@ module inv_tcam_slice #(
   logic       [ HALVES-1:0][ROW_BITS-1:0] row_q;
   logic       [ HALVES-1:0]               left_q;
   logic       [ HALVES-1:0]               direct_q;
+  logic       [ HALVES-1:0]               search_q;
   buf_state_e                             buf_state_q;
   logic                                   buf_half_q;
   logic       [ENTRIES-1:0]               buf_q;
   logic                                   sel_half_q;
 
   logic       [ HALVES-1:0][ ENTRIES-1:0] rdata;
-  logic       [ HALVES-1:0]               search_rd;
   logic       [ HALVES-1:0]               free_now;
   logic       [ HALVES-1:0]               free_next;
   logic       [ HALVES-1:0]               owns_buf;
@@ -84,8 +84,7 @@ module inv_tcam_slice #(
     logic [ENTRIES-1:0]    wdata;
     logic [SLICE_BITS-1:0] row_value;
 
-    assign search_rd[half] = search_valid_i && (search_value_i[0] == HALF);
-    assign free_now[half] = !search_rd[half];
+    assign free_now[half] = !search_q[half];
     assign free_next[half] = !(next_valid_i && (next_half_i == HALF));
     assign owns_buf[half] = (buf_state_q != BUF_EMPTY) && (buf_half_q == HALF);
 
@@ -100,22 +99,41 @@ module inv_tcam_slice #(
     assign row_value = {row_q[half], HALF};
     assign new_bit[half] = (((row_value ^ walk_value_i) & walk_mask_i) == '0);
 
-    assign addr = search_rd[half] ? search_value_i[SLICE_BITS-1:1] : row_q[half];
+    assign addr = search_q[half] ? search_value_i[SLICE_BITS-1:1] : row_q[half];
     assign old_row = wr_direct[half] ? rdata[half] : buf_q;
     assign wdata = (old_row & ~walk_column_i) | (walk_column_i & {ENTRIES{new_bit[half]}});
 
+    // The RAM is enabled for the whole walk rather than on each walker
+    // access, so the tile enables are one gate from two flops and do not
+    // hang off the write enable net. A walker cycle without an access reads
+    // row_q, and no key uses that match vector.
     inv_ram_sp #(
         .DEPTH(ROWS),
         .WIDTH(ENTRIES)
     ) u_ram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .req_i  (search_rd[half] || row_write[half] || rd_direct[half] || rd_buffer[half]),
+        .req_i  (search_q[half] || left_q[half]),
         .we_i   (row_write[half]),
         .addr_i (addr),
         .wdata_i(wdata),
         .rdata_o(rdata[half])
     );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Search request
+  // ---------------------------------------------------------------------------
+  // The half a key reads is registered from next_valid_i and next_half_i a
+  // cycle ahead, so the RAM request starts at a flop and the search inputs
+  // reach only the address.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      search_q <= '0;
+    end else begin
+      search_q[0] <= next_valid_i && !next_half_i;
+      search_q[1] <= next_valid_i && next_half_i;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -183,7 +201,10 @@ module inv_tcam_slice #(
   // Checks
   // ---------------------------------------------------------------------------
   `INV_ASSERT_INIT(slice_bits_range, SLICE_BITS >= 2)
-  `INV_ASSERT_NEVER(slice_direct_on_search, |(wr_direct & search_rd))
+  `INV_ASSERT(
+      slice_search_announced,
+      search_q == {search_valid_i && search_value_i[0], search_valid_i && !search_value_i[0]})
+  `INV_ASSERT_NEVER(slice_direct_on_search, |(wr_direct & search_q))
   `INV_ASSERT_NEVER(slice_two_buffer_reads, &rd_buffer)
   `INV_ASSERT_NEVER(slice_start_while_busy, walk_start_i && walk_busy_o)
   `INV_ASSERT(slice_buffer_owner_busy, (buf_state_q != BUF_EMPTY) |-> left_q[buf_half_q])
