@@ -5,16 +5,18 @@
 `include "inv_assert.svh"
 
 module inv_ram_sp_asap7 #(
-    parameter  int unsigned DEPTH  = 1024,
-    parameter  int unsigned WIDTH  = 64,
-    localparam int unsigned ADDR_W = (DEPTH <= 1) ? 1 : $clog2(DEPTH)
+    parameter  int unsigned DEPTH        = 1024,
+    parameter  int unsigned WIDTH        = 64,
+    parameter  int unsigned GROUP_ADDR_W = (DEPTH <= 1) ? 1 : $clog2(DEPTH),
+    localparam int unsigned ADDR_W       = (DEPTH <= 1) ? 1 : $clog2(DEPTH),
+    localparam int unsigned GROUPS       = ((DEPTH - 1) >> GROUP_ADDR_W) + 1
 ) (
-    input  logic              clk_i,
-    input  logic              req_i,
-    input  logic              we_i,
-    input  logic [ADDR_W-1:0] addr_i,
-    input  logic [ WIDTH-1:0] wdata_i,
-    output logic [ WIDTH-1:0] rdata_o
+    input  logic                         clk_i,
+    input  logic                         req_i,
+    input  logic                         we_i,
+    input  logic [ADDR_W-1:0]            addr_i,
+    input  logic [GROUPS-1:0][WIDTH-1:0] wdata_i,
+    output logic [ WIDTH-1:0]            rdata_o
 );
 
   // ---------------------------------------------------------------------------
@@ -47,13 +49,11 @@ module inv_ram_sp_asap7 #(
   localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int unsigned SEL_W = (ROWS <= 1) ? 1 : $clog2(ROWS);
 
-  logic [COLS*MACRO_WIDTH-1:0]                       wdata_wide;
-  logic [            ROWS-1:0][COLS*MACRO_WIDTH-1:0] rdata_rows;
-  logic [        MACRO_AW-1:0]                       macro_addr;
-  logic [           SEL_W-1:0]                       row_sel;
-  logic [           SEL_W-1:0]                       row_sel_q;
+  logic [    ROWS-1:0][COLS*MACRO_WIDTH-1:0] rdata_rows;
+  logic [MACRO_AW-1:0]                       macro_addr;
+  logic [   SEL_W-1:0]                       row_sel;
+  logic [   SEL_W-1:0]                       row_sel_q;
 
-  assign wdata_wide = {{(COLS * MACRO_WIDTH - WIDTH) {1'b0}}, wdata_i};
   assign macro_addr = MACRO_AW'(addr_i);
 
   if (ROWS > 1) begin : g_row_sel
@@ -71,18 +71,32 @@ module inv_ram_sp_asap7 #(
   // ---------------------------------------------------------------------------
   // Tiles
   // ---------------------------------------------------------------------------
+  // A row lies in exactly one write data group when groups hold whole rows.
+  if (GROUPS > 1 && GROUP_ADDR_W < MACRO_AW) begin : g_group_split
+    $error(
+        "inv_ram_sp_asap7: group of %0d words splits a %0d-deep tile",
+        2 ** GROUP_ADDR_W,
+        MACRO_DEPTH
+    );
+  end
+
   for (genvar row = 0; row < ROWS; row++) begin : g_row
-    logic                row_hit;
-    logic                ce;
-    logic                we;
-    logic [MACRO_AW-1:0] addr;
+    localparam int unsigned GROUP = (GROUPS > 1) ? (row * MACRO_DEPTH) >> GROUP_ADDR_W : 0;
+
+    logic                        row_hit;
+    logic                        ce;
+    logic                        we;
+    logic [        MACRO_AW-1:0] addr;
+    logic [COLS*MACRO_WIDTH-1:0] wdata_wide;
 
     // Each row takes its own write enable and address, so the enable and
     // address flops drive one gate per row and not the pin of every macro.
+    // The write data comes from the row's group.
     assign row_hit = row_sel == SEL_W'(row);
     assign ce = req_i && row_hit;
     assign we = we_i && row_hit;
     assign addr = row_hit ? macro_addr : '0;
+    assign wdata_wide = {{(COLS * MACRO_WIDTH - WIDTH) {1'b0}}, wdata_i[GROUP]};
 
     for (genvar col = 0; col < COLS; col++) begin : g_col
       logic [MACRO_WIDTH-1:0] wd;

@@ -33,6 +33,11 @@ module inv_lookup_action
 
   localparam int unsigned ACT_ADDR_W = clog2_min1(RULE_IDS);
 
+  // action RAM write data groups
+  localparam int unsigned WRITE_GROUP_ADDR_W = 12;
+  localparam int unsigned WRITE_GROUPS = ((RULE_IDS - 1) >> WRITE_GROUP_ADDR_W) + 1;
+  localparam int unsigned WRITE_GROUP_W = clog2_min1(WRITE_GROUPS);
+
   // ===========================================================================
   // Stage map, in cycles after the key reaches the sub-units
   // ===========================================================================
@@ -135,6 +140,7 @@ module inv_lookup_action
   // Keys read and slots write in the same stage, so a rule's match change
   // and its action change take effect for the same keys.
   slot_stage_t                  last_slot;
+  logic                         last_write;
   logic                         ram_req_q;
   logic                         ram_we_q;
   logic        [ACT_ADDR_W-1:0] ram_addr_q;
@@ -142,7 +148,8 @@ module inv_lookup_action
   inv_action_t                  action_q;
   inv_action_t                  action_hit_q;
 
-  assign last_slot = slot_q[ACTION_STAGE-1];
+  assign last_slot  = slot_q[ACTION_STAGE-1];
+  assign last_write = last_slot.valid && last_slot.act;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -150,9 +157,9 @@ module inv_lookup_action
       ram_we_q   <= 1'b0;
       ram_addr_q <= '0;
     end else begin
-      ram_req_q <= win_q[ACTION_STAGE-1].hit || (last_slot.valid && last_slot.act);
-      ram_we_q  <= last_slot.valid && last_slot.act;
-      if (last_slot.valid && last_slot.act) begin
+      ram_req_q <= win_q[ACTION_STAGE-1].hit || last_write;
+      ram_we_q  <= last_write;
+      if (last_write) begin
         ram_addr_q <= ACT_ADDR_W'(last_slot.rule);
       end else begin
         ram_addr_q <= ACT_ADDR_W'(win_q[ACTION_STAGE-1].rule_id);
@@ -160,16 +167,40 @@ module inv_lookup_action
     end
   end
 
+  // The write data is registered with the address, in one copy per group of
+  // 4,096 actions (16 rows of 256-deep tiles), so that no flop or input
+  // drives the data pins of every tile row. Only a write into its group
+  // loads a copy, which also keeps synthesis from merging the copies. This
+  // is exact because the command path holds the command's action until its
+  // last slot has left this stage.
+  logic [WRITE_GROUP_W-1:0]               write_group;
+  logic [ WRITE_GROUPS-1:0][ACTION_W-1:0] wdata_q;
+
+  if (WRITE_GROUPS > 1) begin : g_write_group
+    assign write_group = WRITE_GROUP_W'(last_slot.rule >> WRITE_GROUP_ADDR_W);
+  end else begin : g_one_write_group
+    assign write_group = '0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned group = 0; group < WRITE_GROUPS; group++) begin
+      if (last_write && (write_group == WRITE_GROUP_W'(group))) begin
+        wdata_q[group] <= cmd_action_i;
+      end
+    end
+  end
+
   inv_ram_sp #(
-      .DEPTH(RULE_IDS),
-      .WIDTH(ACTION_W)
+      .DEPTH       (RULE_IDS),
+      .WIDTH       (ACTION_W),
+      .GROUP_ADDR_W(WRITE_GROUP_ADDR_W)
   ) u_action_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .req_i  (ram_req_q),
       .we_i   (ram_we_q),
       .addr_i (ram_addr_q),
-      .wdata_i(cmd_action_i),
+      .wdata_i(wdata_q),
       .rdata_o(ram_rdata)
   );
 
@@ -247,6 +278,7 @@ module inv_lookup_action
   `INV_ASSERT_NEVER(grant_with_key, slot_gnt_i && issue_valid_q)
   `INV_ASSERT(slot_rule_in_range, (slot_gnt_i && slot_act_i) |-> (32'(slot_rule_i) < RULE_IDS))
   `INV_ASSERT_NEVER(ram_key_and_slot, win_q[ACTION_STAGE-1].hit && last_slot.valid)
+  `INV_ASSERT(write_action_held, last_write |=> $stable(cmd_action_i))
   `INV_ASSERT(hit_rule_in_range, winner_i.hit |-> (32'(winner_i.rule_id) < RULE_IDS))
   `INV_ASSERT_KNOWN(result_valid_known, result_valid_o)
 
