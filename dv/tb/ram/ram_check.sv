@@ -5,8 +5,9 @@
 `timescale 1ns / 1ps
 
 module ram_check #(
-  parameter int unsigned DEPTH = 256,
-  parameter int unsigned WIDTH = 72
+  parameter int unsigned DEPTH        = 256,
+  parameter int unsigned WIDTH        = 72,
+  parameter int unsigned GROUP_ADDR_W = $clog2(DEPTH)
 ) (
   input  logic        clk,
   output logic        done,
@@ -15,6 +16,7 @@ module ram_check #(
 );
 
   localparam int unsigned ADDR_W = $clog2(DEPTH);
+  localparam int unsigned GROUPS = ((DEPTH - 1) >> GROUP_ADDR_W) + 1;
   localparam int unsigned CYCLES = 20000;
 
   logic rst_n;
@@ -30,15 +32,16 @@ module ram_check #(
   // ---------------------------------------------------------------------------
   // Devices
   // ---------------------------------------------------------------------------
-  logic              sp_req;
-  logic              sp_we;
-  logic [ADDR_W-1:0] sp_addr;
-  logic [WIDTH-1:0]  sp_wdata;
-  logic [WIDTH-1:0]  sp_rdata;
+  logic                         sp_req;
+  logic                         sp_we;
+  logic [ADDR_W-1:0]            sp_addr;
+  logic [GROUPS-1:0][WIDTH-1:0] sp_wdata;
+  logic [WIDTH-1:0]             sp_rdata;
 
   inv_ram_sp #(
-    .DEPTH (DEPTH),
-    .WIDTH (WIDTH)
+    .DEPTH        (DEPTH),
+    .WIDTH        (WIDTH),
+    .GROUP_ADDR_W (GROUP_ADDR_W)
   ) u_sp (
     .clk_i   (clk),
     .rst_ni  (rst_n),
@@ -87,6 +90,14 @@ module ram_check #(
     return WIDTH'(value);
   endfunction
 
+  // every group gets its own word, so a write that takes another group's copy
+  // stores the wrong data
+  function automatic logic [GROUPS-1:0][WIDTH-1:0] random_group_words();
+    logic [GROUPS-1:0][WIDTH-1:0] words;
+    for (int group = 0; group < GROUPS; group++) words[group] = random_word();
+    return words;
+  endfunction
+
   always @(posedge clk) begin
     if (sp_expect_valid) check(sp_rdata == sp_expect, "single-port read data");
     if (dp_expect_valid) check(dp_rdata == dp_expect, "1R1W read data");
@@ -96,7 +107,7 @@ module ram_check #(
       sp_expect       <= sp_model[sp_addr];
       sp_expect_valid <= 1'b1;
     end
-    if (sp_req && sp_we) sp_model[sp_addr] <= sp_wdata;
+    if (sp_req && sp_we) sp_model[sp_addr] <= sp_wdata[32'(sp_addr) >> GROUP_ADDR_W];
     if (dp_re) begin
       dp_expect       <= dp_model[dp_raddr];
       dp_expect_valid <= 1'b1;
@@ -126,7 +137,7 @@ module ram_check #(
 
     // initialize both through their write ports, back to back
     for (int addr = 0; addr < DEPTH; addr++) begin
-      sp_req = 1'b1; sp_we = 1'b1; sp_addr = ADDR_W'(addr); sp_wdata = random_word();
+      sp_req = 1'b1; sp_we = 1'b1; sp_addr = ADDR_W'(addr); sp_wdata = random_group_words();
       dp_we = 1'b1; dp_waddr = ADDR_W'(addr); dp_wdata = random_word();
       @(posedge clk);
       #0.1;
@@ -139,7 +150,7 @@ module ram_check #(
       sp_req   = $urandom_range(3) != 0;
       sp_we    = $urandom_range(1);
       sp_addr  = ADDR_W'($urandom_range(window - 1));
-      sp_wdata = random_word();
+      sp_wdata = random_group_words();
       dp_we    = $urandom_range(1);
       dp_re    = $urandom_range(3) != 0;
       dp_waddr = ADDR_W'($urandom_range(window - 1));

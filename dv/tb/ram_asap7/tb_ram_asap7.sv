@@ -10,7 +10,7 @@
 // shape must get, so a change of the tiler's choice fails the build.
 module tb_ram_asap7;
 
-  localparam int unsigned SHAPES = 8;
+  localparam int unsigned SHAPES = 9;
 
   logic clk = 1'b0;
 
@@ -36,6 +36,9 @@ module tb_ram_asap7;
   ram_check #(.DEPTH(2112), .WIDTH(129)) u_counter (.clk(clk), .done(done[5]), .checks(checks[5]), .errors(errors[5]));  // 256x34   rf 128x64
   ram_check #(.DEPTH(64),   .WIDTH(100)) u_level   (.clk(clk), .done(done[6]), .checks(checks[6]), .errors(errors[6]));  // 64x25    rf 64x64
   ram_check #(.DEPTH(32),   .WIDTH(130)) u_queue   (.clk(clk), .done(done[7]), .checks(checks[7]), .errors(errors[7]));  // 64x28    rf 32x46
+
+  // write data in groups of two tile rows, the last group one row
+  ram_check #(.DEPTH(1280), .WIDTH(200), .GROUP_ADDR_W(9)) u_grouped (.clk(clk), .done(done[8]), .checks(checks[8]), .errors(errors[8]));  // 256x256  rf 128x64
 
   // ---------------------------------------------------------------------------
   // Tile probes, on the last row of each shape
@@ -94,6 +97,11 @@ module tb_ram_asap7;
              u_queue.u_sp.g_macro.u_tiles.g_row[0].g_col[0].g_fakeram7_64x28.u_macro.we_in);
     tally_rf(7, u_queue.u_dp.g_macro.u_tiles.g_row[0].g_col[0].g_fakeregfile_32x46.u_macro.wen_in,
              u_queue.u_dp.g_macro.u_tiles.g_row[0].g_col[0].g_fakeregfile_32x46.u_macro.ren_in);
+
+    tally_sp(8, u_grouped.u_sp.g_macro.u_tiles.g_row[4].g_col[0].g_fakeram7_256x256.u_macro.ce_in,
+             u_grouped.u_sp.g_macro.u_tiles.g_row[4].g_col[0].g_fakeram7_256x256.u_macro.we_in);
+    tally_rf(8, u_grouped.u_dp.g_macro.u_tiles.g_row[9].g_col[0].g_fakeregfile_128x64.u_macro.wen_in,
+             u_grouped.u_dp.g_macro.u_tiles.g_row[9].g_col[0].g_fakeregfile_128x64.u_macro.ren_in);
   end
 
   // ---------------------------------------------------------------------------
