@@ -169,10 +169,10 @@ module inv_lookup_action
 
   // The write data is registered with the address, in one copy per group of
   // 4,096 actions (16 rows of 256-deep tiles), so that no flop or input
-  // drives the data pins of every tile row. Only a write into its group
-  // loads a copy, which also keeps synthesis from merging the copies. This
-  // is exact because the command path holds the command's action until its
-  // last slot has left this stage.
+  // drives the data pins of every tile row. A copy holds the action only
+  // for a write into its group and is zero otherwise, which also keeps
+  // synthesis from merging the copies. This is exact because the command
+  // path holds the command's action until its last slot has left this stage.
   logic [WRITE_GROUP_W-1:0]               write_group;
   logic [ WRITE_GROUPS-1:0][ACTION_W-1:0] wdata_q;
 
@@ -186,6 +186,8 @@ module inv_lookup_action
     for (int unsigned group = 0; group < WRITE_GROUPS; group++) begin
       if (last_write && (write_group == WRITE_GROUP_W'(group))) begin
         wdata_q[group] <= cmd_action_i;
+      end else begin
+        wdata_q[group] <= '0;
       end
     end
   end
