@@ -803,7 +803,7 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_edit_shift``
      - nic
      - ``inv_edit_shift:inv_fce_nic.f:default``
-     - not yet run with the port references
+     - signed off (section 5.4.1)
    * - ``inv_edit_rewrite``
      - nic
      - ``inv_edit_rewrite:inv_fce_nic.f:default``
@@ -1132,10 +1132,10 @@ the cuckoo engine is laid out in parts at every point.
      - +690.9
    * - ``inv_tcam_slice``
      - default
-     - 9,567
+     - 9,046
      - 16
      - 5,778.4
-     - +691.7
+     - +1,202.1
    * - ``inv_tcam_upd``
      - default
      - 2,526
@@ -1207,6 +1207,24 @@ The table below gives the paths of the first synthesis.
      - ``addr_in[10]`` of a counter tile
      - -1,633.0
      - 4
+   * - ``inv_tcam_slice`` (maximum point)
+     - ``search_value_i[0]`` (input)
+     - ``ce_in`` of a tile of one half
+     - -1,085.5
+     - 5
+
+At the maximum point (section 5.5) ``inv_tcam_slice`` missed 450 MHz. Each
+half's RAM is one row of 32 tiles there, and its request was formed in the
+same cycle from the search inputs and, through the write enable, from the
+walker terms, so a path crossed two unbuffered nets of 32 macro pins of
+about 1 ns each. The request of a half is now registered from
+``next_valid_i`` and ``next_half_i`` a cycle ahead and held for the whole
+walk of that half, so every tile enable is one gate from two flops and the
+search inputs reach only the address. A walker cycle without an access
+then reads its own row, whose match vector no key uses. The search
+latency, the results and the walker's schedule are unchanged, and the
+slice has +453.6 ps at the maximum point and +1,202.1 ps at the default
+point (``make -C syn synth-one``).
 
 The levels are counted by ``syn/timing_report.tcl`` and listed for every
 failing endpoint in ``synth_failing_paths.txt``.
@@ -1624,21 +1642,21 @@ below.
      - 12.7
    * - ``inv_tcam_slice``
      - default
-     - 10,636
+     - 10,271
      - 16
+     - 1
+     - 185.1
+     - 234.4
+     - 111.5
+     - 151.8
+     - +662.5
+     - +83.3
+     - +1,078.1
+     - +21.4
      - 0
-     - 160.8
-     - 211.9
-     - 100.7
-     - 131.8
-     - +576.8
-     - +110.2
-     - +1,052.4
-     - +35.7
      - 0
-     - 0
-     - 22
-     - 7.2
+     - 19
+     - 7.3
    * - ``inv_edit_excq``
      - default
      - 17,916
@@ -1792,6 +1810,23 @@ below.
      - 0
      - 30
      - 15.1
+   * - ``inv_edit_shift``
+     - default
+     - 40,293
+     - 0
+     - 0
+     - 215.7
+     - 255.0
+     - 128.1
+     - 156.8
+     - +160.8
+     - +82.5
+     - +897.1
+     - +37.4
+     - 0
+     - 0
+     - 45
+     - 13.8
 
 ``inv_tcam_slice``, ``inv_edit_excq``, ``inv_edit_rewrite`` and
 ``inv_cuckoo_seq`` were laid out with ``NUM_CORES=3``, two at a time on
@@ -1852,6 +1887,18 @@ counted at the utilization target (section 2.4). Hold repair then inserted
 routing needed four passes (4,697 violations after the first, which took
 7 minutes) and a peak of 15.1 GB. The run time in the table is that of
 the synthesis and of the steps from the second floorplan on.
+
+``inv_tcam_slice`` was laid out again on the RTL whose RAM enables start
+at flops (section 5.2), with ``NUM_CORES=3`` beside the detailed routing
+of ``inv_cuckoo_slots``, and signed off. Its detailed routing needed
+four passes (1,802 violations after the first), and it has one hold
+buffer.
+
+``inv_edit_shift`` was signed off in its first attempt, with
+``NUM_CORES=5`` beside the clock tree and global routing of
+``inv_cuckoo_slots``, whose detailed routing was held stopped until this
+route had finished. It needs no hold buffer, and its detailed routing
+needed five passes (9,047 violations after the first).
 
 ``inv_nic_route`` and ``inv_exact_issue`` have one clock sink or a
 handful behind a short net, so their results equal those with the port
@@ -2061,6 +2108,15 @@ a fault of the flow scripts counts as an attempt, as in section 5.4.2.
      - 3
      - the trial below continued from global routing through detailed
        routing and signed off (table above)
+   * - ``inv_edit_shift``
+     - default
+     - 1
+     - signed off (table above)
+   * - ``inv_tcam_slice``
+     - default
+     - 2
+     - laid out again on the changed RTL of section 5.2 and signed off
+       (table above)
    * - ``inv_lookup_action``
      - min
      - 4
@@ -2762,7 +2818,7 @@ The items below are open.
        three hours and more than 10 GB (section 5.3), and the machine has
        been given to the layouts of section 5.4
    * - Layout of every run of the plan
-     - Signed off with the port references: 25 of the 28 runs
+     - Signed off with the port references: 26 of the 28 runs
        (section 5.4.1). ``inv_cuckoo_slots`` has not
        finished an attempt, and
        ``inv_edit_shift`` and ``inv_excp`` have not been laid out with
