@@ -1212,6 +1212,11 @@ The table below gives the paths of the first synthesis.
      - ``ce_in`` of a tile of one half
      - -1,085.5
      - 5
+   * - ``inv_lookup_action`` (maximum point)
+     - ``cmd_action_i[0]`` (input)
+     - ``wd_in[0]`` of an action RAM tile
+     - -6,813.8
+     - 0
 
 At the maximum point (section 5.5) ``inv_tcam_slice`` missed 450 MHz. Each
 half's RAM is one row of 32 tiles there, and its request was formed in the
@@ -1225,6 +1230,27 @@ then reads its own row, whose match vector no key uses. The search
 latency, the results and the walker's schedule are unchanged, and the
 slice has +453.6 ps at the maximum point and +1,202.1 ps at the default
 point (``make -C syn synth-one``).
+
+``inv_lookup_action`` missed 450 MHz on one path shape, by 6,813.8 ps at
+the maximum point and by 576.2 ps at the default point, where the unit had
+not been synthesized alone before. The input ``cmd_action_i`` drove the
+write data pins of every tile row of the action RAM (520
+``fakeram7_256x256`` at the maximum point) with no buffer. The write data
+is now registered in the stage before the write, in one copy per group of
+4,096 actions (16 tile rows). A copy holds the action only in a cycle that
+writes into its group and is zero otherwise, so synthesis keeps every copy
+and each flop drives 16 macro pins. The single-port RAM wrapper takes one
+write data word per group (parameter ``GROUP_ADDR_W``, one group by
+default) and gives each tile row the word of its group. A RAM of one group
+synthesizes to the same netlist as before: ``inv_age``, ``inv_stats`` and
+``inv_exact`` at the minimum point and ``inv_tcam_slice`` at the default
+point gave netlists identical to those of the earlier wrapper, apart from
+source file names (``make -C syn synth-one``), so their layouts stand. The stored actions
+are unchanged, because the command dispatcher holds a command's action
+until its last slot has left the action stage, which the assertion
+``write_action_held`` checks. The unit then has +1,210.7 ps at the
+minimum, default and maximum points, with its worst path on the
+``issue_valid_o`` output.
 
 The levels are counted by ``syn/timing_report.tcl`` and listed for every
 failing endpoint in ``synth_failing_paths.txt``.
@@ -1319,11 +1345,13 @@ inverter with a fanout of 39 that synthesis does not buffer (1.2 ns at a
 attempts at ``inv_fce_nic`` were stopped by the kernel for lack of memory
 in technology mapping, at 3.7 GB, while larger layouts shared the machine.
 
-Neither variant has been synthesized at the maximum point. The maximum
+Neither variant is synthesized whole at the maximum point. The maximum
 point has four times the exact and ternary entries of the default point
 and 3,970 macros (section 3). Scaled from the default point, each variant
-would need about three hours and more than 10 GB, which did not fit beside
-the layouts of section 5.4, and the layouts were run first.
+would need about three hours and more than 10 GB, and it would add no path
+that its parts, timed with their port budgets, do not have. The parts
+whose logic grows with the table sizes are synthesized at the maximum point
+instead (section 5.5).
 
 5.4 Layout
 ----------
@@ -2678,6 +2706,177 @@ same with 7.6 GB over 410 um2 of cells (section 5.4.2). The violations left
 after the first pass, 0.10 per net in ``inv_exact_issue`` and 0.18 per net
 in ``inv_edit_ofifo``, are of the same order in both. The core sizing of
 section 2.4 follows from this.
+
+5.5 Parts at the maximum point
+------------------------------
+
+Every part whose logic grows with the bank count, the entries per bank or
+the ternary entries is synthesized at the maximum point by ``make -C syn
+synth-max``, which runs the list ``MAX_RUNS`` of ``syn/Makefile`` side by
+side, each with ``NUM_CORES=2``. Each run is a part of section 4.1 that a
+layout run also takes, so its inputs and outputs carry the port budgets of
+section 2.2. These are the exact path (``inv_exact_issue``,
+``inv_profile``, ``inv_exact``), the command sequencer, the kick search and
+its full flags, the slot pipeline, the ternary slices, match, priority
+tree and updater, the resolver, the action unit, the statistics and age
+units and the control unit. ``inv_ctrl`` changes only in constants (the
+CONFIG register value and the rule bound of a statistics read), and it is
+run with the others. The other units declare no size parameter and are the
+same at every point.
+
+The run was made on the RTL before the two fixes below, with the machine
+free of layouts for its first 23 minutes. The synthesis and timing report
+of ``inv_tcam_match`` then ran on for another hour beside two layouts, and
+``inv_tcam_prio`` for 7 minutes. Unit simulations and single-part
+syntheses of other work ran on two of the eight cores throughout. The run
+time is the wall time from the start of the run to each part's timing
+report. The peak memory is the largest resident size of the part's Yosys
+steps in the flow's logs, which do not measure the timing report.
+``/usr/bin/time -v`` over the whole run gave 2.8 GB as the largest
+resident size of any process and 82.7 minutes in all. The results are given
+below.
+
+.. list-table:: Synthesis of the parts at the maximum point, slow corner
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Macros
+     - Worst setup slack (ps)
+     - Run time (min)
+     - Peak memory (GB)
+   * - ``inv_exact_issue``
+     - 574
+     - 0
+     - +713.7
+     - 1
+     - 0.30
+   * - ``inv_profile``
+     - 8,006
+     - 0
+     - +1,273.3
+     - 1
+     - 0.32
+   * - ``inv_exact``
+     - 50,367
+     - 80
+     - +950.4
+     - 2
+     - 0.44
+   * - ``inv_cuckoo_seq``
+     - 24,213
+     - 0
+     - +600.3
+     - 2
+     - 0.36
+   * - ``inv_cuckoo_search``
+     - 31,801
+     - 0
+     - +826.8
+     - 2
+     - 0.37
+   * - ``inv_cuckoo_fill``
+     - 234,146
+     - 0
+     - +122.3
+     - 11
+     - 0.88
+   * - ``inv_cuckoo_slots``
+     - 44,152
+     - 0
+     - +575.1
+     - 6
+     - 0.45
+   * - ``inv_tcam_slice``
+     - 37,728
+     - 64
+     - -1,085.5
+     - 1
+     - 0.39
+   * - ``inv_tcam_match``
+     - 497,703
+     - 0
+     - +258.5
+     - 83
+     - 1.80
+   * - ``inv_tcam_prio``
+     - 236,226
+     - 0
+     - +655.8
+     - 30
+     - 1.77
+   * - ``inv_tcam_upd``
+     - 2,533
+     - 0
+     - +781.8
+     - 1
+     - 0.31
+   * - ``inv_resolve``
+     - 1,772
+     - 0
+     - +1,047.0
+     - 1
+     - 0.30
+   * - ``inv_lookup_action``
+     - 265,997
+     - 527
+     - -6,813.8
+     - 7
+     - 1.14
+   * - ``inv_stats``
+     - 50,719
+     - 520
+     - +737.3
+     - 2
+     - 0.44
+   * - ``inv_age``
+     - 8,147
+     - 65
+     - +403.3
+     - 1
+     - 0.32
+   * - ``inv_ctrl``
+     - 37,940
+     - 20
+     - +262.1
+     - 2
+     - 0.39
+
+Two parts missed 450 MHz, both on unbuffered nets from an input port to
+many macro pins. The write data of the action RAM went straight from
+``cmd_action_i`` to the 520 tile rows, and each half of a ternary slice
+formed its tile enable in the same cycle from the search inputs (section
+5.2). Both were fixed in the RTL and synthesized again at the maximum point
+by ``make -C syn synth-one``, one at a time beside the layouts. Their run
+time and peak memory are those of their Yosys steps alone. The results are
+given below.
+
+.. list-table:: The two fixed parts at the maximum point, slow corner
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Macros
+     - Worst setup slack (ps)
+     - Run time (min)
+     - Peak memory (GB)
+   * - ``inv_tcam_slice``
+     - 35,671
+     - 64
+     - +453.6
+     - 1
+     - 0.39
+   * - ``inv_lookup_action``
+     - 286,588
+     - 527
+     - +1,210.7
+     - 5
+     - 1.21
+
+Every part of the maximum point now meets 450 MHz at synthesis. The
+smallest slack is that of the full flags of the kick search
+(``inv_cuckoo_fill``, +122.3 ps), whose 32,768 flags hold one bit per
+bucket in flops with eight read ports.
 
 6. Gate-level simulation
 ========================

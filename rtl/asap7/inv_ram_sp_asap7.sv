@@ -49,10 +49,17 @@ module inv_ram_sp_asap7 #(
   localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int unsigned SEL_W = (ROWS <= 1) ? 1 : $clog2(ROWS);
 
+  logic [  GROUPS-1:0][COLS*MACRO_WIDTH-1:0] wdata_wide;
   logic [    ROWS-1:0][COLS*MACRO_WIDTH-1:0] rdata_rows;
   logic [MACRO_AW-1:0]                       macro_addr;
   logic [   SEL_W-1:0]                       row_sel;
   logic [   SEL_W-1:0]                       row_sel_q;
+
+  // The padded write data stays at module level, one word per group, so a
+  // RAM of one group synthesizes to the same netlist as before grouping.
+  for (genvar group = 0; group < GROUPS; group++) begin : g_group_data
+    assign wdata_wide[group] = {{(COLS * MACRO_WIDTH - WIDTH) {1'b0}}, wdata_i[group]};
+  end
 
   assign macro_addr = MACRO_AW'(addr_i);
 
@@ -87,7 +94,6 @@ module inv_ram_sp_asap7 #(
     logic                        ce;
     logic                        we;
     logic [        MACRO_AW-1:0] addr;
-    logic [COLS*MACRO_WIDTH-1:0] wdata_wide;
 
     // Each row takes its own write enable and address, so the enable and
     // address flops drive one gate per row and not the pin of every macro.
@@ -96,13 +102,12 @@ module inv_ram_sp_asap7 #(
     assign ce = req_i && row_hit;
     assign we = we_i && row_hit;
     assign addr = row_hit ? macro_addr : '0;
-    assign wdata_wide = {{(COLS * MACRO_WIDTH - WIDTH) {1'b0}}, wdata_i[GROUP]};
 
     for (genvar col = 0; col < COLS; col++) begin : g_col
       logic [MACRO_WIDTH-1:0] wd;
       logic [MACRO_WIDTH-1:0] rd;
 
-      assign wd = wdata_wide[col*MACRO_WIDTH+:MACRO_WIDTH];
+      assign wd = wdata_wide[GROUP][col*MACRO_WIDTH+:MACRO_WIDTH];
       assign rdata_rows[row][col*MACRO_WIDTH+:MACRO_WIDTH] = rd;
 
       case (MACRO)
