@@ -755,7 +755,9 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_cuckoo_slots``
      - both
      - ``inv_cuckoo_slots:inv_fce_nic.f:default``
-     - not signed off. Global placement did not converge in its first attempt (section 5.4.1)
+     - not signed off after two attempts. With its pins on every track of
+       M4 to M7, detailed routing stopped for time with 9 violations left
+       (section 5.4.1)
    * - ``inv_tcam_path``
      - both
      - none, parts only
@@ -815,7 +817,8 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_excp``
      - nic
      - ``inv_excp:inv_fce_nic.f:default``
-     - not yet run with the port references
+     - taken through global routing with the port references, with no
+       negative slack there (section 5.4.1). Detailed routing not yet run
    * - ``inv_stats``
      - both
      - ``inv_stats:inv_fce_nic.f:min``
@@ -2140,6 +2143,28 @@ a fault of the flow scripts counts as an attempt, as in section 5.4.2.
      - default
      - 1
      - signed off (table above)
+   * - ``inv_cuckoo_slots``
+     - default
+     - 2
+     - laid out from synthesis with the pins on every track of M4 to M7
+       (section 2.4) and ``NUM_CORES=2``. Global routing had no overflow,
+       and on the global routes it had 1 hold buffer, WC setup +346.6 ps,
+       WC hold +54.5 ps, BC setup +589.8 ps and BC hold +21.4 ps (``make
+       -C syn report-one STAGE=grt``). Detailed routing left 11,093,
+       2,518, 1,943, 72, 23, 14, 10, 9 and 9 violations after its first
+       nine passes, at a peak of 11.7 GB, and was stopped for time in the
+       tenth. It is listed with that figure (section 7). The violations
+       that stay are not located yet, and the next floorplan should keep
+       the pins off M6, where the power straps also end at the die edge
+   * - ``inv_excp``
+     - default
+     - trial
+     - taken through global routing and not counted as an attempt:
+       42,490 cells, 26 macros at 49.5% utilization, 2 hold buffers, WC
+       setup +471.8 ps, WC hold +35.6 ps, BC setup +989.4 ps and BC hold
+       +31.9 ps on the global routes (``make -C syn report-one
+       STAGE=grt``). Its detailed routing was held for memory beside the
+       route of ``inv_cuckoo_slots`` and not run for time
    * - ``inv_tcam_slice``
      - default
      - 2
@@ -3013,15 +3038,19 @@ The items below are open.
    * - Item
      - Reason
    * - Both variants at the maximum point
-     - not synthesized. Each needs the machine without a layout for about
-       three hours and more than 10 GB (section 5.3), and the machine has
-       been given to the layouts of section 5.4
+     - not synthesized whole. Each would need about three hours and more
+       than 10 GB (section 5.3). The parts whose logic grows with the
+       table sizes are synthesized there instead, and all meet 450 MHz
+       (section 5.5)
+   * - Both variants at the default point on the current RTL
+     - not synthesized again since the action RAM and ternary slice
+       fixes of section 5.2
    * - Layout of every run of the plan
      - Signed off with the port references: 26 of the 28 runs
-       (section 5.4.1). ``inv_cuckoo_slots`` has not
-       finished an attempt, and
-       ``inv_edit_shift`` and ``inv_excp`` have not been laid out with
-       the port references (section 5.4.1)
+       (section 5.4.1). ``inv_cuckoo_slots`` missed in two attempts, the
+       second with 9 violations left after nine passes of detailed
+       routing and no negative slack on its global routes, and stays a
+       miss. ``inv_excp`` has been taken through global routing only
    * - ``inv_age`` at the default point
      - two attempts failed in detailed routing (section 5.4), so the unit
        is laid out at the minimum point only

@@ -34,16 +34,23 @@ fully measured. Measured figures name the make target that measured them.
        at the default point, ``inv_exact_path`` (+817.0 ps),
        ``inv_tcam_path`` (+1,194.4 ps), ``inv_lookup`` (+697.8 ps) and the
        pipelined ``inv_cuckoo`` (153,999 cells, +617.7 ps) included, and for
-       both tops at the minimum point (+516.2 ps and +742.2 ps). The full
-       flags of the kick search keep +122.3 ps at the maximum point. Slack
-       after layout is known only for the runs in the next rows.
+       both tops at the minimum point (+516.2 ps and +742.2 ps). At the
+       maximum point every part whose logic grows with the table sizes
+       meets 450 MHz (``make -C syn synth-max``, doc/implementation.rst
+       section 5.5), after the action RAM write data and the ternary slice
+       enables were fixed in the RTL (-6,813.8 ps to +1,210.7 ps and
+       -1,085.5 ps to +453.6 ps). The full flags of the kick search keep
+       +122.3 ps there, the smallest slack. Slack after layout is known
+       only for the runs in the next rows.
        doc/implementation.rst holds the tables.
    * - Full-size synthesis (``make synth``)
      - Both variants meet 450 MHz at the default point: nic 1,113,401
        cells, 1,124 macros, +437.3 ps (61 minutes, 5.2 GB peak); lookup
-       863,072 cells, 981 macros, +709.5 ps. Neither variant has been
-       synthesized at the maximum point, which would need about three hours
-       and more than 10 GB each and could not run beside the layouts.
+       863,072 cells, 981 macros, +709.5 ps. Both runs predate the action
+       RAM and ternary slice fixes, and neither has been repeated on the
+       current RTL. Neither variant is synthesized whole at the maximum
+       point, which would need about three hours and more than 10 GB each.
+       Its parts are synthesized there instead (row above).
    * - ``make pnr`` sign-off of every run
      - The port delays are referred to each unit's own clock pins, the
        earliest or the latest at each corner, whichever makes the check at
@@ -51,7 +58,7 @@ fully measured. Measured figures name the make target that measured them.
        laid out again. Signed off with the port references (every net
        routed, no DRC violation, no negative slack at WC or BC, ``make -C
        syn pnr-one``, routed databases timed again by ``make -C syn
-       report-one STAGE=final``): 25 of the 28 runs, ``inv_nic_route``,
+       report-one STAGE=final``): 26 of the 28 runs, ``inv_nic_route``,
        ``inv_exact_issue``, ``inv_resolve``, ``inv_tcam_upd``,
        ``inv_key_arb``, ``inv_ingress``, ``inv_pipe_port``,
        ``inv_lookup_cmd``, ``inv_profile``, ``inv_edit_disp``,
@@ -73,17 +80,24 @@ fully measured. Measured figures name the make target that measured them.
        (WC setup +97.8 ps, BC hold +8.5 ps, 593 hold buffers), and
        ``inv_lookup_action`` at the minimum point in its fourth attempt,
        with its macros counted at the utilization target (1,419 hold
-       buffers, WC setup +673.1 ps, BC hold +19.1 ps, 15.1 GB peak). The timer keeps one
+       buffers, WC setup +673.1 ps, BC hold +19.1 ps, 15.1 GB peak),
+       ``inv_edit_shift`` in its first attempt (no hold buffer, WC setup
+       +160.8 ps, BC hold +37.4 ps, 13.8 GB peak) and ``inv_tcam_slice``
+       laid out again on its changed RTL (WC setup +662.5 ps, BC hold
+       +21.4 ps). The timer keeps one
        reference pin per port, and the earlier flow had left one check of
        each port made against the nearer pin. Timed again with the
        references of each check, no signed-off run changed a hold figure
-       and none lost its sign-off. Three runs are not signed off:
-       ``inv_cuckoo_slots`` (attempt 1: global placement did not converge
-       on a core of 1.9% set by its 13,367 ports; with its pins now on every
-       track of M4 to M7, a trial placed it on a core of 96.7 um at 27.5%
-       and globally routed it with no overflow, and its timing and detailed
-       routing have not been taken), and ``inv_edit_shift`` and ``inv_excp``, not
-       yet laid out with the port references. The core of a unit with macros is sized
+       and none lost its sign-off. Two runs are not signed off.
+       ``inv_cuckoo_slots`` missed in both its attempts and stays a listed
+       miss. In the first, global placement did not converge on a core of
+       1.9% set by its 13,367 ports. In the second, with its pins on every
+       track of M4 to M7 in a core of 96.7 um, detailed routing left 9
+       violations after nine passes and was stopped for time, while its
+       global routes had no negative slack (WC setup +346.6 ps, BC hold
+       +21.4 ps). ``inv_excp`` has been taken through global routing only
+       (WC setup +471.8 ps, BC hold +31.9 ps on the global routes), and
+       its detailed routing is still to be run. The core of a unit with macros is sized
        from its cells and macro rows (doc/implementation.rst section 2.4).
    * - ``make pnr`` gate-level step
      - ``make pnr`` runs ``gls-top`` once, then the testbenches of
