@@ -175,7 +175,13 @@ fully measured. Measured figures name the make target that measured them.
        2,703 s in all, with 1,899 s for ``make lint elab test`` (356 tests)
        and 509 s for ``make mutants``, while ``make formal`` (2,598 s) ran
        beside them. Neither the ten-minute nor the half-hour aim was met on
-       that loaded machine.
+       that loaded machine. On the current code, with the new collision
+       tests and the action RAM and ternary slice fixes, .ci/run on two
+       cores (``taskset -c 0,1``, clean clone, empty HOME) took 4,940 s
+       (82.3 minutes) and passed, beside two detailed routes on five of the
+       other cores: 2,950 s for ``make lint elab test`` (361 tests), 724 s
+       for ``make mutants``, 1,254 s for ``make formal`` and 10 s for
+       ``make coverage`` (99.4% of 2,820 lines, 98.5% of 1,094 branches).
 
 3. Reduced checks at the maximum point
 ======================================
