@@ -715,7 +715,10 @@ instantiates them. The packages hold no logic of their own.
      - both
      - ``inv_lookup_action:inv_fce_nic.f:min``
      - signed off at the minimum point in its fourth attempt with the
-       port references (section 5.4.1)
+       port references, on the RTL before the grouped write data of
+       section 5.2. Its layout on the current RTL has no negative slack on
+       its global routes, and its detailed routing is not finished
+       (section 5.4.1)
    * - ``inv_resolve``
      - both
      - ``inv_resolve:inv_fce_nic.f:default``
@@ -2181,6 +2184,17 @@ a fault of the flow scripts counts as an attempt, as in section 5.4.2.
        left a BC skew of 242.0 ps to 326.9 ps. Taken again from the
        floorplan with its macros counted at the target, as in its earlier
        attempts, and signed off (table above)
+   * - ``inv_lookup_action``
+     - min
+     - 5
+     - laid out again on the RTL with the grouped write data of section
+       5.2 and the same floorplan. On the global routes it had 13,974
+       cells, 854 hold buffers, WC setup +756.3 ps, WC hold +28.1 ps, BC
+       setup +1,101.9 ps and BC hold +0.6 ps (``make -C syn report-one
+       STAGE=grt``). Its detailed routing waited for memory beside the
+       route of ``inv_cuckoo_slots``, then left 4,487 violations after
+       its first pass, and was stopped for time in its second. The row
+       of the table above is that of attempt 4, on the earlier RTL
 
 5.4.2 Runs with the port delays from the ideal edge
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -3047,7 +3061,9 @@ The items below are open.
        fixes of section 5.2
    * - Layout of every run of the plan
      - Signed off with the port references: 26 of the 28 runs
-       (section 5.4.1). ``inv_cuckoo_slots`` missed in two attempts, the
+       (section 5.4.1). The sign-off of ``inv_lookup_action`` was made on
+       the RTL before its grouped write data, and its layout on the
+       current RTL has not finished detailed routing. ``inv_cuckoo_slots`` missed in two attempts, the
        second with 9 violations left after nine passes of detailed
        routing and no negative slack on its global routes, and stays a
        miss. ``inv_excp`` has been taken through global routing only

@@ -80,7 +80,11 @@ fully measured. Measured figures name the make target that measured them.
        (WC setup +97.8 ps, BC hold +8.5 ps, 593 hold buffers), and
        ``inv_lookup_action`` at the minimum point in its fourth attempt,
        with its macros counted at the utilization target (1,419 hold
-       buffers, WC setup +673.1 ps, BC hold +19.1 ps, 15.1 GB peak),
+       buffers, WC setup +673.1 ps, BC hold +19.1 ps, 15.1 GB peak, on the
+       RTL before the grouped write data of the action RAM; on the current
+       RTL its global routes have no negative slack, WC setup +756.3 ps and
+       BC hold +0.6 ps, and its detailed routing was stopped for time in
+       its second pass, so it must be laid out again),
        ``inv_edit_shift`` in its first attempt (no hold buffer, WC setup
        +160.8 ps, BC hold +37.4 ps, 13.8 GB peak) and ``inv_tcam_slice``
        laid out again on its changed RTL (WC setup +662.5 ps, BC hold

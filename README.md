@@ -137,7 +137,7 @@ Each figure below names the make target that measured it.
 | lookup keys accepted at RESERVE = 3, one hot rule, STATS_READ and aging running | two in every three cycles | exactly two in three | `make test` (fce_lookup/accept_rate) |
 | line and branch coverage of rtl/ | 90% | 99.4% of 2,820 lines and 98.5% of 1,094 branches, every cover point of the test plan hit; an excluded line counts as reached only when a test reaches it after its first reset | `make coverage` (after `make test`) |
 | synthesis at the slow corner | 2,222 ps period | positive setup slack for every unit at the default point (inv_lookup, 808,813 cells: +697.8 ps; inv_cuckoo with the pipelined search, 153,999 cells: +617.7 ps) and for both tops at the minimum point (+516.2 and +742.2 ps); whole variants at the default point: nic 1,113,401 cells and 1,124 macros, +437.3 ps (61 min, 5.2 GB peak); lookup 863,072 cells and 981 macros, +709.5 ps (both before the action RAM and ternary slice fixes below); at the maximum point every part whose logic grows with the table sizes (exact path, command sequencer, kick search and its full flags, slot pipeline, ternary slices, match, priority tree and updater, resolver, action unit, statistics, aging and control) meets it, the smallest slack +122.3 ps in the full flags and the largest part inv_tcam_match with 497,703 cells (+258.5 ps), after two fixes in the RTL: the action RAM write data (-6,813.8 ps, now +1,210.7 ps) and the ternary slice enables (-1,085.5 ps, now +453.6 ps); the whole variants are not synthesized at the maximum point | `make synth SYNTH_RUNS=...`, `make -C syn synth-max`, `make -C syn synth-one` (doc/implementation.rst sections 5.2 and 5.5) |
-| layout at 450 MHz, WC and BC, port delays referred to the unit's own clock pins | every net routed, no DRC, no negative slack | signed off: 26 of the 28 runs (inv_nic_route, inv_exact_issue, inv_resolve, inv_tcam_upd, inv_key_arb, inv_ingress, inv_pipe_port, inv_lookup_cmd, inv_profile, inv_edit_disp, inv_edit_line, inv_ctrl, inv_tcam_slice, inv_edit_excq, inv_edit_rewrite, inv_cuckoo_seq, inv_edit_ofifo, inv_cuckoo_search, inv_edit_shift, and inv_tcam_prio, inv_age, inv_cuckoo_fill, inv_tcam_match, inv_exact, inv_stats and inv_lookup_action at the minimum point), every routed database timed again with the reference pin of each check; inv_lookup_action signed off in its fourth attempt with its macros counted at the utilization target, 1,419 hold buffers, WC setup +673.1 ps and BC hold +19.1 ps, where the earlier port model missed hold by 64.0 ps at 14,180; inv_edit_ofifo signed off in its second attempt with 198 hold buffers against 10,755 under the earlier port model; inv_stats signed off in its third attempt with its counter tiles in mirrored pairs; inv_cuckoo_search signed off in its second attempt; inv_tcam_slice laid out again on its changed RTL; inv_cuckoo_slots missed in two attempts, the second stopped for time with 9 router violations left after nine passes and no negative slack on its global routes; inv_excp taken through global routing only, with no negative slack there (doc/implementation.rst section 5.4, doc/known_issues.rst) | `make -C syn pnr-one RUN=...`, `make -C syn report-one STAGE=final`, `make -C syn report-one STAGE=grt` |
+| layout at 450 MHz, WC and BC, port delays referred to the unit's own clock pins | every net routed, no DRC, no negative slack | signed off: 26 of the 28 runs (inv_nic_route, inv_exact_issue, inv_resolve, inv_tcam_upd, inv_key_arb, inv_ingress, inv_pipe_port, inv_lookup_cmd, inv_profile, inv_edit_disp, inv_edit_line, inv_ctrl, inv_tcam_slice, inv_edit_excq, inv_edit_rewrite, inv_cuckoo_seq, inv_edit_ofifo, inv_cuckoo_search, inv_edit_shift, and inv_tcam_prio, inv_age, inv_cuckoo_fill, inv_tcam_match, inv_exact, inv_stats and inv_lookup_action at the minimum point), every routed database timed again with the reference pin of each check; inv_lookup_action signed off in its fourth attempt with its macros counted at the utilization target, 1,419 hold buffers, WC setup +673.1 ps and BC hold +19.1 ps, on the RTL before its grouped write data (its layout on the current RTL has no negative slack on its global routes and has not finished detailed routing), where the earlier port model missed hold by 64.0 ps at 14,180; inv_edit_ofifo signed off in its second attempt with 198 hold buffers against 10,755 under the earlier port model; inv_stats signed off in its third attempt with its counter tiles in mirrored pairs; inv_cuckoo_search signed off in its second attempt; inv_tcam_slice laid out again on its changed RTL; inv_cuckoo_slots missed in two attempts, the second stopped for time with 9 router violations left after nine passes and no negative slack on its global routes; inv_excp taken through global routing only, with no negative slack there (doc/implementation.rst section 5.4, doc/known_issues.rst) | `make -C syn pnr-one RUN=...`, `make -C syn report-one STAGE=final`, `make -C syn report-one STAGE=grt` |
 | gate-level tops, minimum point | reset from X with known control outputs; one top-level test | current RTL: both tops leave reset known (217 checks each), and the flattened nic netlist passes the smoke test (1,520 checks, the same as the RTL run) | `make -C syn gls-top` |
 | CI run time on two cores of this machine | under 90 minutes, and within the 120 minutes of a CI run | met: 3,823 s (63.7 minutes) in all, with 2,343 s for `make lint elab test` (356 tests), 3 s for `make rewrite`, 565 s for `make mutants`, 865 s for `make formal` after the mutants and 10 s for `make coverage`, every step passing, with two layouts on six of the other cores; the latest run, on the current code beside two or three detailed routes with the machine swapping, took 5,966 s (99.4 minutes) and passed, with 3,561 s for `make lint elab test` ; on the current code, beside two detailed routes on five of the other cores, 4,940 s (82.3 minutes) and passed, with 2,950 s for `make lint elab test` (361 tests), 724 s for `make mutants`, 1,254 s for `make formal` and 10 s for `make coverage` | `.ci/run` on a clean clone under `taskset -c 0,1` |
 | CI run time on six or more cores of this machine | about 10 minutes for `make lint elab test`, half an hour in all | not met on a loaded machine: on six of the eight cores (`taskset -c 2-7`), beside a layout, 1,899 s for `make lint elab test` (356 tests), 4 s for `make rewrite`, 509 s for `make mutants` and 18 s for `make coverage`, with `make formal` (2,598 s, four jobs run together) beside them, 2,703 s in all; build/ holds 1.6 GB at the end | `.ci/run` on a clean clone |
