@@ -1062,9 +1062,41 @@ endtask
 int unsigned race_outcomes[4];
 longint      widest_gap;
 
+// STATUS read back to back, with nothing popped, until end_at has passed,
+// a completion has shown and after_cpl more snapshots are taken; the event
+// level of every snapshot and the first snapshot with a completion
+task automatic status_snapshots(input longint end_at, input int unsigned after_cpl,
+                                input longint give_up, ref int unsigned levels[$],
+                                output int first_cpl);
+  inv_bus_req req;
+  logic [31:0] status;
+  longint last_accept;
+  int snapshots;
+  first_cpl = -1;
+  snapshots = 0;
+  last_accept = -1;
+  while (cycle < end_at || first_cpl < 0 || snapshots < first_cpl + int'(after_cpl)) begin
+    u_host.u_master.read_from(REG_STATUS, 0, req);
+    status = req.data;
+    if (last_accept >= 0 && req.accepted - last_accept > widest_gap) begin
+      widest_gap = req.accepted - last_accept;
+    end
+    last_accept = req.accepted;
+    levels.push_back(status[STATUS_EVT_LEVEL+:5]);
+    if (first_cpl < 0 && status[STATUS_CPL_LEVEL+:5] != 0) first_cpl = snapshots;
+    snapshots++;
+    if (cycle > give_up) break;
+  end
+endtask
+
+// first snapshot whose event level shows the event at place
+function automatic int first_level_above(const ref int unsigned levels[$], input int place);
+  foreach (levels[shot]) if (levels[shot] > place) return shot;
+  return -1;
+endfunction
+
 task automatic delete_race(input int unsigned pick, input longint predicted, input int offset);
   inv_cmd_rec rec;
-  inv_bus_req req;
   inv_evt_t events[$];
   longint seen[$];
   age_rule_t rule;
@@ -1072,12 +1104,9 @@ task automatic delete_race(input int unsigned pick, input longint predicted, inp
   longint end_at;
   int first_cpl;
   int first_evt;
-  int snapshots;
   int found;
   int place;
   int unsigned levels[$];
-  longint last_accept;
-  logic [31:0] status;
   rule = markers[pick];
   ring = predicted + offset;
   u_host.wait_all(20000);
@@ -1092,22 +1121,8 @@ task automatic delete_race(input int unsigned pick, input longint predicted, inp
   rec.ring_at = ring;
 
   // STATUS snapshots back to back until both queues have spoken
-  first_cpl = -1;
-  snapshots = 0;
-  last_accept = -1;
   end_at = ((ring > predicted) ? ring : predicted) + 40;
-  while (cycle < end_at || first_cpl < 0) begin
-    u_host.u_master.read_from(REG_STATUS, 0, req);
-    status = req.data;
-    if (last_accept >= 0 && req.accepted - last_accept > widest_gap) begin
-      widest_gap = req.accepted - last_accept;
-    end
-    last_accept = req.accepted;
-    levels.push_back(status[STATUS_EVT_LEVEL+:5]);
-    if (first_cpl < 0 && status[STATUS_CPL_LEVEL+:5] != 0) first_cpl = snapshots;
-    snapshots++;
-    if (cycle > end_at + 2000) break;
-  end
+  status_snapshots(end_at, 0, end_at + 2000, levels, first_cpl);
   u_host.poll_enable = 1'b1;
   u_host.wait_done(rec, 20000);
   check(rec.done && rec.status == ST_OK, $sformatf("delete of marker %0d: %s", rule.rule_id,
@@ -1130,8 +1145,7 @@ task automatic delete_race(input int unsigned pick, input longint predicted, inp
     // it came after the completion.
     place = -1;
     foreach (events[idx]) if (place < 0 && events[idx].rule_id == rule.rule_id) place = idx;
-    first_evt = -1;
-    foreach (levels[shot]) if (first_evt < 0 && levels[shot] > place) first_evt = shot;
+    first_evt = first_level_above(levels, place);
     if (first_evt >= 0 && first_evt == first_cpl) race_outcomes[3]++;
     check(first_evt >= 0 && first_evt <= first_cpl, $sformatf(
           {"marker %0d deleted %0d cycles from its predicted event at %0d: the event was ",

@@ -225,28 +225,16 @@ endfunction
 // the rule must be in the queue in every snapshot that shows the completion.
 task automatic collision_due_delete(input int target, input inv_cmd_t cmd, input longint ring,
                                     output inv_cmd_rec rec);
-  inv_bus_req req;
   inv_evt_t events[$];
   longint seen[$];
   int unsigned levels[$];
-  logic [31:0] status;
   int first_cpl;
   int first_evt;
-  int snapshots;
   int place;
   u_host.poll_enable = 1'b0;
   rec = u_host.queue_command(cmd, 1'b1);
   rec.ring_at = ring;
-  first_cpl = -1;
-  snapshots = 0;
-  while (cycle < ring + 120 || first_cpl < 0 || snapshots < first_cpl + 4) begin
-    u_host.u_master.read_from(REG_STATUS, 0, req);
-    status = req.data;
-    levels.push_back(status[STATUS_EVT_LEVEL+:5]);
-    if (first_cpl < 0 && status[STATUS_CPL_LEVEL+:5] != 0) first_cpl = snapshots;
-    snapshots++;
-    if (cycle > ring + 4000) break;
-  end
+  status_snapshots(ring + 120, 4, ring + 4000, levels, first_cpl);
   u_host.poll_enable = 1'b1;
   u_host.wait_done(rec, 20000);
   repeat (16) @(posedge clk);
@@ -261,8 +249,7 @@ task automatic collision_due_delete(input int target, input inv_cmd_t cmd, input
   if (place >= 0) begin
     // nothing is popped during the snapshots, so the event is in the queue
     // once the level passes its place
-    first_evt = -1;
-    foreach (levels[shot]) if (first_evt < 0 && levels[shot] > place) first_evt = shot;
+    first_evt = first_level_above(levels, place);
     check(first_cpl >= 0 && first_evt >= 0 && first_evt <= first_cpl, $sformatf(
           {"rule %0d deleted at offset %0d from its visit: its event was queued after the ",
            "completion (snapshot %0d of the completion, %0d of the event)"},
