@@ -686,7 +686,7 @@ itself acts).
 ==============  ===========  ======  ===========  =======================================
 Offset          Name         Access  Reset        Description
 ==============  ===========  ======  ===========  =======================================
-0x000           ID           RO      0x494E5601   block identifier
+0x000           ID           RO      0x494E5610   block identifier and release
 0x004           CONFIG       RO      build        parameters of the build
 0x008           STATUS       RO      see 8.3      ready and queue levels
 0x00C           IRQ_STATUS   RO      0x0          interrupt causes
@@ -729,6 +729,16 @@ Every other offset is unmapped, including 0x034 to 0x03C, 0x05C, 0x0D8,
 
 8.3 Global registers
 --------------------
+
+ID identifies the block and its release. This is release 1.0.
+
+======  =======  ==========================================
+Bits    Field    Value
+======  =======  ==========================================
+3:0     minor    minor release number, 0
+7:4     major    major release number, 1
+31:8    block    0x494E56 ("INV" in ASCII)
+======  =======  ==========================================
 
 CONFIG reads back the build parameters in the fields below.
 

@@ -5,7 +5,9 @@
 #ifndef INV_FCE_REGS_H
 #define INV_FCE_REGS_H
 
-#define INV_FCE_ID_VALUE              0x494E5601u
+#define INV_FCE_ID_VALUE              0x494E5610u
+#define INV_FCE_VERSION_MAJOR         1u
+#define INV_FCE_VERSION_MINOR         0u
 
 // =============================================================================
 // Register offsets
@@ -88,6 +90,14 @@
 // =============================================================================
 // Register fields
 // =============================================================================
+
+// ID
+#define INV_FCE_ID_BLOCK_SHIFT                8u
+#define INV_FCE_ID_BLOCK_MASK                 0xFFFFFF00u
+#define INV_FCE_ID_MAJOR_SHIFT                4u
+#define INV_FCE_ID_MAJOR_MASK                 0x000000F0u
+#define INV_FCE_ID_MINOR_SHIFT                0u
+#define INV_FCE_ID_MINOR_MASK                 0x0000000Fu
 
 // CONFIG
 #define INV_FCE_CONFIG_NUM_BANKS_SHIFT        0u

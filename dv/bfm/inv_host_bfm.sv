@@ -576,7 +576,7 @@ module inv_host_bfm (
 
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam int unsigned ADDR_SPAN = 4096;
-  localparam logic [31:0] ID_READ = 32'h494E_5601;
+  localparam logic [31:0] ID_READ = 32'h494E_5610;
 
   function automatic reg_info_t info_of(string name, access_e access, logic [31:0] fields);
     /* verilator no_inline_task */

@@ -6,7 +6,10 @@ package inv_reg_pkg;
 
   localparam int unsigned ADDR_W = 12;
 
-  localparam logic [31:0] ID_VALUE = 32'h494E_5601;
+  // "INV" and the release
+  localparam logic [ 3:0] VERSION_MAJOR = 4'd1;
+  localparam logic [ 3:0] VERSION_MINOR = 4'd0;
+  localparam logic [31:0] ID_VALUE      = {24'h494E56, VERSION_MAJOR, VERSION_MINOR};
 
   // ===========================================================================
   // Global
