@@ -13,7 +13,7 @@ POINTS     := min default max slice4
 export TMPDIR ?= /tmp
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
-.PHONY: all ci lint test regress elab coverage formal mutants rewrite synth pnr clean
+.PHONY: all ci lint test regress elab coverage formal mutants rewrite regs synth pnr clean
 
 all: ci
 
@@ -123,3 +123,14 @@ formal-job/%:
 # -----------------------------------------------------------------------------
 rewrite:
 	/usr/bin/python3 dv/scripts/edit_rewrite.py check $(BUILD)/sim/edit_na/edit_rewrite_out.txt
+
+# -----------------------------------------------------------------------------
+# Register header: compiled, and its values compared with the register map of
+# the specification
+# -----------------------------------------------------------------------------
+regs:
+	@mkdir -p $(BUILD)/regs
+	$(CC) -std=c99 -Wall -Wextra -Werror -Isw -o $(BUILD)/regs/check_regs dv/sw/check_regs.c
+	$(BUILD)/regs/check_regs > $(BUILD)/regs/values.txt
+	$(PYTHON) dv/check_regs.py --spec doc/interface.rst --header sw/inv_fce_regs.h \
+	  --values $(BUILD)/regs/values.txt

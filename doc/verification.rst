@@ -74,6 +74,20 @@ and after a write of ones in every other bit, and must clear when a 1 is
 written without strobes. A write to EVT_POP without strobes must pop the
 event.
 
+The register header for host software (sw/inv_fce_regs.h) is checked
+against the specification by ``make regs``, which CI runs. A C program
+(dv/sw/check_regs.c) is compiled against the header with ``-std=c99 -Wall
+-Wextra -Werror`` and prints the value of every macro, with the computed
+offsets expanded for every staging word, port and counter. dv/check_regs.py
+reads the register summary, the field tables of the register map, the key,
+action and exception record layouts and the opcode table of the
+specification, and compares the printed values with them. Every register
+must have its offset, and every numeric reset value, field position and
+code that the header gives must match. A header macro that the
+specification does not give, other than the few exceptions listed with
+their reasons in the script, and a table line that the script cannot parse
+both fail the check.
+
 Both top-level testbenches watch every reset at the clock edges, from the
 second edge of the run. While ``rst_ni`` is low and in the two cycles after
 its release that the reset

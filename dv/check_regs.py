@@ -1,0 +1,560 @@
+#!/usr/bin/env python3
+# =============================================================================
+# check_regs.py : compare the register header with the specification
+# =============================================================================
+
+import argparse
+import re
+import sys
+
+# Header macros the specification has no value for
+EXCEPTIONS = {
+    # The event kind of an empty queue. EVT_HEAD reads 0 then.
+    "INV_FCE_EVT_NONE",
+}
+
+# Header names of register groups that differ from the register name
+GROUP_PREFIX = {
+    # one macro set serves both registers of the shared layout
+    "IRQ_STATUS": "IRQ",
+    "IRQ_ENABLE": "IRQ",
+    # the fields already start with token_, so TOKEN_CFG would repeat it
+    "TOKEN_CFG": "TOKEN",
+}
+
+# Header names of single values that differ from the field name
+VALUE_MACRO = {
+    # the release numbers of the ID fields are named as a version
+    ("ID", "major"): "INV_FCE_VERSION_MAJOR",
+    ("ID", "minor"): "INV_FCE_VERSION_MINOR",
+}
+FIELD_NAME = {
+    # the header shortens the flag to its last word
+    "header_malformed": "MALFORMED",
+}
+
+# Header prefix of the codes listed in a field's meaning
+CODE_PREFIX = {
+    ("CPL_HEAD", "status"): "ST",
+    ("EVT_HEAD", "kind"): "EVT",
+    ("action", "kind"): "ACT",
+    ("action", "vlan_op"): "VLAN",
+    ("exception", "reason"): "EXC",
+}
+
+# Header values that the specification gives in its text, each pattern
+# matching exactly once
+PROSE = [
+    (r"RESERVE bits (\d+):(\d+) set", "INV_FCE_RESERVE_MASK",
+     lambda hi, lo: ((1 << (int(hi) - int(lo) + 1)) - 1) << int(lo)),
+    (r"an (\d+)-entry command FIFO", "INV_FCE_CMD_FIFO_DEPTH", int),
+    (r"completion queue and the event queue hold (\d+) entries each",
+     "INV_FCE_CPL_QUEUE_DEPTH", int),
+    (r"completion queue and the event queue hold (\d+) entries each",
+     "INV_FCE_EVT_QUEUE_DEPTH", int),
+    (r"bucket size, 0 refuses every record, above (\d+) acts as \1",
+     "INV_FCE_TOKEN_BURST_MAX", int),
+]
+
+NUMBER = r"(?:0x[0-9A-F]+|\d+)"
+
+
+class Checker:
+    def __init__(self, values, defines):
+        self.values = values
+        self.defines = defines
+        self.used = set()
+        self.compared = set()
+        self.errors = []
+        self.counts = dict(registers=0, resets=0, fields=0, codes=0, values=0)
+        self.unnamed = set()
+
+    def error(self, message):
+        self.errors.append(message)
+
+    def has(self, name):
+        return name in self.values
+
+    def expect(self, name, value, what, count=None):
+        if name not in self.values:
+            return False
+        self.used.add(name.split("(")[0])
+        self.compared.add(name)
+        if self.values[name] != value:
+            self.error(f"{name} is {show(self.values[name])}, the specification gives "
+                       f"{show(value)} ({what})")
+        if count:
+            self.counts[count] += 1
+        return True
+
+
+def show(value):
+    return f"0x{value:X} ({value})" if 9 < value < 1024 else f"0x{value:X}"
+
+
+# =============================================================================
+# Specification tables
+# =============================================================================
+
+def read_tables(text):
+    lines = text.splitlines()
+    tables = []
+    section = ""
+    paragraph = []
+    row = 0
+    while row < len(lines):
+        line = lines[row]
+        underline = lines[row + 1] if row + 1 < len(lines) else ""
+        heading = re.match(r"(\d+(?:\.\d+)*)\.? ", line)
+        if heading and re.fullmatch(r"[-=~]{3,}", underline) and len(underline) >= len(line):
+            section = heading.group(1)
+            paragraph = []
+            row += 2
+            continue
+        if not re.fullmatch(r"=+( +=+)+ *", line):
+            # the intro of a table is the last paragraph before it
+            if line.strip():
+                paragraph = paragraph + [line.strip()] if lines[row - 1].strip() else [line.strip()]
+            row += 1
+            continue
+
+        borders = [row]
+        row += 1
+        while row < len(lines) and len(borders) < 3:
+            if lines[row].strip() == line.strip():
+                borders.append(row)
+            row += 1
+        if len(borders) < 3:
+            tables.append(dict(section=section, intro="", first_line=borders[0] + 1, rows=[],
+                               bad=[(borders[0] + 1, "table without a header and a closing border")]))
+            continue
+        columns = [match.span() for match in re.finditer(r"=+", line)]
+        table = dict(section=section, intro=" ".join(paragraph), first_line=borders[0] + 1,
+                     rows=[], bad=[])
+        for number in range(borders[0] + 1, borders[-1]):
+            if number == borders[1] or not lines[number].strip():
+                continue
+            cells = split_row(lines[number], columns)
+            if cells is None:
+                table["bad"].append((number + 1, lines[number]))
+            elif number < borders[1]:
+                table["header"] = [cell.lower() for cell in cells]
+            elif not cells[0] and table["rows"]:
+                last = table["rows"][-1]
+                for index, cell in enumerate(cells):
+                    last[0][index] = f"{last[0][index]} {cell}".strip()
+            else:
+                table["rows"].append((cells, number + 1))
+        tables.append(table)
+        paragraph = []
+    return tables
+
+
+def split_row(line, columns):
+    cells = []
+    for index, (start, end) in enumerate(columns):
+        last = index == len(columns) - 1
+        cells.append(line[start:].strip() if last else line[start:end].strip())
+        gap_end = None if last else columns[index + 1][0]
+        if not last and line[end:gap_end].strip():
+            return None
+    if line[:columns[0][0]].strip():
+        return None
+    return cells
+
+
+def parse_bits(text, top):
+    match = re.fullmatch(r"(\d+)(?::(\d+))?", text)
+    if not match:
+        return None
+    high = int(match.group(1))
+    low = int(match.group(2)) if match.group(2) else high
+    if low > high or high > top:
+        return None
+    return low, high - low + 1
+
+
+def bit_mask(low, width):
+    return ((1 << width) - 1) << low
+
+
+# =============================================================================
+# Register map, section 8
+# =============================================================================
+
+def check_summary(check, table, counters, spec_registers):
+    family_counts = {}
+    for cells, line in table["rows"]:
+        offset_text, name, access, reset = cells[:4]
+        offsets = re.fullmatch(rf"({NUMBER})(?: - ({NUMBER}))?", offset_text)
+        family = re.fullmatch(r"([A-Z][A-Z0-9_]*[A-Z_])(\d+)-(\d+)", name)
+        counter_block = re.fullmatch(r"CNT port (\d+)", name)
+        if (not offsets or access not in ("RO", "RW", "W1C", "WO")
+                or not (re.fullmatch(NUMBER, reset) or reset in ("build", "n/a", "see 8.3"))
+                or not (family or counter_block or re.fullmatch(r"[A-Z][A-Z0-9_]*", name))):
+            check.error(f"section 8.2, line {line}: cannot parse '{' '.join(cells)}'")
+            continue
+        start = int(offsets.group(1), 16)
+        end = int(offsets.group(2), 16) if offsets.group(2) else start
+
+        if family:
+            stem, first, last = family.group(1), int(family.group(2)), int(family.group(3))
+            members = [(f"{stem}{index}", start + 4 * (index - first), [f"INV_FCE_REG_{stem}({index})"])
+                       for index in range(first, last + 1)]
+            family_counts[stem] = len(members)
+        elif counter_block:
+            port = int(counter_block.group(1))
+            members = [(f"CNT{port}_{counter}", start + offset,
+                        [f"INV_FCE_REG_CNT({port},INV_FCE_CNT_{counter})"])
+                       for counter, offset in counters]
+            spec_registers[f"CNT port {port}"] = start
+        else:
+            members = [(name, start, [])]
+            port_index = re.fullmatch(r"([A-Z_]+[A-Z_])(\d)", name)
+            if port_index:
+                members[0][2].append(f"INV_FCE_REG_{port_index.group(1)}({port_index.group(2)})")
+        if not members or members[-1][1] != end:
+            check.error(f"section 8.2, line {line}: offsets {offset_text} do not hold "
+                         f"the registers of {name}")
+
+        for register, offset, computed in members:
+            if offset % 4:
+                check.error(f"section 8.2, line {line}: {register} at 0x{offset:03X} is not aligned")
+            if register in spec_registers:
+                check.error(f"section 8.2, line {line}: {register} is listed twice")
+            spec_registers[register] = offset
+            names = [f"INV_FCE_REG_{register}"] + computed
+            found = [check.expect(macro, offset, f"offset of {register}") for macro in names]
+            if any(found):
+                check.counts["registers"] += 1
+            else:
+                check.error(f"the header has no offset macro for {register} (0x{offset:03X})")
+
+        if re.fullmatch(NUMBER, reset):
+            group = re.sub(r"\d+$", "", name)
+            for macro in (f"INV_FCE_{name}_DEFAULT", f"INV_FCE_{name}_VALUE",
+                          f"INV_FCE_{group}_DEFAULT", f"INV_FCE_{group}_VALUE"):
+                if check.expect(macro, int(reset, 0), f"reset of {name}"):
+                    check.counts["resets"] += 1
+                    break
+            spec_registers[f"reset {name}"] = int(reset, 0)
+
+    # depths of the staging register families
+    for stem, macro in (("CMD_KEY", "INV_FCE_KEY_WORDS"), ("CMD_ACT", "INV_FCE_ACT_WORDS")):
+        if stem not in family_counts:
+            check.error(f"section 8.2 has no {stem} registers")
+        else:
+            check.expect(macro, family_counts[stem], f"number of {stem} registers", "values")
+
+    # counter blocks
+    if "CNT port 0" in spec_registers and "CNT port 1" in spec_registers:
+        check.expect("INV_FCE_REG_CNT_BASE", spec_registers["CNT port 0"], "counter block of port 0",
+                     "values")
+        check.expect("INV_FCE_REG_CNT_STRIDE",
+                     spec_registers["CNT port 1"] - spec_registers["CNT port 0"],
+                     "distance of the counter blocks", "values")
+    else:
+        check.error("section 8.2 does not give the counter blocks of both ports")
+
+
+def check_counters(check, table):
+    counters = []
+    for cells, line in table["rows"]:
+        offset, name = cells[0], cells[1]
+        if not re.fullmatch(NUMBER, offset) or not re.fullmatch(r"[A-Z][A-Z0-9_]*", name):
+            check.error(f"section 8.6, line {line}: cannot parse '{' '.join(cells)}'")
+            continue
+        counters.append((name, int(offset, 16)))
+        if not check.expect(f"INV_FCE_CNT_{name}", int(offset, 16), f"counter {name}", "values"):
+            check.error(f"the header has no offset macro for counter {name}")
+    return counters
+
+
+def field_stem(register, field):
+    group = re.sub(r"\d+$", "", register)
+    prefix = GROUP_PREFIX.get(group, group)
+    # a field that repeats the register name drops it, miss_queue0 in MISS_CFG
+    repeated = prefix.split("_")[0].lower() + "_"
+    if field.startswith(repeated):
+        field = field[len(repeated):]
+    index = ""
+    port = re.fullmatch(r"(.*[a-z])(\d)", field)
+    if port:
+        field, index = port.group(1), f"({port.group(2)})"
+    return f"INV_FCE_{prefix}_{field.upper()}", index
+
+
+def check_register_fields(check, tables, spec_registers):
+    fields = {}
+    constants = {}
+    for table in tables:
+        header = table["header"]
+        bits_column = header.index("bits") if "bits" in header else header.index("bit")
+        named = re.match(r"([A-Z][A-Z0-9_]+)(?: and ([A-Z][A-Z0-9_]+))?", table["intro"])
+        for cells, line in table["rows"]:
+            field = cells[header.index("field")]
+            bits = parse_bits(cells[bits_column], 31)
+            if "register" in header:
+                registers = [cells[header.index("register")]]
+            elif named:
+                registers = [name for name in named.groups() if name]
+            else:
+                registers = []
+            if not bits or not registers or not re.fullmatch(r"[a-z][a-z0-9_]*", field):
+                check.error(f"section {table['section']}, line {line}: cannot parse "
+                            f"'{' '.join(cells)}'")
+                continue
+            for register in registers:
+                fields.setdefault(register, []).append((field, bits, cells, header, line))
+
+    compared = set()
+    for register, register_fields in fields.items():
+        family = re.fullmatch(r"([A-Z_]+)n", register)
+        if register not in spec_registers and not (family and f"{family.group(1)}0" in spec_registers):
+            check.error(f"section 8: field table of {register}, which section 8.2 does not list")
+        used_bits = 0
+        reset = 0
+        for field, (low, width), cells, header, line in register_fields:
+            mask = bit_mask(low, width)
+            if used_bits & mask:
+                check.error(f"section 8, line {line}: {register}.{field} overlaps another field")
+            used_bits |= mask
+
+            stem, index = field_stem(register, field)
+            expected = {f"{stem}_SHIFT{index}": low, f"{stem}_MASK{index}": mask}
+            if width == 1:
+                expected[f"{stem}{index}"] = mask
+            if not any(check.has(name) for name in expected) and len(register_fields) == 1:
+                expected = {f"INV_FCE_{register}_MASK": mask}
+            for name, value in expected.items():
+                check.expect(name, value, f"{register}.{field}")
+            if not any(check.has(name) for name in expected):
+                check.unnamed.add((stem, index))
+            elif (stem, index) not in compared:
+                compared.add((stem, index))
+                check.counts["fields"] += 1
+
+            if "reset" in header:
+                if not re.fullmatch(NUMBER, cells[header.index("reset")]):
+                    check.error(f"section 8, line {line}: cannot parse reset of {register}.{field}")
+                else:
+                    reset |= int(cells[header.index("reset")], 0) << low
+            if "value" in header:
+                value = re.fullmatch(rf"(?:.*, )?({NUMBER})(?: \(.*\))?", cells[header.index("value")])
+                if value:
+                    constants.setdefault(register, []).append((field, low, width, int(value.group(1), 0)))
+            if (register, field) in CODE_PREFIX:
+                check_codes(check, CODE_PREFIX[(register, field)], cells[-1], line)
+
+        if any("reset" in header for _, _, _, header, _ in register_fields):
+            summary = spec_registers.get(f"reset {register}")
+            if summary is not None and summary != reset:
+                check.error(f"section 8: the field resets of {register} give 0x{reset:08X}, "
+                            f"the summary 0x{summary:08X}")
+
+    # constant registers, ID
+    for register, parts in constants.items():
+        composed = 0
+        for field, low, width, value in parts:
+            if value >> width:
+                check.error(f"section 8.3: {register}.{field} value 0x{value:X} is wider than the field")
+            composed |= value << low
+            if (register, field) in VALUE_MACRO:
+                check.expect(VALUE_MACRO[(register, field)], value, f"{register}.{field}", "values")
+        if spec_registers.get(f"reset {register}") != composed:
+            check.error(f"section 8: the fields of {register} give 0x{composed:08X}, the summary "
+                        f"0x{spec_registers.get(f'reset {register}', 0):08X}")
+
+
+def check_codes(check, prefix, text, line):
+    items = [item.strip() for item in text.split(",")]
+    found = 0
+    for item in items:
+        code = re.fullmatch(r"(\d+) ([A-Za-z_]+)", item)
+        if not code:
+            check.error(f"line {line}: cannot parse code '{item}'")
+        elif code.group(2).isupper():
+            found += 1
+            if not check.expect(f"INV_FCE_{prefix}_{code.group(2)}", int(code.group(1)),
+                                f"code {code.group(2)}", "codes"):
+                check.error(f"the header has no INV_FCE_{prefix}_{code.group(2)}")
+    if not found:
+        check.error(f"line {line}: no codes in '{text}'")
+
+
+# =============================================================================
+# Key, action and exception record layouts
+# =============================================================================
+
+def check_layout(check, table, group, prefix, size_macro=None, number_prefix=None):
+    header = table["header"]
+    covered = 0
+    for cells, line in table["rows"]:
+        field = cells[header.index("field")]
+        bits = parse_bits(cells[header.index("bits")], 511)
+        if not bits or not re.fullmatch(r"[a-z][a-z0-9_]*", field):
+            check.error(f"section {table['section']}, line {line}: cannot parse '{' '.join(cells)}'")
+            continue
+        low, width = bits
+        covered |= bit_mask(low, width)
+
+        stem = f"{prefix}_{field.upper()}"
+        expected = {f"{stem}_LSB": low, f"{stem}_WIDTH": width}
+        if width == 1:
+            expected[f"{stem}_BIT"] = low
+        found = [check.expect(name, value, f"{group} {field}") for name, value in expected.items()]
+        flags = re.findall(r"\[(\d+)\] ([a-z_]+)", cells[-1])
+        if any(found):
+            check.counts["fields"] += 1
+        elif not flags:
+            check.unnamed.add((stem, ""))
+
+        # flag bits listed inside one field
+        for flag_bit, flag in flags:
+            flag_name = FIELD_NAME.get(flag, flag.upper())
+            if check.expect(f"{prefix}_{flag_name}_BIT", low + int(flag_bit), f"{group} flag {flag}",
+                            "fields"):
+                continue
+            check.error(f"the header has no {prefix}_{flag_name}_BIT")
+
+        if number_prefix:
+            if not re.fullmatch(r"\d+", cells[0]):
+                check.error(f"section {table['section']}, line {line}: cannot parse number '{cells[0]}'")
+            elif not check.expect(f"{number_prefix}_{field.upper()}", int(cells[0]),
+                                  f"number of {field}", "codes"):
+                check.error(f"the header has no {number_prefix}_{field.upper()}")
+        if (group, field) in CODE_PREFIX:
+            check_codes(check, CODE_PREFIX[(group, field)], cells[-1], line)
+
+    size = covered.bit_length()
+    if covered != (1 << size) - 1:
+        check.error(f"section {table['section']}: the {group} fields leave gaps")
+    if size_macro:
+        check.expect(size_macro, size, f"{group} width", "values")
+    if number_prefix:
+        check.expect("INV_FCE_NUM_FIELDS", len(table["rows"]), "number of key fields", "values")
+
+
+def check_opcodes(check, table):
+    for cells, line in table["rows"]:
+        if not re.fullmatch(r"\d+", cells[0]) or not re.fullmatch(r"[A-Z][A-Z_]*", cells[1]):
+            check.error(f"section 9.1, line {line}: cannot parse '{' '.join(cells)}'")
+        elif not check.expect(f"INV_FCE_OP_{cells[1]}", int(cells[0]), f"opcode {cells[1]}", "codes"):
+            check.error(f"the header has no INV_FCE_OP_{cells[1]}")
+
+
+# =============================================================================
+# Main
+# =============================================================================
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--spec", required=True)
+    parser.add_argument("--header", required=True)
+    parser.add_argument("--values", required=True, help="output of check_regs.c")
+    args = parser.parse_args()
+
+    with open(args.spec, encoding="utf-8") as handle:
+        spec = handle.read()
+    with open(args.header, encoding="utf-8") as handle:
+        defines = re.findall(r"^\s*#\s*define\s+(\w+)(\(?)(.*)$", handle.read(), re.M)
+    values = {}
+    with open(args.values, encoding="utf-8") as handle:
+        for number, line in enumerate(handle, 1):
+            match = re.fullmatch(r"(INV_FCE_\S.*) (0x[0-9A-F]+)\s*", line)
+            if not match:
+                print(f"check_regs: {args.values}, line {number}: cannot parse '{line.strip()}'")
+                return 1
+            values[match.group(1).replace(" ", "")] = int(match.group(2), 16)
+    if not values:
+        print(f"check_regs: {args.values} holds no values")
+        return 1
+    check = Checker(values, defines)
+
+    # tables by section and columns
+    tables = read_tables(spec)
+    for table in tables:
+        for number, text in table["bad"]:
+            check.error(f"section {table['section']}, line {number}: cannot parse '{text.strip()}'")
+    chosen = {}
+    register_tables = []
+    for table in tables:
+        section, header = table["section"], tuple(table.get("header", ()))
+        kinds = {
+            ("3.1", ("number", "field", "bits", "content")): "key",
+            ("5.1", ("field", "bits", "meaning")): "action",
+            ("7.1", ("field", "bits", "content")): "exception",
+            ("8.2", ("offset", "name", "access", "reset", "description")): "summary",
+            ("8.6", ("offset", "name", "counts")): "counters",
+            ("9.1", ("op", "name", "fields used", "effect")): "opcodes",
+        }
+        kind = kinds.get((section, header))
+        if kind:
+            if kind in chosen:
+                check.error(f"section {section}: more than one {kind} table")
+            chosen[kind] = table
+        elif section.split(".")[0] == "8" and "field" in header and ("bits" in header or "bit" in header):
+            register_tables.append(table)
+        elif section.split(".")[0] == "8":
+            check.error(f"section {section}, line {table['first_line']}: table of unknown form")
+    for kind in ("key", "action", "exception", "summary", "counters", "opcodes"):
+        if kind not in chosen:
+            check.error(f"no {kind} table found in the specification")
+    if check.errors:
+        return report(check)
+
+    spec_registers = {}
+    counters = check_counters(check, chosen["counters"])
+    check_summary(check, chosen["summary"], counters, spec_registers)
+    check_register_fields(check, register_tables, spec_registers)
+    check_layout(check, chosen["key"], "key", "INV_FCE_KEY", "INV_FCE_KEY_BITS", "INV_FCE_FLD")
+    check_layout(check, chosen["action"], "action", "INV_FCE_ACTION", "INV_FCE_ACTION_BITS")
+    check_layout(check, chosen["exception"], "exception", "INV_FCE_EXC")
+    check_opcodes(check, chosen["opcodes"])
+
+    flat = " ".join(spec.split())
+    for pattern, macro, convert in PROSE:
+        matches = re.findall(pattern, flat)
+        if len(matches) != 1:
+            check.error(f"the specification text matches '{pattern}' {len(matches)} times, not once")
+            continue
+        groups = matches[0] if isinstance(matches[0], tuple) else (matches[0],)
+        check.expect(macro, convert(*groups), f"'{pattern}'", "values")
+
+    # every offset the header gives is a register of the summary
+    for name in values:
+        if name.startswith("INV_FCE_REG_") and name not in check.compared:
+            check.error(f"header offset {name} (0x{values[name]:X}) is not in the summary "
+                        "of section 8.2")
+
+    # every macro of the header is printed and compared
+    for name, function, body in defines:
+        if not body.strip():
+            continue
+        printed = any(key.split("(")[0] == name for key in values) if function else name in values
+        if not printed:
+            check.error(f"check_regs.c does not print {name}, so it is not checked")
+        elif name not in check.used and name not in EXCEPTIONS and not name.startswith("INV_FCE_REG_"):
+            check.error(f"header macro {name} has no counterpart in the specification")
+    return report(check)
+
+
+def report(check):
+    for message in check.errors:
+        print(f"check_regs: {message}")
+    counts = check.counts
+    print(f"check_regs: compared {counts['registers']} registers, {counts['resets']} reset values, "
+          f"{counts['fields']} fields, {counts['codes']} codes and field numbers, "
+          f"{counts['values']} other values ({len(check.unnamed)} fields of the specification "
+          f"have no macro); {len(check.used)} of "
+          f"{sum(1 for _, _, body in check.defines if body.strip())} header macros checked, "
+          f"{len(EXCEPTIONS)} excepted")
+    if check.errors:
+        print(f"check_regs: FAILED with {len(check.errors)} error{'' if len(check.errors) == 1 else 's'}")
+        return 1
+    print("check_regs: PASSED")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

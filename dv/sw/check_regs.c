@@ -1,0 +1,364 @@
+// =============================================================================
+// check_regs.c : print every value of the register header
+// =============================================================================
+
+#include <stdio.h>
+
+#include "inv_fce_regs.h"
+
+#define SHOW(macro) show(#macro, (unsigned long)(macro))
+
+#define NUM_PORTS 2u
+
+struct counter {
+  const char   *name;
+  unsigned long offset;
+};
+
+#define COUNTER(macro) { #macro, (unsigned long)(macro) }
+
+static const struct counter counters[] = {
+  COUNTER(INV_FCE_CNT_FRAMES_IN),
+  COUNTER(INV_FCE_CNT_BYTES_IN),
+  COUNTER(INV_FCE_CNT_HITS),
+  COUNTER(INV_FCE_CNT_MISSES),
+  COUNTER(INV_FCE_CNT_DROP_RUNT),
+  COUNTER(INV_FCE_CNT_DROP_MAC_ERR),
+  COUNTER(INV_FCE_CNT_DROP_OVERSIZE),
+  COUNTER(INV_FCE_CNT_DROP_NOT_READY),
+  COUNTER(INV_FCE_CNT_DROP_LATE),
+  COUNTER(INV_FCE_CNT_DROP_OUT_FULL),
+  COUNTER(INV_FCE_CNT_DROP_ACTION),
+  COUNTER(INV_FCE_CNT_DROP_TTL),
+  COUNTER(INV_FCE_CNT_DROP_MISS),
+  COUNTER(INV_FCE_CNT_EXC_SENT),
+  COUNTER(INV_FCE_CNT_EXC_REFUSED),
+};
+
+static void show(const char *name, unsigned long value) {
+  printf("%s 0x%lX\n", name, value);
+}
+
+static void show_indexed(const char *name, unsigned index, unsigned long value) {
+  printf("%s(%u) 0x%lX\n", name, index, value);
+}
+
+int main(void) {
+  unsigned index;
+  unsigned port;
+
+  // =============================================================================
+  // Identification
+  // =============================================================================
+
+  SHOW(INV_FCE_ID_VALUE);
+  SHOW(INV_FCE_VERSION_MAJOR);
+  SHOW(INV_FCE_VERSION_MINOR);
+
+  // =============================================================================
+  // Register offsets
+  // =============================================================================
+
+  // global
+  SHOW(INV_FCE_REG_ID);
+  SHOW(INV_FCE_REG_CONFIG);
+  SHOW(INV_FCE_REG_STATUS);
+  SHOW(INV_FCE_REG_IRQ_STATUS);
+  SHOW(INV_FCE_REG_IRQ_ENABLE);
+  SHOW(INV_FCE_REG_ERROR);
+  SHOW(INV_FCE_REG_DB_REFUSED);
+  SHOW(INV_FCE_REG_AGE_TICK);
+  SHOW(INV_FCE_REG_RESERVE);
+  SHOW(INV_FCE_REG_MISS_CFG);
+  SHOW(INV_FCE_REG_TOKEN_CFG0);
+  SHOW(INV_FCE_REG_TOKEN_CFG1);
+  SHOW(INV_FCE_REG_EVT_DROPS);
+  for (port = 0; port < NUM_PORTS; port++) {
+    show_indexed("INV_FCE_REG_TOKEN_CFG", port, INV_FCE_REG_TOKEN_CFG(port));
+  }
+
+  // command staging
+  SHOW(INV_FCE_REG_CMD_CTRL);
+  SHOW(INV_FCE_REG_CMD_RULE);
+  SHOW(INV_FCE_REG_CMD_PRIO);
+  SHOW(INV_FCE_REG_CMD_SLOT);
+  SHOW(INV_FCE_REG_CMD_PROF);
+  SHOW(INV_FCE_REG_CMD_SEED);
+  SHOW(INV_FCE_REG_DOORBELL);
+  SHOW(INV_FCE_REG_CMD_KEY0);
+  SHOW(INV_FCE_REG_CMD_MASK0);
+  SHOW(INV_FCE_REG_CMD_ACT0);
+  SHOW(INV_FCE_KEY_WORDS);
+  SHOW(INV_FCE_ACT_WORDS);
+  for (index = 0; index < INV_FCE_KEY_WORDS; index++) {
+    show_indexed("INV_FCE_REG_CMD_KEY", index, INV_FCE_REG_CMD_KEY(index));
+    show_indexed("INV_FCE_REG_CMD_MASK", index, INV_FCE_REG_CMD_MASK(index));
+  }
+  for (index = 0; index < INV_FCE_ACT_WORDS; index++) {
+    show_indexed("INV_FCE_REG_CMD_ACT", index, INV_FCE_REG_CMD_ACT(index));
+  }
+
+  // completion and event queues
+  SHOW(INV_FCE_REG_CPL_HEAD);
+  SHOW(INV_FCE_REG_CPL_DATA0_L);
+  SHOW(INV_FCE_REG_CPL_DATA0_H);
+  SHOW(INV_FCE_REG_CPL_DATA1_L);
+  SHOW(INV_FCE_REG_CPL_DATA1_H);
+  SHOW(INV_FCE_REG_CPL_POP);
+  SHOW(INV_FCE_REG_EVT_HEAD);
+  SHOW(INV_FCE_REG_EVT_RULE);
+  SHOW(INV_FCE_REG_EVT_INFO);
+  SHOW(INV_FCE_REG_EVT_POP);
+
+  // counters
+  SHOW(INV_FCE_REG_CNT_BASE);
+  SHOW(INV_FCE_REG_CNT_STRIDE);
+  for (index = 0; index < sizeof counters / sizeof counters[0]; index++) {
+    show(counters[index].name, counters[index].offset);
+  }
+  for (port = 0; port < NUM_PORTS; port++) {
+    for (index = 0; index < sizeof counters / sizeof counters[0]; index++) {
+      printf("INV_FCE_REG_CNT(%u,%s) 0x%lX\n", port, counters[index].name,
+             (unsigned long)INV_FCE_REG_CNT(port, counters[index].offset));
+    }
+  }
+
+  // queue depths
+  SHOW(INV_FCE_CMD_FIFO_DEPTH);
+  SHOW(INV_FCE_CPL_QUEUE_DEPTH);
+  SHOW(INV_FCE_EVT_QUEUE_DEPTH);
+
+  // =============================================================================
+  // Register fields
+  // =============================================================================
+
+  SHOW(INV_FCE_ID_BLOCK_SHIFT);
+  SHOW(INV_FCE_ID_BLOCK_MASK);
+  SHOW(INV_FCE_ID_MAJOR_SHIFT);
+  SHOW(INV_FCE_ID_MAJOR_MASK);
+  SHOW(INV_FCE_ID_MINOR_SHIFT);
+  SHOW(INV_FCE_ID_MINOR_MASK);
+
+  SHOW(INV_FCE_CONFIG_NUM_BANKS_SHIFT);
+  SHOW(INV_FCE_CONFIG_NUM_BANKS_MASK);
+  SHOW(INV_FCE_CONFIG_BANK_ENTRIES_LG_SHIFT);
+  SHOW(INV_FCE_CONFIG_BANK_ENTRIES_LG_MASK);
+  SHOW(INV_FCE_CONFIG_TCAM_ENTRIES_LG_SHIFT);
+  SHOW(INV_FCE_CONFIG_TCAM_ENTRIES_LG_MASK);
+  SHOW(INV_FCE_CONFIG_TCAM_SLICE_BITS_SHIFT);
+  SHOW(INV_FCE_CONFIG_TCAM_SLICE_BITS_MASK);
+  SHOW(INV_FCE_CONFIG_LOOKUP_VARIANT);
+
+  SHOW(INV_FCE_STATUS_READY);
+  SHOW(INV_FCE_STATUS_CMD_FULL);
+  SHOW(INV_FCE_STATUS_CMD_BUSY);
+  SHOW(INV_FCE_STATUS_CPL_LEVEL_SHIFT);
+  SHOW(INV_FCE_STATUS_CPL_LEVEL_MASK);
+  SHOW(INV_FCE_STATUS_EVT_LEVEL_SHIFT);
+  SHOW(INV_FCE_STATUS_EVT_LEVEL_MASK);
+
+  SHOW(INV_FCE_IRQ_CPL);
+  SHOW(INV_FCE_IRQ_EVT);
+  SHOW(INV_FCE_IRQ_ERROR);
+
+  SHOW(INV_FCE_ERROR_DOORBELL_FULL);
+  SHOW(INV_FCE_ERROR_EVT_OVERFLOW);
+
+  SHOW(INV_FCE_RESERVE_MASK);
+  SHOW(INV_FCE_RESERVE_DEFAULT);
+
+  SHOW(INV_FCE_MISS_CFG_DEFAULT);
+  for (port = 0; port < NUM_PORTS; port++) {
+    show_indexed("INV_FCE_MISS_CFG_QUEUE_SHIFT", port, INV_FCE_MISS_CFG_QUEUE_SHIFT(port));
+    show_indexed("INV_FCE_MISS_CFG_QUEUE_MASK", port, INV_FCE_MISS_CFG_QUEUE_MASK(port));
+    show_indexed("INV_FCE_MISS_CFG_TO_QUEUE", port, INV_FCE_MISS_CFG_TO_QUEUE(port));
+  }
+
+  SHOW(INV_FCE_TOKEN_PERIOD_SHIFT);
+  SHOW(INV_FCE_TOKEN_PERIOD_MASK);
+  SHOW(INV_FCE_TOKEN_BURST_SHIFT);
+  SHOW(INV_FCE_TOKEN_BURST_MASK);
+  SHOW(INV_FCE_TOKEN_BURST_MAX);
+  SHOW(INV_FCE_TOKEN_CFG_DEFAULT);
+
+  SHOW(INV_FCE_CMD_CTRL_OPCODE_SHIFT);
+  SHOW(INV_FCE_CMD_CTRL_OPCODE_MASK);
+  SHOW(INV_FCE_CMD_CTRL_BANK_SHIFT);
+  SHOW(INV_FCE_CMD_CTRL_BANK_MASK);
+  SHOW(INV_FCE_CMD_CTRL_CLEAR);
+  SHOW(INV_FCE_CMD_CTRL_TAG_SHIFT);
+  SHOW(INV_FCE_CMD_CTRL_TAG_MASK);
+
+  SHOW(INV_FCE_CMD_RULE_MASK);
+
+  SHOW(INV_FCE_CMD_PRIO_PRIO_SHIFT);
+  SHOW(INV_FCE_CMD_PRIO_PRIO_MASK);
+  SHOW(INV_FCE_CMD_PRIO_TIMEOUT_SHIFT);
+  SHOW(INV_FCE_CMD_PRIO_TIMEOUT_MASK);
+
+  SHOW(INV_FCE_CMD_SLOT_SLOT_SHIFT);
+  SHOW(INV_FCE_CMD_SLOT_SLOT_MASK);
+  SHOW(INV_FCE_CMD_SLOT_RETIRE_SLOT_SHIFT);
+  SHOW(INV_FCE_CMD_SLOT_RETIRE_SLOT_MASK);
+  SHOW(INV_FCE_CMD_SLOT_RETIRE_EN);
+
+  SHOW(INV_FCE_CMD_PROF_FIELD_EN_SHIFT);
+  SHOW(INV_FCE_CMD_PROF_FIELD_EN_MASK);
+  SHOW(INV_FCE_CMD_PROF_SRC_PREFIX_SHIFT);
+  SHOW(INV_FCE_CMD_PROF_SRC_PREFIX_MASK);
+  SHOW(INV_FCE_CMD_PROF_DST_PREFIX_SHIFT);
+  SHOW(INV_FCE_CMD_PROF_DST_PREFIX_MASK);
+
+  SHOW(INV_FCE_CPL_HEAD_VALID);
+  SHOW(INV_FCE_CPL_HEAD_OPCODE_SHIFT);
+  SHOW(INV_FCE_CPL_HEAD_OPCODE_MASK);
+  SHOW(INV_FCE_CPL_HEAD_STATUS_SHIFT);
+  SHOW(INV_FCE_CPL_HEAD_STATUS_MASK);
+  SHOW(INV_FCE_CPL_HEAD_TAG_SHIFT);
+  SHOW(INV_FCE_CPL_HEAD_TAG_MASK);
+
+  SHOW(INV_FCE_EVT_HEAD_VALID);
+  SHOW(INV_FCE_EVT_HEAD_KIND_SHIFT);
+  SHOW(INV_FCE_EVT_HEAD_KIND_MASK);
+  SHOW(INV_FCE_EVT_RULE_MASK);
+
+  // =============================================================================
+  // Commands, statuses and events
+  // =============================================================================
+
+  SHOW(INV_FCE_OP_NOP);
+  SHOW(INV_FCE_OP_EXACT_INSERT);
+  SHOW(INV_FCE_OP_EXACT_DELETE);
+  SHOW(INV_FCE_OP_EXACT_MODIFY);
+  SHOW(INV_FCE_OP_TCAM_WRITE);
+  SHOW(INV_FCE_OP_TCAM_MODIFY);
+  SHOW(INV_FCE_OP_TCAM_DELETE);
+  SHOW(INV_FCE_OP_PROFILE_SET);
+  SHOW(INV_FCE_OP_STATS_READ);
+
+  SHOW(INV_FCE_ST_OK);
+  SHOW(INV_FCE_ST_EXISTS);
+  SHOW(INV_FCE_ST_NOT_FOUND);
+  SHOW(INV_FCE_ST_FULL);
+  SHOW(INV_FCE_ST_BUSY);
+  SHOW(INV_FCE_ST_BAD_ARG);
+
+  SHOW(INV_FCE_EVT_NONE);
+  SHOW(INV_FCE_EVT_EXPIRY);
+
+  // =============================================================================
+  // Key layout
+  // =============================================================================
+
+  SHOW(INV_FCE_FLD_IN_PORT);
+  SHOW(INV_FCE_FLD_ETH_SRC);
+  SHOW(INV_FCE_FLD_ETH_DST);
+  SHOW(INV_FCE_FLD_ETH_TYPE);
+  SHOW(INV_FCE_FLD_VLAN_ID);
+  SHOW(INV_FCE_FLD_VLAN_PCP);
+  SHOW(INV_FCE_FLD_IP_SRC);
+  SHOW(INV_FCE_FLD_IP_DST);
+  SHOW(INV_FCE_FLD_IP_PROTO);
+  SHOW(INV_FCE_FLD_IP_TOS);
+  SHOW(INV_FCE_FLD_L4_SRC);
+  SHOW(INV_FCE_FLD_L4_DST);
+  SHOW(INV_FCE_FLD_FLAGS);
+  SHOW(INV_FCE_NUM_FIELDS);
+
+  SHOW(INV_FCE_KEY_BITS);
+  SHOW(INV_FCE_KEY_IN_PORT_LSB);
+  SHOW(INV_FCE_KEY_IN_PORT_WIDTH);
+  SHOW(INV_FCE_KEY_ETH_SRC_LSB);
+  SHOW(INV_FCE_KEY_ETH_SRC_WIDTH);
+  SHOW(INV_FCE_KEY_ETH_DST_LSB);
+  SHOW(INV_FCE_KEY_ETH_DST_WIDTH);
+  SHOW(INV_FCE_KEY_ETH_TYPE_LSB);
+  SHOW(INV_FCE_KEY_ETH_TYPE_WIDTH);
+  SHOW(INV_FCE_KEY_VLAN_ID_LSB);
+  SHOW(INV_FCE_KEY_VLAN_ID_WIDTH);
+  SHOW(INV_FCE_KEY_VLAN_PCP_LSB);
+  SHOW(INV_FCE_KEY_VLAN_PCP_WIDTH);
+  SHOW(INV_FCE_KEY_IP_SRC_LSB);
+  SHOW(INV_FCE_KEY_IP_SRC_WIDTH);
+  SHOW(INV_FCE_KEY_IP_DST_LSB);
+  SHOW(INV_FCE_KEY_IP_DST_WIDTH);
+  SHOW(INV_FCE_KEY_IP_PROTO_LSB);
+  SHOW(INV_FCE_KEY_IP_PROTO_WIDTH);
+  SHOW(INV_FCE_KEY_IP_TOS_LSB);
+  SHOW(INV_FCE_KEY_IP_TOS_WIDTH);
+  SHOW(INV_FCE_KEY_L4_SRC_LSB);
+  SHOW(INV_FCE_KEY_L4_SRC_WIDTH);
+  SHOW(INV_FCE_KEY_L4_DST_LSB);
+  SHOW(INV_FCE_KEY_L4_DST_WIDTH);
+  SHOW(INV_FCE_KEY_VLAN_TAGGED_BIT);
+  SHOW(INV_FCE_KEY_IP_FRAGMENT_BIT);
+  SHOW(INV_FCE_KEY_MALFORMED_BIT);
+
+  // =============================================================================
+  // Action layout
+  // =============================================================================
+
+  SHOW(INV_FCE_ACTION_BITS);
+
+  SHOW(INV_FCE_ACT_FORWARD);
+  SHOW(INV_FCE_ACT_DROP);
+  SHOW(INV_FCE_ACT_TO_HOST);
+
+  SHOW(INV_FCE_VLAN_KEEP);
+  SHOW(INV_FCE_VLAN_SET);
+  SHOW(INV_FCE_VLAN_PUSH);
+  SHOW(INV_FCE_VLAN_POP);
+
+  SHOW(INV_FCE_ACTION_KIND_LSB);
+  SHOW(INV_FCE_ACTION_KIND_WIDTH);
+  SHOW(INV_FCE_ACTION_QUEUE_LSB);
+  SHOW(INV_FCE_ACTION_QUEUE_WIDTH);
+  SHOW(INV_FCE_ACTION_VLAN_OP_LSB);
+  SHOW(INV_FCE_ACTION_VLAN_OP_WIDTH);
+  SHOW(INV_FCE_ACTION_VLAN_TCI_LSB);
+  SHOW(INV_FCE_ACTION_VLAN_TCI_WIDTH);
+  SHOW(INV_FCE_ACTION_SET_ETH_SRC_BIT);
+  SHOW(INV_FCE_ACTION_ETH_SRC_LSB);
+  SHOW(INV_FCE_ACTION_ETH_SRC_WIDTH);
+  SHOW(INV_FCE_ACTION_SET_ETH_DST_BIT);
+  SHOW(INV_FCE_ACTION_ETH_DST_LSB);
+  SHOW(INV_FCE_ACTION_ETH_DST_WIDTH);
+  SHOW(INV_FCE_ACTION_SET_IP_SRC_BIT);
+  SHOW(INV_FCE_ACTION_IP_SRC_LSB);
+  SHOW(INV_FCE_ACTION_IP_SRC_WIDTH);
+  SHOW(INV_FCE_ACTION_SET_IP_DST_BIT);
+  SHOW(INV_FCE_ACTION_IP_DST_LSB);
+  SHOW(INV_FCE_ACTION_IP_DST_WIDTH);
+  SHOW(INV_FCE_ACTION_SET_DSCP_BIT);
+  SHOW(INV_FCE_ACTION_DSCP_LSB);
+  SHOW(INV_FCE_ACTION_DSCP_WIDTH);
+  SHOW(INV_FCE_ACTION_SET_L4_SRC_BIT);
+  SHOW(INV_FCE_ACTION_L4_SRC_LSB);
+  SHOW(INV_FCE_ACTION_L4_SRC_WIDTH);
+  SHOW(INV_FCE_ACTION_SET_L4_DST_BIT);
+  SHOW(INV_FCE_ACTION_L4_DST_LSB);
+  SHOW(INV_FCE_ACTION_L4_DST_WIDTH);
+  SHOW(INV_FCE_ACTION_DEC_TTL_BIT);
+
+  // =============================================================================
+  // Exception record header
+  // =============================================================================
+
+  SHOW(INV_FCE_EXC_MISS);
+  SHOW(INV_FCE_EXC_TO_HOST);
+  SHOW(INV_FCE_EXC_TTL);
+
+  SHOW(INV_FCE_EXC_KEY_LSB);
+  SHOW(INV_FCE_EXC_LENGTH_LSB);
+  SHOW(INV_FCE_EXC_LENGTH_WIDTH);
+  SHOW(INV_FCE_EXC_RULE_ID_LSB);
+  SHOW(INV_FCE_EXC_RULE_ID_WIDTH);
+  SHOW(INV_FCE_EXC_HIT_BIT);
+  SHOW(INV_FCE_EXC_SEQ_LSB);
+  SHOW(INV_FCE_EXC_SEQ_WIDTH);
+  SHOW(INV_FCE_EXC_PORT_BIT);
+  SHOW(INV_FCE_EXC_REASON_LSB);
+  SHOW(INV_FCE_EXC_REASON_WIDTH);
+
+  return 0;
+}

@@ -59,8 +59,9 @@ what is not yet met.
 
 ## Build and test
 
-The tools are the Verilator, slang, Yosys and SymbiYosys of the OpenROAD
-flow machine image. The test command is
+The tools are the Verilator, slang, Yosys, SymbiYosys and C compiler (cc,
+from Debian's build-essential) of the OpenROAD flow machine image. The test
+command is
 
 ```
 make lint elab test
@@ -74,15 +75,16 @@ make lint elab test
 | `make regress` | every test at every point, the long maximum-point runs at full length (dv/regress.txt lists the tests that only it runs); outside CI |
 | `make coverage` | merges the coverage of the last `make test` and fails below 90% of lines or branches or on a missed cover point |
 | `make formal` | the SymbiYosys proofs listed in formal/tasks.txt, as many tasks at once as there are CPUs; a job that runs past FORMAL_TIMEOUT (3,600 s) is stopped and fails |
+| `make regs` | compiles a C program against the register header (sw/inv_fce_regs.h) and compares every offset, reset value, field and code it prints with the register map and layouts of the specification |
 | `make mutants` | the deliberate one-line test bugs of dv/mutants.tsv, each on a copy, and the eqy proof of an equivalent one |
 | `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (outside CI) |
 | `make -C syn synth-max` | the 16 parts whose logic grows with the table sizes, synthesized at the maximum point (outside CI) |
 | `make -C syn gls-top` | gate-level reset check of both tops and the nic smoke test on the netlist (outside CI) |
 
-.ci/run runs `make lint elab test`, then `make rewrite`, `make mutants`
-and `make coverage`, with `make formal` beside them on four or more CPUs
-and on its own after `make mutants` on fewer. It installs scapy,
-tshark and ccache from Debian's packages. It prints the free space of the
+.ci/run runs `make lint elab test`, then `make rewrite`, `make regs`,
+`make mutants` and `make coverage`, with `make formal` beside them on four
+or more CPUs and on its own after `make mutants` on fewer. It installs
+scapy, tshark and ccache from Debian's packages. It prints the free space of the
 build folder at its start and stops at once when less than 10 GB is free,
 and it prints the size of build/ at its end (1.6 GB after a whole run,
 because each testbench build keeps only its binary and each mutant only
