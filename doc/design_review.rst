@@ -6,12 +6,12 @@ The architecture was reviewed against the requirements before design work
 started, by working concrete cases through it: requests meeting on one
 rule or queue, full queues, errors at the limits, and the cycle budgets.
 Each fault found is listed below with its failing case, its severity, the
-fix now in the design and the test that covers it. DR-1 to DR-10 come from
-the review of the first plan, DR-11 to DR-15 from the review of the
-revised plan, and DR-16 to DR-20 from the review of the design changes
-for paced input, overload and counter lane sharing. A test is named as
-``testbench/test``. The known-issues list says which named tests do not
-pass.
+fix now in the design and the test or run that covers it, or the part left
+uncovered. DR-1 to DR-10 come from the review of the first plan, DR-11 to
+DR-15 from the review of the revised plan, and DR-16 to DR-20 from the
+review of the design changes for paced input, overload and counter lane
+sharing. A test is named as ``testbench/test``. The known-issues list says
+which named tests do not pass.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -21,7 +21,7 @@ pass.
      - Failing case
      - Severity
      - Fix
-     - Test
+     - Test or run
    * - DR-1
      - Input beyond line-rate spacing backs up a port's key FIFO. A frame
        dropped as late still has its key looked up, so the next frame takes
@@ -59,8 +59,9 @@ pass.
      - Counter reads start on even cycles and writes land on odd cycles. A
        frame update waits at most one cycle. After three hits in a row a
        lane gives its next slot to a waiting host operation or aging
-       visit, so a visit starts within 8 cycles and a pass ends within
-       11 x RULE_IDS cycles at any load.
+       visit, so a visit starts within 8 cycles. A pass then ends within
+       11 x RULE_IDS cycles at any load, which is argued, not proved. The
+       worst pass measured takes 10.0 x RULE_IDS (``age/pass_load``).
      - ``fce_nic/stats_under_load``, ``age/pass_load``,
        ``stats/side_bound``
    * - DR-5
