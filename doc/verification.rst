@@ -286,7 +286,9 @@ inserts random keys until it has 200 FULL results under keys on two cycles
 of three and 200 more under random keys. Inserts that still find room stay
 in the bank. The test fails when any FULL takes more than 500 cycles, or
 when 800 inserts of one pattern find room before it has its 200 FULL
-results. The figures below were measured by ``make test``.
+results. The figures below were measured by ``make test``, the
+maximum-point ``insert_load`` figure before that test moved to ``make
+regress``.
 
 =========================================  ===============  ===============  ===============
 Figure (cycles, mean and worst)            min              default          max
@@ -1800,11 +1802,12 @@ Of the 126 statements, 125 are checked and 1 is checked in part (row
 4. Formal proofs
 ================
 
-SymbiYosys proves the properties below at small sizes. Each bounded proof
-states its depth in its .sby file. The same properties run as concurrent
-SVA in Verilator. ``make formal`` runs the tasks listed in
-formal/tasks.txt, and a task that fails or ends in an error fails the
-target. The jobs run together under one make job server, which sby
+SymbiYosys checks the properties below at small sizes. Each bounded proof
+states its depth in its .sby file and below, and section 4.1 lists the
+steps of the relocation proof that are argued and not proved. The same
+properties run as concurrent SVA in Verilator. ``make formal`` runs the
+tasks listed in formal/tasks.txt, and a task that fails or ends in an
+error fails the target. The jobs run together under one make job server, which sby
 shares, so that as many tasks run at once as there are CPUs.
 
 ================================  ===========================================
@@ -1832,11 +1835,11 @@ the cycle after its insert completes OK until a delete or modify of it is
 issued, and every lookup of it in that time must hit with its rule ID
 (dv/tb/exact_path/relocation_check.sv, bound into the exact_path testbench
 as concurrent SVA). The tasks of formal/cuckoo are listed below. A run
-time is the wall-clock time of the task on this machine while other jobs
-kept its load between 5 and 12, with the solver's own time in
+time is the wall-clock time of the task on a machine of eight CPUs while
+other jobs kept its load between 5 and 12, with the solver's own time in
 parentheses. The tasks of formal/cuckoo were timed in separate sby runs,
-two at a time. In .ci/run on two cores, ``make formal`` took 1,243 s in
-all, bounded by the relocation job.
+two at a time. In the latest .ci/run on two CPUs, on the code before the
+ID change, ``make formal`` took 1,254 s in all.
 
 ================  ===============================================  =====  =====  ===========================
 Task              Start and size                                   Depth  In CI  Result
@@ -2063,12 +2066,14 @@ among the paths that its own walk of the table finds.
 5. Mutants
 ==========
 
-dv/mutants.tsv lists 30 deliberate test bugs, each a one-line fault drawn by
+dv/mutants.tsv lists 31 deliberate test bugs, each a one-line fault drawn by
 scripts/mutants.py with shuf on a fixed random source from the lines of the
 units where an operator of its fixed list applies. A line that names a
 valid, ready, state, count or similar signal counts as control logic, and
-each unit's draw takes half of its rows from such lines. Each fault is
-applied to a copy of the tree and run against the tests named in its row.
+each unit's draw takes half of its rows from such lines. Thirty rows were
+drawn first. M05 left the table when its line was removed, and a later
+draw added M31 and M32 in the key arbiter. Each fault is applied to a copy
+of the tree and run against the tests named in its row.
 A kill needs a failing check or the cycle watchdog in the test's log. A
 build error, a crash without a failure message or a wall-clock time-out is
 not a kill, and a kill counts only when the same tests passed on the
