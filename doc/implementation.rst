@@ -198,9 +198,10 @@ step. After clock tree synthesis the resizer found no setup or hold
 violation. Global routing removed its initial overflow in its extra
 iterations and ended with none, at 46.2% of the routing resources. The
 hold repair after global routing was stopped unfinished for time, so the
-timing on the global routes is not known. Detailed routing has not been
-tried with pins on M6, where the power straps also end at the die edge.
-The figures are given below.
+timing on the global routes of this trial is not known. The figures of
+the trial are given below. Detailed routing with pins on M6, where the
+power straps also end at the die edge, was first run in the second
+attempt, with the same pin rule, and left 9 violations (section 5.4.1).
 
 .. list-table:: ``inv_cuckoo_slots`` with the pins on every track
    :header-rows: 1
@@ -1013,7 +1014,9 @@ on high-fanout nets.
 
 
 The rows of ``inv_cuckoo``, ``inv_exact`` and ``inv_stats`` were measured
-again, the same way, after the RTL changes of section 5.2.
+again, the same way, after the CRC and counter RAM changes of section 5.2.
+The ``inv_cuckoo`` row predates the pipelined kick search, whose parts are
+given in the second table below.
 
 ``inv_exact_path`` and ``inv_tcam_path`` were synthesized one at a time,
 with two cores, while layouts and other jobs shared the machine. Yosys took
@@ -1021,9 +1024,10 @@ with two cores, while layouts and other jobs shared the machine. Yosys took
 1.8 GB for ``inv_tcam_path``. The ``inv_exact_path`` netlist was made before the
 RAM wrapper change of section 5.2, which does not change its tiles.
 ``inv_lookup``, which holds both paths, the resolver, the action RAM and
-the request delay line, took 38 minutes and 3.0 GB on the current RTL.
-All three meet 450 MHz at synthesis, so none of them has a failing path to
-list in section 5.2.
+the request delay line, took 38 minutes and 3.0 GB. All three runs predate
+the pipelined kick search and the ternary slice and action RAM fixes of
+section 5.2. All three meet 450 MHz at synthesis, so none of them has a
+failing path to list in section 5.2.
 
 The runs that ``make pnr`` lays out (section 4) were synthesized the same
 way, at the point of their layout, and are given below. The
@@ -1151,17 +1155,19 @@ the cuckoo engine is laid out in parts at every point.
 
 The rows of ``inv_ctrl``, the three parts of ``inv_cuckoo`` named above,
 ``inv_edit_shift``, ``inv_exact``, ``inv_excp`` and ``inv_stats`` were taken
-on the current RTL by ``make -C syn synth-one RUN=run``, one at a time with
-``NUM_CORES=4`` beside two layouts. Each took between 38 seconds and
-5 minutes, and none had a peak resident size above 0.5 GB
+by ``make -C syn synth-one RUN=run`` after the pipelined kick search and
+before the ternary slice and action RAM fixes and the ID change, one at a
+time with ``NUM_CORES=4`` beside two layouts. Each took between 38 seconds
+and 5 minutes, and none had a peak resident size above 0.5 GB
 (``/usr/bin/time -v``). ``inv_ctrl`` and ``inv_excp`` had 38,583 and 40,408
-cells in the unit synthesis above, on older RTL.
+cells in the unit synthesis above, on older RTL. The ``inv_tcam_slice``
+row was taken the same way on the RTL with its enable fix (section 5.2).
 
-The runs with RAM tiles among the other rows, ``inv_tcam_slice`` and the
-first three parts of ``inv_edit``, were synthesized before the RAM wrapper
-change of section 5.2, which adds one gate per tile row but keeps the
-tiles. Their layouts synthesize them again on the current RTL, and section
-5.4 gives the cell counts of the layouts.
+The runs with RAM tiles among the other rows, the first three parts of
+``inv_edit``, were synthesized before the RAM wrapper change of section
+5.2, which adds one gate per tile row but keeps the tiles. Their layouts
+synthesize them again on the current RTL, and section 5.4 gives the cell
+counts of the layouts.
 
 5.2 Failing paths
 -----------------
@@ -1934,25 +1940,26 @@ buffer.
 route had finished. It needs no hold buffer, and its detailed routing
 needed five passes (9,047 violations after the first).
 
-``inv_nic_route`` and ``inv_exact_issue`` have one clock sink or a
-handful behind a short net, so their results equal those with the port
-delays from the ideal edge. In the other units the clock reaches the
-registers 50 to 234 ps after the port, and only ``inv_edit_line`` needs
-hold buffers with the references (2). Their WC setup slack is 10 to 134 ps
-lower than with the port delays from the ideal edge
-(``inv_ingress`` +922.0 ps against +1,020.9 ps, ``inv_key_arb`` +626.3 ps
-against +751.1 ps), because an input path now starts at the latest clock
-pin instead of the ideal edge. ``inv_edit_line`` has 235.9 ps more than
-in its earlier run, which had 14,430 cells against 11,098. The hold repair of
-``inv_edit_ofifo`` inserted 4 hold buffers after clock tree synthesis,
-where the earlier model needed 10,755 in its signed-off run. The repair of
-``inv_lookup_action`` at the minimum point inserted 90 after clock tree
-synthesis and 107 after global routing, where the earlier model stopped at
-the buffer cap with 14,180 and still missed hold by 64.0 ps. Its clock
-arrives at its pins between 465.5 ps and 632.1 ps at WC and between
-319.6 ps and 460.7 ps at BC after the clock tree, so the earlier model
-asked for about that much hold delay, less the 111 ps of minimum input
-delay, on every input bit that reaches a register.
+``inv_nic_route`` and ``inv_exact_issue`` have one clock sink or a handful
+behind a short net, so their results equal those with the port delays from
+the ideal edge. In the other units of the first fourteen rows of the table
+the clock reaches the registers 50 to 234 ps after the port, and of these
+only ``inv_edit_line`` needs hold buffers with the references (2). Their WC
+setup slack is 10 to 134 ps lower than with the port delays from the ideal
+edge (``inv_ingress`` +922.0 ps against +1,020.9 ps, ``inv_key_arb``
++626.3 ps against +751.1 ps), because an input path now starts at the
+latest clock pin instead of the ideal edge. ``inv_edit_line`` has 235.9 ps
+more than in its earlier run, which had 14,430 cells against 11,098. In its
+first attempt the hold repair of ``inv_edit_ofifo`` inserted 4 hold buffers
+after clock tree synthesis, where the earlier model needed 10,755 in its
+signed-off run. In its second attempt the repair of ``inv_lookup_action``
+at the minimum point inserted 90 after clock tree synthesis and 107 after
+global routing, where the earlier model stopped at the buffer cap with
+14,180 and still missed hold by 64.0 ps. In that attempt its clock arrived
+at its pins between 465.5 ps and 632.1 ps at WC and between 319.6 ps and
+460.7 ps at BC after the clock tree, so the earlier model asked for about
+that much hold delay, less the 111 ps of minimum input delay, on every
+input bit that reaches a register.
 
 The attempts with the port references are listed below. A run stopped by
 a fault of the flow scripts counts as an attempt, as in section 5.4.2.
@@ -2469,10 +2476,11 @@ section 2.5. ``inv_nic_route`` got past the power grid step only after
 the minimum core size of section 2.4 was added.
 
 ``inv_lookup_action`` missed at every attempt below and was signed off
-with the port references of section 2.2 (section 5.4.1). The other runs of the layout plan have
-not finished, for the reasons below.
+with the port references of section 2.2 (section 5.4.1). Under the earlier
+port model the other runs of the layout plan did not finish, for the
+reasons below. Section 5.4.1 gives their state with the port references.
 
-.. list-table:: Layout runs not finished
+.. list-table:: Layout runs not finished under the earlier port model
    :header-rows: 1
 
    * - Unit
@@ -2496,9 +2504,9 @@ not finished, for the reasons below.
        cell of the runs above, each needs about 14 GB and more than four
        hours, and could not share the machine with the whole syntheses
 
-A unit is taken at a point at most twice, and a unit that has missed twice
-is listed with its best figure. A run stopped by the kernel for lack of
-memory or by a fault of the flow scripts counts as an attempt. The
+A unit that has missed twice at a point is listed with its best figure,
+and any later attempt is listed as well. A run stopped by the kernel for
+lack of memory or by a fault of the flow scripts counts as an attempt. The
 attempts are listed below.
 
 .. list-table:: Layout attempts
@@ -2515,7 +2523,7 @@ attempts are listed below.
    * - ``inv_cuckoo_fill``
      - min
      - 2
-     - resumed from global routing and signed off (table above); the run
+     - resumed from global routing and met every check (table above); the run
        time and peak memory in the table are those of this attempt
    * - ``inv_age``
      - default
@@ -2540,7 +2548,7 @@ attempts are listed below.
    * - ``inv_age``
      - min
      - 3
-     - signed off with the hold margin of section 2.5 (table above)
+     - met every check with the hold margin of section 2.5 (table above)
    * - ``inv_stats``
      - min
      - 1
@@ -2561,7 +2569,7 @@ attempts are listed below.
    * - ``inv_ingress``
      - default
      - 2
-     - signed off (table above)
+     - met every check (table above)
    * - ``inv_tcam_upd``
      - default
      - 1
@@ -2570,7 +2578,7 @@ attempts are listed below.
    * - ``inv_tcam_upd``
      - default
      - 2
-     - signed off (table above)
+     - met every check (table above)
    * - ``inv_edit_disp``
      - default
      - 1
@@ -2580,7 +2588,7 @@ attempts are listed below.
    * - ``inv_edit_disp``
      - default
      - 2
-     - signed off (table above)
+     - met every check (table above)
    * - ``inv_edit_line``
      - default
      - 1
@@ -2590,7 +2598,7 @@ attempts are listed below.
    * - ``inv_edit_line``
      - default
      - 2
-     - resumed from global routing and signed off (table above)
+     - resumed from global routing and met every check (table above)
    * - ``inv_nic_route``
      - default
      - 1
@@ -2600,12 +2608,12 @@ attempts are listed below.
    * - ``inv_nic_route``
      - default
      - 2
-     - signed off (table above)
+     - met every check (table above)
    * - ``inv_exact_issue``, ``inv_lookup_cmd``, ``inv_pipe_port``,
        ``inv_tcam_slice``
      - default
      - 1
-     - signed off (table above)
+     - met every check (table above)
    * - ``inv_lookup_action``
      - min
      - 1
@@ -2661,13 +2669,13 @@ attempts are listed below.
    * - ``inv_edit_ofifo``, ``inv_tcam_match``
      - default, min for ``inv_tcam_match``
      - 2
-     - resumed from global routing and signed off (table above). The
+     - resumed from global routing and met every check (table above). The
        RTL of both modules did not change between the attempts, and the
        run time and peak memory in the table are those of the steps kept
    * - ``inv_edit_excq``, ``inv_edit_rewrite``
      - default
      - 1
-     - signed off (table above)
+     - met every check (table above)
 
 5.4.3 Detailed routing memory and time
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -2962,33 +2970,34 @@ The results are given below.
      - top-level ``smoke`` test (Verilator)
      - passed, 1,520 checks
 
-The table gives the runs on the current RTL, made by ``make -C syn
-gls-top`` on the netlists of section 5.3. Its first start was stopped in
-synthesis to leave memory to the layouts. In the second, both tops were
-synthesized and the ``inv_fce_lookup`` netlist passed its reset run, while
-the kernel stopped the Icarus compile of the ``inv_fce_nic`` netlist at
-4.0 GB and the Yosys flattening of its smoke run at 4.5 GB, for lack of
-memory beside the layouts. That start took 52 minutes. ``gls-top-reset``
-was run again on the same netlists and passed for both tops. The smoke run
-of the second start then failed to build, because its file list lacked the
-solver package that the nic testbench now imports. After that fix its
-Verilator steps were run by hand on the flattened netlist already made,
-and the test passed with 1,520 checks, the count of the same test on the
-RTL (Verilator conversion 10 minutes, C++ at -O0 5 minutes, simulation
-under half a minute). Before the logic of the tops moved into
-``inv_nic_route`` and ``inv_pipe_port`` the same runs had passed with 217,
-217 and 1,513 checks. In an earlier run of the same steps the
-reset runs took
-5 min 17 s for ``inv_fce_nic`` and 2 min 10 s for ``inv_fce_lookup``, and
-the smoke run 27 minutes: 6 minutes to flatten the netlist (6.4 GB), 9
-minutes for Verilator to convert it (5.9 GB), 9 minutes to compile the C++
-at -O0 and 40 s to simulate 6,521 cycles. Its frame counts, cycle stamps
-and checks are those of the same test on the RTL. The RTL assertions are
-not part of a netlist, so only the testbench's own checks apply. The reset
-check was shown to fail on a copy of the lookup netlist whose ``irq_o``
-flop had lost its reset and held its own output (213 errors). It cannot
-catch a control flop without reset whose input is known one cycle after
-reset starts.
+The table gives the latest runs, made by ``make -C syn gls-top`` on the
+netlists of section 5.3. Their RTL predates the shared bucket functions of
+the cuckoo package, the ternary slice enables and grouped action RAM write
+data of section 5.2 and the ID change, and the target has not been run on
+the current RTL. The first start of these runs was stopped in synthesis to
+leave memory to the layouts. In the second, both tops were synthesized and
+the ``inv_fce_lookup`` netlist passed its reset run, while the kernel
+stopped the Icarus compile of the ``inv_fce_nic`` netlist at 4.0 GB and the
+Yosys flattening of its smoke run at 4.5 GB, for lack of memory beside the
+layouts. That start took 52 minutes. ``gls-top-reset`` was run again on the
+same netlists and passed for both tops. The smoke run of the second start
+then failed to build, because its file list lacked the solver package that
+the nic testbench now imports. After that fix its Verilator steps were run
+by hand on the flattened netlist already made, and the test passed with
+1,520 checks, the count of the same test on the RTL (Verilator conversion
+10 minutes, C++ at -O0 5 minutes, simulation under half a minute). Before
+the logic of the tops moved into ``inv_nic_route`` and ``inv_pipe_port``
+the same runs had passed with 217, 217 and 1,513 checks. In an earlier run
+of the same steps the reset runs took 5 min 17 s for ``inv_fce_nic`` and
+2 min 10 s for ``inv_fce_lookup``, and the smoke run 27 minutes: 6 minutes
+to flatten the netlist (6.4 GB), 9 minutes for Verilator to convert it
+(5.9 GB), 9 minutes to compile the C++ at -O0 and 40 s to simulate
+6,521 cycles. Its frame counts, cycle stamps and checks are those of the
+same test on the RTL. The RTL assertions are not part of a netlist, so only
+the testbench's own checks apply. The reset check was shown to fail on a
+copy of the lookup netlist whose ``irq_o`` flop had lost its reset and held
+its own output (213 errors). It cannot catch a control flop without reset
+whose input is known one cycle after reset starts.
 
 ``gls-top-reset`` and ``gls-top-smoke`` run one after the other, because
 each takes about 6 GB on the nic netlist. Verilator runs without
@@ -3032,51 +3041,20 @@ Verilator. The results are given below.
      - passed, 72 checks
 
 The ``inv_ingress`` row was measured by ``make -C syn gls
-GLS_RUNS=inv_ingress:inv_fce_nic.f:default`` on the signed-off layout of
-section 5.4, whose RTL has not changed since, and its synthesized netlist
-passed as well. ``GLS_NETLIST=1_2_yosys.v`` runs the synthesized netlist
-instead, which is how the synthesized ``inv_stats`` row was measured on the
-current RTL and RAM tiler, from the synthesis of its layout run. The
-routed ``inv_stats`` row was measured by ``make -C syn gls-one
-RUN=inv_stats:inv_fce_nic.f:min`` on the signed-off layout of its third
-attempt, with its 997 hold buffers.
+GLS_RUNS=inv_ingress:inv_fce_nic.f:default`` on the layout signed off with
+the port delays from the ideal clock edge (section 5.4.2), which is
+superseded, and its synthesized netlist passed as well. Its RTL has not
+changed since, but its layout signed off with the port references (section
+5.4.1) has not been run at gate level. ``GLS_NETLIST=1_2_yosys.v`` runs the
+synthesized netlist instead, which is how the synthesized ``inv_stats`` row
+was measured on the current RTL and RAM tiler, from the synthesis of its
+layout run. The routed ``inv_stats`` row was measured by ``make -C syn
+gls-one RUN=inv_stats:inv_fce_nic.f:min`` on the signed-off layout of its
+third attempt, with its 997 hold buffers.
 
 7. Known issues
 ===============
 
-The items below are open.
-
-.. list-table:: Open items
-   :header-rows: 1
-
-   * - Item
-     - Reason
-   * - Both variants at the maximum point
-     - not synthesized whole. Each would need about three hours and more
-       than 10 GB (section 5.3). The parts whose logic grows with the
-       table sizes are synthesized there instead, and all meet 450 MHz
-       (section 5.5)
-   * - Both variants at the default point on the current RTL
-     - not synthesized again since the action RAM and ternary slice
-       fixes of section 5.2
-   * - Layout of every run of the plan
-     - Signed off with the port references: 26 of the 28 runs
-       (section 5.4.1). The sign-off of ``inv_lookup_action`` was made on
-       the RTL before its grouped write data, and its layout on the
-       current RTL has not finished detailed routing. ``inv_cuckoo_slots`` missed in two attempts, the
-       second with 9 violations left after nine passes of detailed
-       routing and no negative slack on its global routes, and stays a
-       miss. ``inv_excp`` has been taken through global routing only
-   * - ``inv_age`` at the default point
-     - two attempts failed in detailed routing (section 5.4), so the unit
-       is laid out at the minimum point only
-   * - ``inv_tcam_prio``, ``inv_tcam_match``, ``inv_lookup_action`` and
-       ``inv_cuckoo_fill`` at the default point
-     - laid out at the minimum point only, as they grow with the table
-       sizes (section 4)
-   * - Reset synchronizer of the tops
-     - in no layout run (section 4)
-   * - Gate-level runs on the current RTL
-     - Both tops leave reset from X with every control output known, and
-       the flattened nic netlist passes the smoke test (section 6). The
-       routed ``inv_stats`` netlist passes its testbench (72 checks)
+The open items of synthesis, layout and gate-level simulation are kept
+with every other open item of the block in the known-issues list (Known
+issues, section 2).
