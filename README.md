@@ -59,9 +59,10 @@ what is not yet met.
 
 ## Build and test
 
-The tools are the Verilator, slang, Yosys, SymbiYosys and C compiler (cc,
-from Debian's build-essential) of the OpenROAD flow machine image. The test
-command is
+The tools are Verilator 5.052, slang 11.0.0, Yosys 0.69, SymbiYosys 0.68
+and a C compiler (cc, GCC 12.4.0 from Debian's build-essential). The layout
+flow adds OpenROAD with the OpenROAD flow scripts, and the gate-level runs
+Icarus Verilog 13.0. The test command is
 
 ```
 make lint elab test
@@ -91,10 +92,22 @@ because each testbench build keeps only its binary and each mutant only
 its logs). A build, test, mutant or proof that fails on a runner error or
 runs past its time limit fails the run.
 
+Both variants are far past 40,000 cells (1,113,401 for the nic and 863,072
+for the lookup variant at the default point), so make pnr lays them out
+unit by unit, each unit or part from its variant's file list with one
+configuration (syn/config.mk) and one constraint file (syn/constraint.sdc).
+inv_age, inv_stats, inv_exact, inv_cuckoo_fill, inv_tcam_match,
+inv_tcam_prio and inv_lookup_action, whose size follows the table
+parameters, are laid out at the minimum point, and every other unit and
+part at the default point. The parts whose logic grows with the table sizes
+are synthesized at the maximum point (`make -C syn synth-max`) but not laid
+out there (doc/implementation.rst sections 4 and 5.5).
+
 make test leaves out the tests listed in dv/regress.txt, so that CI stays
 within its time on a machine of two cores. At the maximum point these are
 the nic tests other than smoke, line rate and accounting (beats back to back
-and paced) and ternary retire, the lookup-variant tests other than the
+and paced), ternary retire and the counter edge test (stats_edge), the
+lookup-variant tests other than the
 worked example and the fill of one bank, and the exact-path insert-load
 test. The full-bank insert streams of both tops are among them, because
 each fills a bank of 16K entries and reads back every rule.
@@ -109,40 +122,54 @@ the maximum point at full length.
 
 `make test TESTS=regex` runs a subset (the regex matches `tb/test/point`).
 
-make regress was run in one go, with `JOBS=3` on three cores of a machine
+make regress was run whole once, with `JOBS=3` on three CPUs of a machine
 that was running layouts beside it, before the reset and register map
-tests of both tops and the probe-seed tests were added. It took 142 minutes 57 seconds (36
-builds, 321 tests, 13,720 s of test CPU time) and closed with 320 passed
-and 1 failed. The failure was a fault of the list, not of the design:
-dv/regress.txt gave `exact_path/insert_load/max` none of the plusargs of
-its tests.txt line, so the default watchdog of 2,000,000 cycles stopped
-the fill. The line now carries `+cycles=20000000`, and the same binary
-with that setting passed (3,767,284 cycles). Its longest tests were
-`fce_lookup/reserve_updates/max` (7,029 s), `fce_lookup/table_fill_all_banks/max`
-(2,747 s) and `fce_lookup/insert_load/max` (2,159 s).
+tests of both tops, the probe-seed tests and the specification trace tests
+were added, and before every later RTL change. It has not been run whole
+on the current RTL. It took 142 minutes 57 seconds (36 builds, 321 tests,
+13,720 s of test CPU time) and closed with 320 passed and 1 failed. The
+failure was a fault of the list, not of the design. dv/regress.txt gave
+`exact_path/insert_load/max` none of the plusargs of its tests.txt line,
+so the default watchdog of 2,000,000 cycles stopped the fill. The line now
+carries `+cycles=20000000`. The same binary with that setting passed
+(3,767,284 cycles) when the test was run again alone, and it has not been
+repeated inside a whole make regress. The longest tests, in wall time,
+were `fce_lookup/reserve_updates/max` (7,029 s),
+`fce_lookup/table_fill_all_banks/max` (2,747 s) and
+`fce_lookup/insert_load/max` (2,159 s).
 
 ## Measured results
 
-Each figure below names the make target that measured it.
+Each figure below names the make target that measured it. The second
+column gives each target with its source, the requirements or a section of
+the specification.
 
-| quantity | requirement | measured | target (test) |
+| quantity | target (source) | measured | make target (test) |
 |---|---|---|---|
-| first rx beat to first tx beat, sink ready | constant, at most 48 cycles | 43 cycles on both ports, constant over 3,000 frames per port, with beats back to back and paced at wire speed | `make test` (fce_nic/line_rate, fce_nic/line_rate_paced) |
-| ternary update under keys on two cycles of three | within 1,024 cycles | 786 cycles worst with 8-bit slices when the keys leave one half of every slice only the idle cycle, 403 to 405 when they keep both halves busy; 66 and 45 with 4-bit slices | `make test` (tcam_path/update_worst, tcam_path/update_time) |
-| exact bank occupancy at the first FULL | at least 90% | 97.4% to 99.3% in the unit, 97.7% to 98.3% at the top (default point); 97.4% to 97.8% in all eight banks at the top at the maximum point | `make test` (exact_path/table_fill, fce_lookup/table_fill), `make regress` (fce_lookup/table_fill_all_banks) |
+| first rx beat to first tx beat, sink ready | constant, at most 48 cycles (requirements) | 43 cycles on both ports, constant over 3,000 frames per port, with beats back to back and paced at wire speed | `make test` (fce_nic/line_rate, fce_nic/line_rate_paced) |
+| inserts, deletes and modifies under traffic on both ports | each frame classified against the rule set committed at its lookup cycle, and a key under relocation keeps hitting (requirements) | every frame equal to the model's for the rules committed at its lookup cycle, with inserts that relocate entries of a filled bank and a ternary rule replaced through a retire slot. A key looked up on every cycle hits throughout its relocation | `make test` (fce_nic/hitless_update, fce_nic/tcam_retire_hitless, exact_path/relocate_hit), `make regress` at the maximum point |
+| ternary update under keys on two cycles of three | within 1,024 cycles (requirements) | 786 cycles worst with 8-bit slices when the keys leave one half of every slice only the idle cycle, 403 to 405 when they keep both halves busy; 66 and 45 with 4-bit slices | `make test` (tcam_path/update_worst, tcam_path/update_time) |
+| exact bank occupancy at the first FULL | at least 90% (requirements) | 97.4% to 99.3% in the unit, 97.7% to 98.3% at the top (default point); 97.4% to 97.8% in all eight banks at the top at the maximum point | `make test` (exact_path/table_fill, fce_lookup/table_fill), `make regress` (fce_lookup/table_fill_all_banks) |
 | exact insert at 85% fill, keys on two cycles of three, one insert every 500 cycles | within 500 cycles of the doorbell response, at most two commands queued or executing (specification, section 9.4) | mean 61 and worst 87 cycles from doorbell to completion read at the default point, and the same at the maximum point over all eight banks; no other command outstanding at any doorbell, none refused | `make test` (fce_lookup/insert_load), `make regress` at the maximum point |
 | exact insert into a full bank, keys on two cycles of three | FULL within 500 cycles (specification, section 9.4) | in the unit, mean 276.0 to 277.2 and worst 277 to 280 cycles at the minimum, default and maximum points; under random keys mean 273.7 to 274.5, worst 339 to 344 | `make test` (exact_path/full_time) |
-| exact insert into a full bank, one every 500 cycles, nic at line rate and lookup at two keys in three cycles | every insert FULL within 500 cycles of its doorbell response, at most two commands queued or executing, no refused doorbell | every insert FULL, posted 261 cycles worst (nic) and 286 (lookup) at the minimum, default and maximum points, at most one command outstanding, none refused, table unchanged | `make test` (fce_nic/full_insert, fce_lookup/full_insert), `make regress` at the maximum point |
+| exact insert into a full bank, one every 500 cycles, nic at line rate and lookup at two keys in three cycles | every insert FULL within 500 cycles of its doorbell response, at most two commands queued or executing, no refused doorbell (specification, sections 9.4 and 10.2) | every insert FULL, posted 261 cycles worst (nic) and 286 (lookup) at the minimum, default and maximum points, at most one command outstanding, none refused, table unchanged | `make test` (fce_nic/full_insert, fce_lookup/full_insert), `make regress` at the maximum point |
+| header rewrite | output byte for byte as expected, no checksum error reported by tshark (requirements) | every scapy case delivered exactly as scapy expects it, and no bad IPv4, TCP or UDP checksum in the delivered frames | `make test` (edit/scapy), `make rewrite` |
+| per-port accounting | rule hits plus misses plus drops equal packets in, per port, after every run (requirements) | holds after every fce_nic test at every point, with the drops checked by reason against the model | `make test` (every fce_nic test, among them fce_nic/accounting and fce_nic/accounting_paced) |
+| worked example of the reference documents, five rules and two packets | packet one resolves to rule three and packet two to rule five (requirements) | both as required, in inv_lookup at the minimum and default points and in the lookup variant at the minimum, default and maximum points | `make test` (lookup/worked_example, fce_lookup/worked_example) |
 | STATS_READ result | within the read window with a counting lag of 64 cycles (specification, section 11.1) | every read of the fce_nic and fce_lookup tests within its window, longest counting lag 19 cycles at RESERVE = 0 (9 at the default point); in the nic every read answered exactly 64 cycles after a frame completion returned that frame, the earliest store-and-forward frame included, and a read answered in the cycle of a lone frame's completion returned its hit | `make test` (fce_lookup/credit_window, fce_nic/stats_edge and the counter tests) |
-| aging pass under full load | 11 x RULE_IDS cycles (specification, section 11.2) | nic at line rate on both ports: 10,720, 187,700 and 754,569 cycles at the minimum, default and maximum points (5.1, 5.6 and 5.7 x RULE_IDS); lookup under keys: 12,661, 199,757 and 798,797 cycles (6.0 x RULE_IDS) | `make test`, `make regress` at the maximum point (fce_nic/stats_under_load, fce_lookup/reserve_updates) |
-| STATS_READ, doorbell response to completion | 96 cycles | 35 cycles worst under load | `make test` (fce_nic/stats_under_load, fce_lookup/accept_rate) |
-| lookup keys accepted at RESERVE = 3, one hot rule, STATS_READ and aging running | two in every three cycles | exactly two in three | `make test` (fce_lookup/accept_rate) |
-| line and branch coverage of rtl/ | 90% | 99.4% of 2,820 lines and 98.5% of 1,094 branches, every cover point of the test plan hit; an excluded line counts as reached only when a test reaches it after its first reset | `make coverage` (after `make test`) |
-| synthesis at the slow corner | 2,222 ps period | positive setup slack for every unit at the default point (inv_lookup, 808,813 cells: +697.8 ps; inv_cuckoo with the pipelined search, 153,999 cells: +617.7 ps) and for both tops at the minimum point (+516.2 and +742.2 ps); whole variants at the default point: nic 1,113,401 cells and 1,124 macros, +437.3 ps (61 min, 5.2 GB peak); lookup 863,072 cells and 981 macros, +709.5 ps (both before the action RAM and ternary slice fixes below); at the maximum point every part whose logic grows with the table sizes (exact path, command sequencer, kick search and its full flags, slot pipeline, ternary slices, match, priority tree and updater, resolver, action unit, statistics, aging and control) meets it, the smallest slack +122.3 ps in the full flags and the largest part inv_tcam_match with 497,703 cells (+258.5 ps), after two fixes in the RTL: the action RAM write data (-6,813.8 ps, now +1,210.7 ps) and the ternary slice enables (-1,085.5 ps, now +453.6 ps); the whole variants are not synthesized at the maximum point | `make synth SYNTH_RUNS=...`, `make -C syn synth-max`, `make -C syn synth-one` (doc/implementation.rst sections 5.2 and 5.5) |
+| aging pass under full load | 11 x RULE_IDS cycles (specification, section 11.2) | nic at line rate on both ports: 10,720, 187,700 and 754,569 cycles at the minimum, default and maximum points (5.1, 5.6 and 5.7 x RULE_IDS); lookup under keys: 12,661, 199,757 and 798,797 cycles (6.0 x RULE_IDS); the age unit under the worst frame load of the counter unit 10.0 x RULE_IDS at the maximum point | `make test`, `make regress` at the maximum point (fce_nic/stats_under_load, fce_lookup/reserve_updates, age/pass_load) |
+| STATS_READ, doorbell response to completion | within 96 cycles (specification, section 11.1) | 35 cycles worst under load at the minimum, default and maximum points, measured before the maximum-point runs moved to `make regress`, and every timed read of these tests is checked against the bound | `make test` (fce_nic/stats_under_load, fce_lookup/accept_rate) |
+| lookup keys accepted at RESERVE = 3, one hot rule, STATS_READ and aging running | two in every three cycles (specification, section 14.1) | exactly two in three | `make test` (fce_lookup/accept_rate) |
+| line and branch coverage of rtl/ | 90% (requirements) | 99.4% of 2,820 lines and 98.5% of 1,094 branches, every cover point of the test plan hit; an excluded line counts as reached only when a test reaches it after its first reset | `make coverage` (after `make test`) |
+| proofs at small sizes | cuckoo relocation never drops an installed key, counter forwarding never loses an increment, a ternary update is atomic (requirements) | every task of `make formal` passes, all bounded. Counters at depth 24, ternary update at depths 38 and 36, installed key at depth 30 from reset, 27 from a kick search and 15 to 24 from each later move of a chain, with the steps of doc/verification.rst section 4.1 argued, not proved. The kick search also reports only valid paths (depth 40), and a failed search has walked every pair (unbounded) | `make formal` |
+| mutants | 30 one-line RTL faults, each caught, at most two waived (requirements) | 31 rows, because M05 left the table when its line was removed and a later draw added M31 and M32. M06 is proved equivalent by eqy, M20 and M29 survive and are waived with their reasons (dv/mutants_waived.txt), and every other row is killed by its tests | `make mutants` |
+| unit synthesis at the slow corner, default point | 2,222 ps period, 450 MHz (requirements) | positive setup slack for every unit, among them inv_lookup (808,813 cells) +697.8 ps, inv_exact_path +817.0 ps, inv_tcam_path +1,194.4 ps and inv_cuckoo (79,970 cells) +618.1 ps, all four before the pipelined kick search and the two RTL fixes below. The parts of the pipelined kick engine meet it alone (inv_cuckoo_seq +534.6 ps, inv_cuckoo_search +822.3 ps, inv_cuckoo_slots +600.9 ps) | `make synth SYNTH_RUNS=...`, `make -C syn synth-one` (doc/implementation.rst section 5.1) |
+| synthesis of both tops at the slow corner, minimum point | 2,222 ps period (requirements) | nic 500,270 cells, +516.2 ps, and lookup 241,388 cells, +742.2 ps, on the RTL before the shared bucket functions of the cuckoo package, the ternary slice enables, the grouped action RAM write data and the ID change | `make -C syn gls-top` (doc/implementation.rst section 5.3) |
+| synthesis of the whole variants at the slow corner, default point | 2,222 ps period (requirements) | nic 1,113,401 cells, 1,124 macros, +437.3 ps (62 minutes, 5.2 GB peak), and lookup 863,072 cells, 981 macros, +709.5 ps. Both runs predate the shared bucket functions of the cuckoo package, the ternary slice enables, the grouped action RAM write data and the ID change, and the lookup run also predates the pipelined kick search. Neither has been repeated on the current RTL | `make synth SYNTH_RUNS=...` (doc/implementation.rst section 5.3) |
+| synthesis of the parts at the slow corner, maximum point | 2,222 ps period (requirements) | every part whose logic grows with the table sizes (exact path, command sequencer, kick search and its full flags, slot pipeline, ternary slices, match, priority tree and updater, resolver, action unit, statistics, aging and control) meets it, the smallest slack +122.3 ps in the full flags and the largest part inv_tcam_match with 497,703 cells (+258.5 ps), after two fixes in the RTL, the action RAM write data (-6,813.8 ps, now +1,210.7 ps) and the ternary slice enables (-1,085.5 ps, now +453.6 ps). The whole variants are not synthesized at the maximum point | `make -C syn synth-max`, `make -C syn synth-one` for the two fixed parts (doc/implementation.rst sections 5.2 and 5.5) |
 | layout at 450 MHz, WC and BC, port delays referred to the unit's own clock pins | every net routed, no DRC, no negative slack | signed off: 26 of the 28 runs (inv_nic_route, inv_exact_issue, inv_resolve, inv_tcam_upd, inv_key_arb, inv_ingress, inv_pipe_port, inv_lookup_cmd, inv_profile, inv_edit_disp, inv_edit_line, inv_ctrl, inv_tcam_slice, inv_edit_excq, inv_edit_rewrite, inv_cuckoo_seq, inv_edit_ofifo, inv_cuckoo_search, inv_edit_shift, and inv_tcam_prio, inv_age, inv_cuckoo_fill, inv_tcam_match, inv_exact, inv_stats and inv_lookup_action at the minimum point), every routed database timed again with the reference pin of each check; inv_lookup_action signed off in its fourth attempt with its macros counted at the utilization target, 1,419 hold buffers, WC setup +673.1 ps and BC hold +19.1 ps, on the RTL before its grouped write data (its layout on the current RTL has no negative slack on its global routes and has not finished detailed routing), where the earlier port model missed hold by 64.0 ps at 14,180; inv_edit_ofifo signed off in its second attempt with 198 hold buffers against 10,755 under the earlier port model; inv_stats signed off in its third attempt with its counter tiles in mirrored pairs; inv_cuckoo_search signed off in its second attempt; inv_tcam_slice laid out again on its changed RTL; inv_cuckoo_slots missed in two attempts, the second stopped for time with 9 router violations left after nine passes and no negative slack on its global routes; inv_excp taken through global routing only, with no negative slack there (doc/implementation.rst section 5.4, doc/known_issues.rst) | `make -C syn pnr-one RUN=...`, `make -C syn report-one STAGE=final`, `make -C syn report-one STAGE=grt` |
-| gate-level tops, minimum point | reset from X with known control outputs; one top-level test | current RTL: both tops leave reset known (217 checks each), and the flattened nic netlist passes the smoke test (1,520 checks, the same as the RTL run) | `make -C syn gls-top` |
-| CI run time on two cores of this machine | under 90 minutes, and within the 120 minutes of a CI run | met: 3,823 s (63.7 minutes) in all, with 2,343 s for `make lint elab test` (356 tests), 3 s for `make rewrite`, 565 s for `make mutants`, 865 s for `make formal` after the mutants and 10 s for `make coverage`, every step passing, with two layouts on six of the other cores; the latest run, on the current code beside two or three detailed routes with the machine swapping, took 5,966 s (99.4 minutes) and passed, with 3,561 s for `make lint elab test` ; on the current code, beside two detailed routes on five of the other cores, 4,940 s (82.3 minutes) and passed, with 2,950 s for `make lint elab test` (361 tests), 724 s for `make mutants`, 1,254 s for `make formal` and 10 s for `make coverage` | `.ci/run` on a clean clone under `taskset -c 0,1` |
-| CI run time on six or more cores of this machine | about 10 minutes for `make lint elab test`, half an hour in all | not met on a loaded machine: on six of the eight cores (`taskset -c 2-7`), beside a layout, 1,899 s for `make lint elab test` (356 tests), 4 s for `make rewrite`, 509 s for `make mutants` and 18 s for `make coverage`, with `make formal` (2,598 s, four jobs run together) beside them, 2,703 s in all; build/ holds 1.6 GB at the end | `.ci/run` on a clean clone |
+| gate-level tops, minimum point | reset from X with known control outputs, one top-level test (requirements) | both tops leave reset known (217 checks each), and the flattened nic netlist passes the smoke test (1,520 checks, the same as the RTL run), on the RTL before the shared bucket functions of the cuckoo package, the ternary slice enables, the grouped action RAM write data and the ID change. Not yet run on the current RTL | `make -C syn gls-top` |
+| CI run time | about ten minutes for `make lint elab test` and half an hour in all (requirements) | not met. On two CPUs of a machine of eight CPUs and 24 GB, beside two detailed routes, the latest run took 4,940 s (82.3 minutes) and passed, with 2,950 s for `make lint elab test` (361 tests), on the code before the ID change. The fastest two-CPU run took 3,823 s (63.7 minutes). On six CPUs beside a layout, 2,703 s in all with 1,899 s for `make lint elab test` (356 tests), on the code before the shared test dispatch of the top testbenches. No CI run has been made on the current commit (doc/known_issues.rst, section 2) | `.ci/run` on a clean clone under `taskset -c 0,1` and `taskset -c 2-7` |
 
 The targets not yet met and the known weaknesses are listed in
 doc/known_issues.rst.
