@@ -5,17 +5,22 @@ Known issues
 This list holds every test that fails, every target not yet met or not
 yet measured, every feature not yet built and every weakness found by a
 probe, a review or by reasoning. A failing test, a feature not yet built, a
-known data corruption and a hang each block a release. A release may carry
-the targets and runs that sections 2 and 3 name as missed or shortened,
-among them a layout run that missed sign-off in its attempts and is named
-with its reason in the README's release section. It may also carry the
-weaknesses of section 4, each of which gives the reason.
+known data corruption and a hang each block a release. A release must pass
+``make pnr``, except for a layout run that missed sign-off in two attempts
+and is named with its reason in the release section of the README. Every
+other item below states whether a release may carry it and why.
+
+No feature of the requirements is missing. Both variants are built and
+tested at the minimum, default and maximum points and with 4-bit slices
+(verification document, section 2).
 
 1. Failing tests
 ================
 
-No test of ``make test`` is listed as failing. dv/known_failures.txt, which
-would let a listed test fail without failing the run, is empty.
+In the latest CI run (section 2, CI run time), on the code before the ID
+change, every test of ``make test`` passed (361 tests). No CI run has been
+made on the current commit. dv/known_failures.txt, which would let a listed
+test fail without failing the run, is empty.
 
 2. Targets not met or not measured
 ==================================
@@ -32,25 +37,45 @@ fully measured. Measured figures name the make target that measured them.
    * - 450 MHz at the slow corner, every unit
      - ``make synth`` gives positive setup slack for every unit synthesized
        at the default point, ``inv_exact_path`` (+817.0 ps),
-       ``inv_tcam_path`` (+1,194.4 ps), ``inv_lookup`` (+697.8 ps) and the
-       pipelined ``inv_cuckoo`` (153,999 cells, +617.7 ps) included, and for
-       both tops at the minimum point (+516.2 ps and +742.2 ps). At the
-       maximum point every part whose logic grows with the table sizes
-       meets 450 MHz (``make -C syn synth-max``, doc/implementation.rst
-       section 5.5), after the action RAM write data and the ternary slice
-       enables were fixed in the RTL (-6,813.8 ps to +1,210.7 ps and
-       -1,085.5 ps to +453.6 ps). The full flags of the kick search keep
-       +122.3 ps there, the smallest slack. Slack after layout is known
-       only for the runs in the next rows.
-       doc/implementation.rst holds the tables.
+       ``inv_tcam_path`` (+1,194.4 ps), ``inv_lookup`` (+697.8 ps) and
+       ``inv_cuckoo`` (79,970 cells, +618.1 ps) included. These four runs
+       predate the pipelined kick search and the ternary slice and action
+       RAM fixes. The parts of the pipelined kick engine,
+       ``inv_cuckoo_seq``, ``inv_cuckoo_search`` and ``inv_cuckoo_slots``,
+       meet 450 MHz alone at the default point (+534.6 ps, +822.3 ps and
+       +600.9 ps, ``make -C syn synth-one``). ``make -C syn gls-top``
+       synthesized both tops at the minimum point with +516.2 ps (nic) and
+       +742.2 ps (lookup), on the RTL before the shared bucket functions of
+       the cuckoo package, the ternary slice enables, the grouped action
+       RAM write data and the ID change. At the maximum point every part
+       whose logic grows with the table sizes meets 450 MHz (``make -C syn
+       synth-max``, doc/implementation.rst section 5.5), after the action
+       RAM write data and the ternary slice enables were fixed in the RTL
+       (-6,813.8 ps to +1,210.7 ps and -1,085.5 ps to +453.6 ps, ``make -C
+       syn synth-one``). The full flags of the kick search keep +122.3 ps
+       there, the smallest slack. Slack after layout is known only for the
+       runs in the next rows. doc/implementation.rst holds the tables. The
+       target is met at synthesis. A release may carry the older figures of
+       the four larger units, because each of their parts was synthesized
+       again alone after them, at the maximum point or for its layout, and
+       meets 450 MHz.
    * - Full-size synthesis (``make synth``)
      - Both variants meet 450 MHz at the default point: nic 1,113,401
-       cells, 1,124 macros, +437.3 ps (61 minutes, 5.2 GB peak); lookup
-       863,072 cells, 981 macros, +709.5 ps. Both runs predate the action
-       RAM and ternary slice fixes, and neither has been repeated on the
-       current RTL. Neither variant is synthesized whole at the maximum
-       point, which would need about three hours and more than 10 GB each.
-       Its parts are synthesized there instead (row above).
+       cells, 1,124 macros, +437.3 ps (62 minutes, 5.2 GB peak), and lookup
+       863,072 cells, 981 macros, +709.5 ps. Both runs predate the shared
+       bucket functions of the cuckoo package, the ternary slice enables,
+       the grouped action RAM write data and the ID change, and the lookup
+       run also predates the pipelined kick search. Neither has been
+       repeated on the current RTL. The two fixed parts meet 450 MHz alone
+       with their port budgets at the default and maximum points (``make -C
+       syn synth-one``), and a whole variant adds no path that its parts,
+       timed with their port budgets, do not have (doc/implementation.rst
+       section 5.3). A release must still synthesize both variants on its
+       own RTL, because the requirements ask for the full-size design to be
+       synthesized and timed. Neither variant is synthesized whole at the
+       maximum point, which would need about three hours and more than
+       10 GB each. Its parts are synthesized there instead (row above), and
+       a release may carry this for the same reason.
    * - ``make pnr`` sign-off of every run
      - The port delays are referred to each unit's own clock pins, the
        earliest or the latest at each corner, whichever makes the check at
@@ -105,28 +130,45 @@ fully measured. Measured figures name the make target that measured them.
        from its cells and macro rows (doc/implementation.rst section 2.4).
    * - ``make pnr`` gate-level step
      - ``make pnr`` runs ``gls-top`` once, then the testbenches of
-       ``inv_ingress`` and ``inv_stats`` on their routed netlists. On the
-       current RTL both tops leave reset from X with every control output
-       known (217 checks each), and the flattened nic netlist passes the
-       smoke test (1,520 checks). The routed ``inv_stats`` netlist of its
-       signed-off layout passes its testbench (72 checks, ``make -C syn
-       gls-one``). ``make pnr`` as a whole has not passed, because three of
-       its runs are not signed off.
+       ``inv_ingress`` and ``inv_stats`` on their routed netlists. ``make
+       -C syn gls-top`` was last run on the RTL before the shared bucket
+       functions of the cuckoo package, the ternary slice enables, the
+       grouped action RAM write data and the ID change. On that RTL both
+       tops left reset from X with every control output known (217 checks
+       each), and the flattened nic netlist passed the smoke test (1,520
+       checks). It has not been run on the current RTL. The routed
+       ``inv_stats`` netlist of its signed-off layout passes its testbench
+       (72 checks, ``make -C syn gls-one``). The routed ``inv_ingress`` run
+       (43 checks) was made on its earlier layout, with the port delays
+       from the ideal clock edge, which is superseded, and its signed-off
+       layout has not been run at gate level. ``make pnr`` as a whole has
+       not passed, because three of its runs are not signed off. A release
+       must pass this step as part of ``make pnr``.
    * - Logic outside the layout runs
      - The reset synchronizer of each top (two flops) is in no layout run,
        because every unit laid out alone receives an already synchronized
-       reset. ``inv_tcam_prio``, ``inv_tcam_match``, ``inv_lookup_action``
-       and ``inv_cuckoo_fill`` grow with the table sizes and are laid out at
-       the minimum point only.
+       reset. A release may carry this, because the only timing exception
+       is the arc from ``rst_ni`` into those two flops, and every unit
+       times its own reset input with the port delays of the flop output
+       that drives it (doc/implementation.rst section 2.3). ``inv_age``,
+       ``inv_stats``, ``inv_exact``, ``inv_tcam_prio``, ``inv_tcam_match``,
+       ``inv_lookup_action`` and ``inv_cuckoo_fill``, which grow with the
+       table sizes, are laid out at the minimum point only
+       (doc/implementation.rst section 4.1). ``inv_age`` was tried at the
+       default point first, and both attempts there failed in detailed
+       routing. The requirements allow a design past 40,000 cells to be
+       laid out at reduced sizes, and every one of these parts meets
+       450 MHz at synthesis at the maximum point (doc/implementation.rst
+       section 5.5), so a release may carry this as well.
    * - Relocation proof
      - Bounded, depth 30 from reset at two banks of 16 entries (task
        ``reset``), depth 27 from an insert waiting for the kick search over
        any reachable table image at 32 entries a bank (task ``kick``), and
        depth 15 to 24 from the read of any later move of a chain, split by
        the lookup's issue cycle (tasks ``chain_early``, ``chain_late``,
-       ``chain_last`` and ``chain_final``), all in CI (formal/cuckoo). Every
-       kick and chain task checks that the next move's capture sees its
-       start image changed only in the way just written, so the start
+       ``chain_last`` and ``chain_final``), all in CI (formal/cuckoo).
+       Every kick and chain task checks that the next move's capture sees
+       its start image changed only in the way just written, so the start
        conditions of each chain task follow move by move from the image of
        the ``kick`` task. The commit of a four-move chain and a later
        relocation, each followed by a compared lookup, lie inside these
@@ -137,55 +179,68 @@ fully measured. Measured figures name the make target that measured them.
        the slot pipeline to the idle pipeline at which a chain task starts,
        and the reductions to one bank, one lookup, the lookup windows and
        the earliest grants, are argued, not proved. The ties leave a model
-       that the SMT back end refuses, so the cut tasks run on abc only and
-       report a failure without a trace.
+       that the SMT back end refuses, so the cut tasks run on abc only,
+       which would report a failure without a trace. Every task in CI
+       passes. A release may carry the argued steps, because the same
+       property is bound as concurrent SVA into every exact_path test
+       (relocation_check), where ``relocate_hit`` and ``kick_churn`` run
+       whole kick chains on the unreduced unit, and no test has failed it.
    * - Kick search proof
      - formal/cuckoo_search, task ``eager`` (depth 40, in CI), proves that
        the pipelined search hands over only valid paths of one to four
        moves when reads are issued and returned as early as allowed, and
-       task ``walk`` (unbounded, induction of depth 2, in CI) proves for any
-       read timing that a failed search reports only after every pair of
-       levels 0 to 3 has passed the check stage or been skipped, with no
-       read outstanding. With free read timing the path proof reaches
-       depth 23 (task ``paths``, outside CI). The check that a failed search
-       missed no valid path (task ``complete``, depth 92) showed no failure
-       in steps 0 to 75 and did not finish, and its induction step did not
-       finish at depths 1 to 7, so that the node lists and the check stage
-       compute the right children from the table is checked in simulation
-       only (search_path_check, bound into every exact_path test).
+       task ``walk`` (unbounded, induction of depth 2, in CI) proves for
+       any read timing that a failed search reports only after every pair
+       of levels 0 to 3 has passed the check stage or been skipped, with no
+       read outstanding. With free read timing the path proof reaches depth
+       23 (task ``paths``, outside CI). The check that a failed search
+       missed no valid path (task ``complete``, depth 92, run by ``sby -f
+       search.sby complete`` in formal/cuckoo_search, outside ``make
+       formal``) showed no failure in steps 0 to 75 and did not finish, and
+       its induction step did not finish at depths 1 to 7, so that the node
+       lists and the check stage compute the right children from the table
+       is checked in simulation only. A release may carry this, because
+       search_path_check, bound into every exact_path test, checks every
+       failed search against a shadow of the table for a valid path of up
+       to four moves, and the ``walk`` task proves the control half of the
+       check for every depth.
    * - Unbounded proofs
-     - The counter forwarding and ternary update proofs are bounded (depths
-       in their .sby files). The unbounded counter proof (task ``prove``)
-       did not finish in 15 minutes and is not run.
+     - The counter forwarding and ternary update proofs are bounded, at
+       depth 24 and at depths 38 and 36 (their .sby files and the
+       verification document, section 4). The unbounded counter proof (task
+       ``prove``, run by ``sby -f stats.sby prove`` in formal/stats,
+       outside ``make formal``) did not finish in 15 minutes and is not
+       run. A release may carry this, because the requirements ask for
+       proofs at small sizes, and the bounded proofs, with their depths,
+       run in CI.
    * - CI run time
-     - The aims are ten minutes for ``make lint elab test`` and half an
-       hour for the whole CI run on the eight cores of this machine, and 90
-       minutes on two cores, where a CI run must end within 120 minutes.
-       The best two-core figure is 3,823 s (63.7 minutes), taken by .ci/run
-       on a clean clone under ``taskset -c 0,1`` with two layouts on the
-       other six cores. Every step passed, with 2,343 s for ``make lint
-       elab test`` (356 tests), 3 s for ``make rewrite``, 565 s for ``make
-       mutants``, 865 s for ``make formal`` on its own after the mutants and
-       10 s for ``make coverage``. The latest two-core .ci/run, on the
-       current code (``taskset -c 0,1``, clean clone, empty HOME), took
-       5,966 s (99.4 minutes) and passed, with 3,561 s for ``make lint elab test`` (356 tests), 941 s
-       for ``make mutants``, 1,386 s for ``make formal`` and 18 s for ``make
-       coverage`` (99.4% of 2,808 lines, 98.5% of 1,090 branches). Two or
-       three detailed routes of 10 to 18 GB ran on the other six cores, and
-       the machine swapped during the testbench builds, which took 4,825 s
-       against 2,168 s for the tests. That run is within the 120 minutes but
-       above the aim of 90 minutes. The latest .ci/run on six of the eight
-       cores (``taskset -c 2-7``, clean clone), beside one layout, took
-       2,703 s in all, with 1,899 s for ``make lint elab test`` (356 tests)
-       and 509 s for ``make mutants``, while ``make formal`` (2,598 s) ran
-       beside them. Neither the ten-minute nor the half-hour aim was met on
-       that loaded machine. On the current code, with the new collision
-       tests and the action RAM and ternary slice fixes, .ci/run on two
-       cores (``taskset -c 0,1``, clean clone, empty HOME) took 4,940 s
-       (82.3 minutes) and passed, beside two detailed routes on five of the
-       other cores: 2,950 s for ``make lint elab test`` (361 tests), 724 s
+     - The requirements aim at ten minutes for ``make lint elab test`` and
+       at half an hour for the whole CI run. Neither aim has been met. The
+       runs below used a machine of eight CPUs and 24 GB of memory, with
+       layouts on the other CPUs. The latest .ci/run, on two CPUs
+       (``taskset -c 0,1``, clean clone, empty HOME) beside two detailed
+       routes on five of the other CPUs, took 4,940 s (82.3 minutes) and
+       passed, with 2,950 s for ``make lint elab test`` (361 tests), 724 s
        for ``make mutants``, 1,254 s for ``make formal`` and 10 s for
        ``make coverage`` (99.4% of 2,820 lines, 98.5% of 1,094 branches).
+       It ran on the code before the ID change, before the lookup
+       delete-ordering tests shared their STATUS snapshots and before
+       ``make regs`` joined CI, so no CI run has been made on the current
+       commit. The fastest two-CPU run took 3,823 s (63.7 minutes) and
+       passed, with 2,343 s for ``make lint elab test`` (356 tests), 3 s
+       for ``make rewrite``, 565 s for ``make mutants``, 865 s for ``make
+       formal`` on its own after the mutants and 10 s for ``make
+       coverage``, on the code before the shared test dispatch and the
+       expiry-ordering checks of the top testbenches. A two-CPU run on the
+       code before the age collision tests took 5,966 s (99.4 minutes),
+       because the machine swapped beside two or three detailed routes of
+       10 to 18 GB. On six CPUs (``taskset -c 2-7``, clean clone), beside
+       one layout and on the code before the shared test dispatch, .ci/run
+       took 2,703 s in all, with 1,899 s for ``make lint elab test`` (356
+       tests) and 509 s for ``make mutants``, while ``make formal``
+       (2,598 s) ran beside them. A release may carry this miss, because
+       the run time is an aim for the CI of the project, not a property of
+       the block.
 
 3. Reduced checks at the maximum point
 ======================================
@@ -205,20 +260,29 @@ shorter stimulus than at the other points, to bound the run time.
 
 ``make regress`` runs the maximum-point tests that left ``make test`` at
 full length, among them the timed aging pass of
-``fce_lookup/reserve_updates`` (about 4,800 s of CPU time on a loaded machine), the insert load
-over all banks of ``fce_lookup/insert_load``, the 40% fill of
+``fce_lookup/reserve_updates`` (7,029 s of wall time and about 4,800 s of
+CPU time in the whole ``make regress`` below, on a loaded machine), the
+insert load over all banks of ``fce_lookup/insert_load``, the 40% fill of
 ``fce_nic/hitless_update`` and the whole pass of
-``fce_nic/stats_under_load``. ``make regress`` was run in one go on one
-commit (README, Build and test), with one failure, a fault of the list now
-mended. That commit preceded the mid-traffic reset tests of both tops, the
-register map and first-cycle doorbell tests and the tests kept from the
-seed probe, which have run alone but not inside a whole ``make regress``.
-The tests added with the specification traces run at the minimum and
-default points in ``make test``. Their maximum-point runs are in ``make
-regress`` only. All 18 of them (``python3 dv/run_tests.py --suite
-regress`` with the ``spec_`` tests of both tops at the maximum point)
-passed on the current code, in one run of their own and not inside a
-whole ``make regress``.
+``fce_nic/stats_under_load``. A release may carry the shorter runs of
+``make test``, because ``make regress`` runs the same tests at full
+length.
+
+``make regress`` was run whole once (README, Build and test), with one
+failure, a fault of the list now mended. That run preceded the
+mid-traffic reset tests of both tops, the register map and first-cycle
+doorbell tests, the tests kept from the seed probe, the specification
+trace tests and every RTL change since, so ``make regress`` has not been
+run whole on the current RTL. The tests added after it have run alone but
+not inside a whole ``make regress``. The specification trace tests run at
+the minimum and default points in ``make test``, and their 19
+maximum-point runs are in ``make regress`` only (``make regress
+TESTS='/spec_.*/max'`` runs them alone). The 18 that existed then passed
+in one run of their own, on the code before the shared test dispatch and
+the expiry-ordering checks of the top testbenches.
+``fce_lookup/spec_age_collision/max``, added after that run, passed alone
+on the current code (``make regress
+TESTS='fce_lookup/spec_age_collision/max'``, 3,339,708 checks).
 
 4. Weaknesses
 =============
@@ -240,7 +304,9 @@ by a failing test. Each says why a release may carry it.
   sequencer having at most one host operation in flight. The sequencer runs
   one command at a time and sends a host operation only after the previous
   one has been answered, so this holds by design. The bound itself is
-  argued, and the worst pass measured takes 91% of it (below).
+  argued, and the worst pass measured takes 91% of it (below). A release
+  may carry this, because the tests that time the aging pass check every
+  timed pass against the bound, and none has exceeded it.
 - Room in the frame-operation FIFOs at the highest frame rates is shown by
   simulation only. The editor's frame-operation queue has less margin than
   before (hits keep 0.375 of the lane slots against 0.331 needed at line
@@ -249,11 +315,17 @@ by a failing test. Each says why a release may carry it.
   check that no frame is late. A frame that found no room would be dropped
   whole as late and counted, and no queue would overflow.
 - The ternary update bound was measured under constant, random and
-  starving key patterns (786 cycles worst against 1,024). The argument that
-  no key pattern at two keys in three cycles does worse was checked by an
-  exhaustive search over the slice's walker states at up to 32 rows, not at
-  the 128 rows of a half. The bound is argued, not proved, and the worst
-  case measured (``tcam_path/update_worst``) leaves 238 cycles of margin.
+  starving key patterns (786 cycles worst against 1,024, ``make test``).
+  That no key pattern at two keys in three cycles does worse is argued
+  from the walker's schedule. An exhaustive search over the slice's walker
+  states at up to 32 rows, not at the 128 rows of a half, found no worse
+  pattern, but the search is not kept in the repository. The bound is
+  argued, not proved, and the worst case measured
+  (``tcam_path/update_worst``) leaves 238 cycles of margin. A release may
+  carry this, because no measured pattern comes within 238 cycles of the
+  bound, and a slower update would delay only its completion, never a key,
+  as table updates use only cycles without a key and a ternary update
+  commits at one lookup cycle (specification, sections 9.3 and 10.1).
 - The exact-path, age and relocation checks, and the collision count of
   ``fce_lookup/spec_age_collision``, read some internal signals by
   hierarchical name. This ties the testbench to RTL names and is a limit of
@@ -279,21 +351,25 @@ by a failing test. Each says why a release may carry it.
   limits the number of reset cases tested, and the rule for such an access
   (specification, section 13.2) is checked in both tops.
 - At the maximum point the write-data flop of each counter lane drives 65
-  macro pins and the forward select of stage 3. Its register path keeps
-  +779 ps at synthesis. This is a timing margin, not a fault.
+  macro pins and the forward select of stage 3. The worst setup slack of
+  ``inv_stats`` at synthesis at the maximum point is +737.3 ps (``make -C
+  syn synth-max``), so that path keeps at least as much. This is a timing
+  margin, not a fault.
 - The aging pass of the age unit under its worst load takes 10.0 x
   RULE_IDS cycles at the maximum point, 91% of the bound
-  (age/pass_load). The bound is met with a margin of 9%.
+  (``age/pass_load``, ``make test``). The bound is met with a margin of 9%,
+  which is why a release may carry it.
 - The gate-level reset check cannot catch a control flop without reset
   whose input is known one cycle after reset starts. This is a limit of the
   check, not a fault found in the design.
 - The kick search reads the full flag of every bucket from
   ``inv_cuckoo_fill``, which holds one flag per bucket of every bank in
-  flops with eight read ports. It takes 67,324 cells at the default point,
-  more than the rest of the search, and 234,146 cells for its 32,768 flags
-  at the maximum point, where its worst setup slack at synthesis is
-  +122.3 ps. These are area and timing figures, and no statement of the
-  specification depends on them.
+  flops with eight read ports. It takes 67,324 cells at the default point
+  (``make -C syn synth-one``), more than the rest of the search, and
+  234,146 cells for its 32,768 flags at the maximum point, where its worst
+  setup slack at synthesis is +122.3 ps (``make -C syn synth-max``). These
+  are area and timing figures, and no statement of the specification
+  depends on them.
 - The registers show no count of commands queued or executing, so
   ``fce_nic/full_insert``, ``fce_lookup/full_insert`` and
   ``fce_lookup/insert_load`` count doorbells answered minus completions
@@ -332,9 +408,10 @@ by a failing test. Each says why a release may carry it.
   without waiting for its age operation. The completion also waits for the
   commit to settle and for the drain, which in every delete of
   ``fce_lookup/spec_age_collision`` ended at least 12 cycles after the age
-  entry was written, so the fault has no effect at the ports. The design
-  waits for the age operation, and the margin is argued, not proved, so a
-  release may carry this gap of the tests.
+  entry was written, so the fault has no effect at the ports. A release
+  may carry this gap of the tests, because the design does wait for the
+  age operation before it completes the delete, and the later waits for
+  the commit and the drain hide the order from every test at the ports.
 - The statements counted from hierarchical preloads (the 32-bit and 64-bit
   wraps and the idle count saturation) rest on the testbench writing the
   register or RAM model by name, so a renamed instance fails the build
