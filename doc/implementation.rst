@@ -715,11 +715,9 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_lookup_action``
      - both
      - ``inv_lookup_action:inv_fce_nic.f:min``
-     - signed off at the minimum point in its fourth attempt with the
-       port references, on the RTL before the grouped write data of
-       section 5.2. Its layout on the current RTL has no negative slack on
-       its global routes, and its detailed routing is not finished
-       (section 5.4.1)
+     - signed off at the minimum point in its sixth attempt with the
+       port references, on the RTL with the grouped write data of
+       section 5.2 (section 5.4.1)
    * - ``inv_resolve``
      - both
      - ``inv_resolve:inv_fce_nic.f:default``
@@ -1835,20 +1833,20 @@ below.
      - 15.5
    * - ``inv_lookup_action``
      - min
-     - 14,058
+     - 13,974
      - 16
-     - 1,419
-     - 328.7
-     - 444.2
-     - 198.6
-     - 285.3
-     - +673.1
-     - +55.0
-     - +1,088.3
-     - +19.1
+     - 854
+     - 327.6
+     - 428.3
+     - 196.2
+     - 272.1
+     - +793.7
+     - +55.2
+     - +1,136.2
+     - +12.3
      - 0
      - 0
-     - 30
+     - 52
      - 15.1
    * - ``inv_edit_shift``
      - default
@@ -1917,16 +1915,23 @@ routing and the final report were continued from that database with
 violations after the first). The run time in the table is that of the
 continued steps only.
 
-``inv_lookup_action`` at the minimum point was signed off in its fourth
-attempt, on the machine without a second layout and with ``NUM_CORES=6``.
-On the core of section 2.4 its clock tree reached the registers between
-291.3 ps and 695.9 ps at BC, and hold repair after the clock tree stopped
-at the buffer cap. It was taken again from the floorplan with its macros
-counted at the utilization target (section 2.4). Hold repair then inserted
-370 buffers after the clock tree and 1,049 after global routing. Detailed
-routing needed four passes (4,697 violations after the first, which took
-7 minutes) and a peak of 15.1 GB. The run time in the table is that of
-the synthesis and of the steps from the second floorplan on.
+``inv_lookup_action`` at the minimum point was first signed off in its
+fourth attempt, on the machine without a second layout and with
+``NUM_CORES=6``. On the core of section 2.4 its clock tree reached the
+registers between 291.3 ps and 695.9 ps at BC, and hold repair after the
+clock tree stopped at the buffer cap. It was taken again from the
+floorplan with its macros counted at the utilization target (section
+2.4). Hold repair then inserted 370 buffers after the clock tree and 1,049
+after global routing. Detailed routing needed four passes (4,697
+violations after the first, which took 7 minutes) and a peak of 15.1 GB.
+The grouped write data of section 5.2 changed its RTL after that
+sign-off, so it was laid out again from synthesis on the same floorplan.
+Its sixth attempt, with ``NUM_CORES=4`` beside the clock tree and global
+routing of ``inv_ctrl``, whose detailed routing was held stopped until
+this route had finished, was signed off with 854 hold buffers. Its
+detailed routing needed five passes (4,487, 436, 296, 2 and 0
+violations) and took 37 minutes. The row of the table is that of the
+sixth attempt.
 
 ``inv_tcam_slice`` was laid out again on the RTL whose RAM enables start
 at flops (section 5.2), with ``NUM_CORES=3`` beside the detailed routing
@@ -2200,8 +2205,14 @@ a fault of the flow scripts counts as an attempt, as in section 5.4.2.
        setup +1,101.9 ps and BC hold +0.6 ps (``make -C syn report-one
        STAGE=grt``). Its detailed routing waited for memory beside the
        route of ``inv_cuckoo_slots``, then left 4,487 violations after
-       its first pass, and was stopped for time in its second. The row
-       of the table above is that of attempt 4, on the earlier RTL
+       its first pass, and was stopped for time in its second
+   * - ``inv_lookup_action``
+     - min
+     - 6
+     - laid out again from synthesis on the same RTL and floorplan as
+       attempt 5 and signed off (table above). Detailed routing left
+       4,487, 436, 296, 2 and 0 violations after its five passes, at a
+       peak of 15.1 GB
 
 5.4.2 Runs with the port delays from the ideal edge
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
