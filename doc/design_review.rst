@@ -10,8 +10,12 @@ fix now in the design and the test or run that covers it, or the part left
 uncovered. DR-1 to DR-10 come from the review of the first plan, DR-11 to
 DR-15 from the review of the revised plan, and DR-16 to DR-20 from the
 review of the design changes for paced input, overload and counter lane
-sharing. A test is named as ``testbench/test``. The known-issues list says
-which named tests do not pass.
+sharing. DR-21 and DR-22 come from the review of two later changes, the
+pipelined kick search and the grouped action write data with the early
+ternary slice request. That review found no fault, so their rows give the
+cases worked through, the reason no fix is needed and the tests that cover
+the changes. A test is named as ``testbench/test``. The known-issues list
+says which named tests do not pass.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -210,3 +214,46 @@ which named tests do not pass.
      - The write completes OK and drains as before, and only a valid
        retire slot is disarmed.
      - ``tcam_path/retire_invalid``
+   * - DR-21
+     - No failing case was found in the kick search that reads levels 1 to
+       3 back to back and tests each child against a full flag per bucket.
+       The cases worked through were the flags against the table after
+       reset, the sweep and every kind of row write, a search started with
+       a write of the previous command in flight, reads that return after
+       a find, the fetch of the found bucket, a path that meets a bucket
+       twice in one half, a child equal to the other probed bucket, a read
+       issued in the cycle its predecessor is granted, a reset during a
+       search, and the minimum and maximum points.
+     - none
+     - None needed. The flags change only with the engine's own row
+       writes, at the stage and with the data that the bank takes, and a
+       command starts only with no slot in flight, so a search never meets
+       a table write. The assertions search_fetch_has_room,
+       search_start_with_rows_in_flight, fill_other_bank and
+       cuckoo_wdata_held check this in every run.
+     - ``exact_path/full_time``, ``exact_path/stash_full_kick_fail``,
+       ``exact_path/kick_churn``, ``exact_path/reset_mid``,
+       ``exact_path/table_fill``, each with the search path and
+       relocation checkers bound in, and formal/cuckoo_search
+   * - DR-22
+     - No failing case was found in the action RAM write data registered
+       per group of 4,096 actions, or in the ternary slice request
+       registered a cycle ahead from the next key's half. The cases worked
+       through were a write into each group at the minimum (1 group),
+       default (9) and maximum (33) points, the group of each tile row
+       against that of its addresses, the action held from the write stage
+       to the RAM write, a hit and a slot write in one cycle, the first
+       cycle after reset, back-to-back commands, a walker cycle without an
+       access, a walk started under a search, and the 4-bit slice point.
+     - none
+     - None needed. A command's action stays on its input until its last
+       slot has left the action stage, and a hit never shares an action
+       RAM cycle with a slot. The registered request equals the search of
+       its cycle outside reset, and a walker cycle without an access reads
+       only its own row, whose match vector no key takes. The assertions
+       write_action_held, ram_key_and_slot, slice_search_announced and
+       slice_direct_on_search check this in every run.
+     - ``ram/random``, ``ram_asap7/random``, ``lookup/random_mixed``,
+       ``lookup/modify_mix``, ``tcam_path/atomic_update``,
+       ``tcam_path/update_worst``, ``tcam_path/reset_mid``, and
+       formal/tcam
