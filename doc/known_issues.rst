@@ -21,13 +21,13 @@ In the latest CI run (section 2, CI run time), on the code before the ID
 change, every test of ``make test`` passed (361 tests). No CI run has been
 made on the current commit.
 
-Four tests of ``make test`` fail. They are listed in dv/known_failures.txt,
+Five tests of ``make test`` fail. They are listed in dv/known_failures.txt,
 so they run and are reported without failing the run. Each reruns a
-top-level test at the minimum point on a seed at which two of its random
-flows or keys share in_port and the destination /24, the fields that bank 1
-of the standard profiles keeps. In every one of them the design's results
-equal the model's, and only the counts that the test itself expects are
-wrong, so all four are faults of the testbench.
+top-level test at the minimum point on a seed whose random rules break an
+assumption of the test's own expected values. In every one of them the
+design's results equal the model's, so all five are faults of the
+testbench. In the first four, two random flows or keys share in_port and
+the destination /24, the fields that bank 1 of the standard profiles keeps.
 
 - ``fce_nic/command_errors_seed1002`` and ``command_errors_seed1003``. The
   bank 1 probe rule (priority 200) also takes the frames of the exact rule
@@ -40,6 +40,10 @@ wrong, so all four are faults of the testbench.
   completes EXISTS, and at seed 1005 the keys of the third rule hit the
   second, which has the higher priority. The STATS_READ results then differ
   from the counts that the test expects.
+- ``fce_lookup/spec_counter_wrap_seed1047``. One ternary rule of the port
+  counter step has a random mask of only 17 bits, and every one of the 300
+  keys hits a rule. MISSES, preloaded 16 below 2^32, receives no miss and
+  does not wrap, so the wrap check fails.
 
 2. Targets not met or not measured
 ==================================
