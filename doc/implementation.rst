@@ -1663,21 +1663,21 @@ below.
      - 5.3
    * - ``inv_ctrl``
      - default
-     - 42,455
+     - 42,662
      - 20
-     - 593
-     - 264.4
-     - 303.1
-     - 157.4
-     - 190.6
-     - +97.8
-     - +71.0
-     - +782.6
-     - +8.5
+     - 737
+     - 264.0
+     - 302.3
+     - 157.6
+     - 191.5
+     - +55.4
+     - +73.6
+     - +758.4
+     - +10.6
      - 0
      - 0
-     - 220
-     - 12.7
+     - 137
+     - 13.5
    * - ``inv_tcam_slice``
      - default
      - 10,271
@@ -2063,8 +2063,22 @@ a fault of the flow scripts counts as an attempt, as in section 5.4.2.
    * - ``inv_ctrl``
      - default
      - 2
-     - with 25 ps on global routes: routed and signed off (table above).
-       It took 220 minutes beside other runs and simulations
+     - with 25 ps on global routes: routed and signed off, 42,455 cells,
+       593 hold buffers, WC setup +97.8 ps, WC hold +71.0 ps, BC setup
+       +782.6 ps and BC hold +8.5 ps. It took 220 minutes beside other runs
+       and simulations. The ID register value changed after it, for
+       release 1.0
+   * - ``inv_ctrl``
+     - default
+     - 3
+     - laid out again from synthesis on the RTL with the release 1.0 ID
+       value, with ``NUM_CORES=4`` beside the layouts of
+       ``inv_lookup_action`` and ``inv_excp``, and signed off (table
+       above). Its detailed routing was held stopped for 16 minutes of its
+       first pass while the route of ``inv_lookup_action`` finished, and
+       left 9,580, 874, 420, 5, 3, 3 and 0 violations after its seven
+       passes, at a peak of 13.5 GB. It took 137 minutes, the pause
+       included
    * - ``inv_stats``
      - min
      - 2
