@@ -231,10 +231,12 @@ says which named tests do not pass.
        a table write. The assertions search_fetch_has_room,
        search_start_with_rows_in_flight, fill_other_bank and
        cuckoo_wdata_held check this in every run.
-     - ``exact_path/full_time``, ``exact_path/stash_full_kick_fail``,
-       ``exact_path/kick_churn``, ``exact_path/reset_mid``,
-       ``exact_path/table_fill``, each with the search path and
-       relocation checkers bound in, and formal/cuckoo_search
+     - ``exact_path/full_time``, ``exact_path/insert_load``,
+       ``exact_path/stash_full_kick_fail``, ``exact_path/kick_churn``,
+       ``exact_path/reset_mid``, ``exact_path/table_fill``, each with
+       search_path_check, relocation_check and fill_flag_check bound in and
+       every OK insert after a kick search held to the insert bound, and
+       formal/cuckoo_search
    * - DR-22
      - No failing case was found in the action RAM write data registered
        per group of 4,096 actions, or in the ternary slice request

@@ -241,6 +241,9 @@ exact_path   Cuckoo banks and engine: random commands under a key every
              with a failing kick chain, table fill, a key hit on every cycle
              while it is relocated, kick churn, reset mid-command, insert
              times at 85% fill and FULL times of a full bank (section 3.1).
+             In every test the full flag of every bucket is compared with
+             the table in every cycle (section 4.2), and every insert that
+             completes OK after a kick search is held to the insert bound.
 tcam_path    Ternary unit: random rules and keys, BUSY on a valid slot, a
              column update under load within 1,024 cycles, also with keys
              that leave one half of every slice only the idle cycle or keep
@@ -303,6 +306,37 @@ at most 84, and the keys on two cycles of three leave one free slot in
 three cycles, so the time is set by those reads. Under random keys a FULL
 is slower when long runs of keys leave no free slot.
 
+Every exact_path test also times each EXACT_INSERT that completes OK after
+a kick search, in the same way, and fails when one takes more than 500
+cycles. Such an insert either moves up to four entries along the path
+that the search found or, when the search finds none, takes a free stash
+entry. Each test prints the worst of these times and the number of such
+inserts by the moves of their path, for the whole test and, in
+``insert_load`` and ``full_time``, for each phase. ``insert_load`` runs
+under keys on two cycles of three throughout. The fill of ``full_time``
+runs under random keys on 33% of the cycles, and its full bank under both
+patterns. The counts and worst times (in cycles) of those two tests are
+given below, measured by the tests of ``make test`` and, for
+``insert_load`` at the maximum point, of ``make regress``.
+
+===================================================  ================  ==================  ====================
+Figure                                               min               default             max
+===================================================  ================  ==================  ====================
+``full_time``, paths of 1, 2, 3 and 4 moves          88, 27, 7, 6      709, 192, 73, 51    1,417, 397, 169, 76
+``full_time``, stash after a failed search           8                 8                   8
+``full_time``, worst, keys on two cycles of three    311               326                 326
+``full_time``, worst, random keys                    197               197                 335
+``insert_load``, paths of 1, 2, 3 and 4 moves        330, 43, 20, 9    2,976, 823, 315,    10,895, 3,315,
+                                                                       110                 1,212, 453
+``insert_load``, stash after a failed search         16                32                  64
+``insert_load``, worst                               288               330                 330
+===================================================  ================  ==================  ====================
+
+Under keys on two cycles of three the worst OK time lies up to 50 cycles
+above the worst FULL, because the moves of a path follow its search. Over
+every exact_path test the worst OK time after a kick search is 374 cycles,
+in ``insert_load_random`` at the minimum point.
+
 3.2 Specification trace, nic variant
 ------------------------------------
 
@@ -311,7 +345,9 @@ specification that applies to ``inv_fce_nic`` (a number, a rule, an
 ordering, a register effect or an error response) to the section of the
 specification that makes it and to the fce_nic tests whose checks fail when
 the statement is broken. A test that only exercises a feature is not named,
-and neither are the unit testbenches. A statement that no fce_nic test
+and neither are the unit testbenches, except that the insert bound of
+section 9.4 also names the exact_path tests that time every insert at the
+engine (section 3.1). A statement that no fce_nic test
 checks is marked unchecked, and a statement checked in part names the part
 left unchecked. "Every test" stands for the checks that each test makes
 when it settles: every frame against the model, byte for byte with its
@@ -1002,7 +1038,8 @@ against its command.
      - full_insert (FULL), spec_insert_latency (OK into free ways, into the
        stash and after a move, then EXISTS for every key, under line rate on
        both ports, the posting taken from the rise of irq_o with only the cpl
-       cause enabled)
+       cause enabled), and at the engine exact_path/full_time (every FULL)
+       and every exact_path test (every OK after a kick search)
    * - 134
      - A host that rings one insert per bound has at most two commands
        outstanding and no refused doorbell
@@ -1229,7 +1266,9 @@ specification that applies to ``inv_fce_lookup`` (a number, a rule, an
 ordering, a register effect or an error response) to the section of the
 specification that makes it and to the fce_lookup tests whose checks fail
 when the statement is broken. A test that only exercises a feature is not
-named, and neither are the unit testbenches. A statement that no
+named, and neither are the unit testbenches, except that the insert bound
+of section 9.4 also names the exact_path tests that time every insert at
+the engine (section 3.1). A statement that no
 fce_lookup test checks is marked unchecked, and a statement checked in part
 names the part left unchecked. "Every test" stands for the
 checks that each test makes: every result against the model, every
@@ -1606,7 +1645,8 @@ from section 3.2.
    * - 86
      - EXACT_INSERT completes within 500 cycles, OK or FULL
      - 9.4
-     - insert_load, full_insert
+     - insert_load, full_insert, and at the engine exact_path/full_time
+       (every FULL) and every exact_path test (every OK after a kick search)
    * - 87
      - An EXACT_INSERT that completes EXISTS does so within 500 cycles
      - 9.4
@@ -2062,6 +2102,16 @@ reported path is valid against a shadow of the table, that no read is
 pending when the search reports, that a failed search had no valid path
 of up to four moves and walked every pair, and that every reported path is
 among the paths that its own walk of the table finds.
+
+The proof takes the full flag of every queried bucket from the image.
+fill_flag_check, also bound into every exact_path test, checks that the
+design keeps its flags in step with the table. It shadows the table from
+the bank write ports, and a bucket's flag must be set exactly when every
+way of the bucket's row is valid. The flags and the banks take a row write
+at the same clock edge, so every flag of every bank is compared in every
+cycle outside reset, and each flag that the search reads is compared in the
+cycle it is read. A mismatch names the bank, half and bucket, the flag and
+the entries of the row.
 
 5. Mutants
 ==========

@@ -80,6 +80,7 @@ module tb_exact_path
 
   bind inv_exact_path relocation_check #(.NUM_BANKS(NUM_BANKS)) u_relocation_check (.clk_i(clk_i), .rst_ni(rst_ni), .key_valid_i(key_valid_i), .key_i(key_i), .hit_i(hit_o), .cmd_valid_i(cmd_valid_i), .cmd_i(cmd_i), .cmd_done_i(cmd_done_o), .cmd_status_i(cmd_status_o));
   bind inv_exact_path search_path_check #(.NUM_BANKS(NUM_BANKS), .BANK_ENTRIES(BANK_ENTRIES)) u_search_path_check (.clk_i(clk_i), .rst_ni(rst_ni), .write_a_i(acc_write_a), .write_b_i(acc_write_b), .row_a_i(acc_row_a), .row_b_i(acc_row_b), .wdata_i(acc_wdata), .seed_i(seed), .bank_i(u_cuckoo.u_seq.bank_q), .root_a_i(u_cuckoo.root_bucket_a), .root_b_i(u_cuckoo.root_bucket_b), .slot_req_i(u_cuckoo.u_seq.req_q), .slots_busy_i(u_cuckoo.slots_busy), .done_i(u_cuckoo.search_done), .found_i(u_cuckoo.search_found), .length_i(u_cuckoo.search_len), .half_i(u_cuckoo.search_half), .bucket_i(u_cuckoo.search_bucket), .way_i(u_cuckoo.search_way), .start_i(u_cuckoo.u_search.start_i), .check_valid_i(u_cuckoo.u_search.check_valid_q), .check_level_i(u_cuckoo.u_search.check_level_q), .check_pair_i(u_cuckoo.u_search.check_pair_q), .skip_i(u_cuckoo.u_search.issue_skip), .issue_level_i(u_cuckoo.u_search.issue_level_q), .issue_pair_i(u_cuckoo.u_search.issue_pair_q));
+  bind inv_exact_path fill_flag_check #(.NUM_BANKS(NUM_BANKS), .BANK_ENTRIES(BANK_ENTRIES)) u_fill_flag_check (.clk_i(clk_i), .rst_ni(rst_ni), .write_a_i(acc_write_a), .write_b_i(acc_write_b), .row_a_i(acc_row_a), .row_b_i(acc_row_b), .wdata_i(acc_wdata), .flags_i(u_cuckoo.u_fill.full_q), .bank_i(u_cuckoo.bank), .check_valid_i(u_cuckoo.u_search.check_valid_q), .query_row_i(u_cuckoo.query_row), .query_full_i(u_cuckoo.query_full));
 
   // ===========================================================================
   // Bookkeeping
@@ -583,6 +584,56 @@ module tb_exact_path
   longint unsigned start_cycle;
   longint unsigned last_cycles;
 
+  // Inserts that ran a kick search and completed OK, counted by the moves of
+  // their path (0 for the stash after a failed search) since the last report
+  // and in the whole test. Each must complete within the insert bound.
+  localparam int unsigned INSERT_BOUND = 500;
+
+  int              search_moves;
+  int unsigned     kick_inserts  [5];
+  int unsigned     kick_total    [5];
+  longint unsigned kick_worst;
+  longint unsigned kick_total_worst;
+
+  always @(posedge clk) begin
+    if (rst_n && cur_active && u_dut.u_cuckoo.u_search.done_o) begin
+      search_moves = 0;
+      if (u_dut.u_cuckoo.u_search.found_o) begin
+        search_moves = int'(u_dut.u_cuckoo.u_search.path_len_o);
+      end
+    end
+  end
+
+  function automatic void time_kick_insert();
+    string placed;
+    placed = (search_moves != 0) ? $sformatf("after a path of %0d moves", search_moves)
+                                 : "into the stash after a failed kick search";
+    kick_inserts[search_moves]++;
+    kick_total[search_moves]++;
+    if (last_cycles > kick_worst) kick_worst = last_cycles;
+    if (last_cycles > kick_total_worst) kick_total_worst = last_cycles;
+    check(last_cycles <= INSERT_BOUND, $sformatf(
+          "insert OK %s took %0d cycles, more than %0d", placed, last_cycles, INSERT_BOUND));
+  endfunction
+
+  function automatic void report_kicks(input string label, input bit whole_test);
+    int unsigned counts[5];
+    longint unsigned worst;
+    counts = whole_test ? kick_total : kick_inserts;
+    worst  = whole_test ? kick_total_worst : kick_worst;
+    if (counts.sum() == 0) begin
+      $display("%s: no insert ran a kick search and completed OK", label);
+    end else begin
+      $display("%s: OK after a kick search, paths of 1, 2, 3 and 4 moves %0d %0d %0d %0d, %s %0d",
+               label, counts[1], counts[2], counts[3], counts[4], "stash after a failed search",
+               counts[0]);
+      $display("%s: worst OK insert after a kick search %0d cycles, bound %0d", label, worst,
+               INSERT_BOUND);
+    end
+    foreach (kick_inserts[moves]) kick_inserts[moves] = 0;
+    kick_worst = 0;
+  endfunction
+
   // One process runs every command, so its checks exist once in the build.
   inv_cmd_t        server_cmd;
   int unsigned     audit_every;
@@ -635,8 +686,9 @@ module tb_exact_path
     foreach (cmd_writes[idx]) begin
       cmd_writes[idx] = 0;
     end
-    cmd_start   = $time;
-    start_cycle = cycle;
+    cmd_start    = $time;
+    start_cycle  = cycle;
+    search_moves = -1;
     cmd_valid <= 1'b1;
     cmd       <= command;
     wait (done_seen);
@@ -649,6 +701,9 @@ module tb_exact_path
     last_cycles = done_cycle - start_cycle;
     if (done_cycle - start_cycle > longest[status]) begin
       longest[status] = done_cycle - start_cycle;
+    end
+    if ((command.opcode == CMD_EXACT_INSERT) && (status == ST_OK) && (search_moves >= 0)) begin
+      time_kick_insert();
     end
 
     // status
@@ -1247,6 +1302,7 @@ module tb_exact_path
       end
     end
     $display("insert_load: every bank at %0d of %0d entries", target, BANK_ENTRIES);
+    report_kicks("insert_load fill to 85%", 1'b0);
 
     // inserts at 85%, each followed by an unmeasured delete that keeps the load
     search_starts = 0;
@@ -1268,6 +1324,7 @@ module tb_exact_path
     end
     searched = search_starts;
     report_times("insert_load at 85%", ok_times);
+    report_kicks("insert_load at 85%", 1'b0);
     $display("insert_load: %0d of %0d inserts searched, %0d without a path", searched, samples,
              search_levels[0]);
     $display("insert_load: paths of 1, 2, 3 and 4 moves: %0d %0d %0d %0d", search_levels[1],
@@ -1315,6 +1372,7 @@ module tb_exact_path
       end
     end
     report_times("insert_load searched inserts above 85%", near_times);
+    report_kicks("insert_load above 85%", 1'b0);
     report_times("insert_load FULL results", full_times);
     foreach (full_times[idx]) begin
       check(full_times[idx] < CMD_FIFO * INSERT_INTERVAL, $sformatf(
@@ -1326,12 +1384,10 @@ module tb_exact_path
   endtask
 
   // FULL completion times of a bank filled to its first FULL. Every FULL must
-  // complete within FULL_BOUND cycles of its start, first under keys on two
+  // complete within INSERT_BOUND cycles of its start, first under keys on two
   // cycles of three and then under keys on 66% of the cycles at random.
   // Inserts that still find room stay, so the bank keeps filling until each
   // pattern has its number of FULL results.
-  localparam int unsigned FULL_BOUND = 500;
-
   task automatic test_full_time();
     inv_status_e     status;
     int unsigned     samples;
@@ -1354,6 +1410,7 @@ module tb_exact_path
     end while (status != ST_FULL);
     occupancy = model.count(0);
     $display("full_time: first FULL at %0d of %0d entries", occupancy, BANK_ENTRIES);
+    report_kicks("full_time fill", 1'b0);
 
     for (int mode = 0; mode < 2; mode++) begin
       two_of_three = (mode == 0);
@@ -1363,15 +1420,16 @@ module tb_exact_path
         insert(0, random_key(), PRIO_W'($urandom()), status);
         if (status == ST_FULL) begin
           times[mode].push_back(last_cycles);
-          check(last_cycles <= FULL_BOUND, $sformatf(
+          check(last_cycles <= INSERT_BOUND, $sformatf(
                 "FULL under %s took %0d cycles, more than %0d", pattern[mode], last_cycles,
-                FULL_BOUND));
+                INSERT_BOUND));
         end else begin
           check(status == ST_OK, $sformatf("insert into a full bank: %s", status.name()));
           inserted++;
         end
       end
       report_times($sformatf("full_time FULL results, %s", pattern[mode]), times[mode]);
+      report_kicks($sformatf("full_time full bank, %s", pattern[mode]), 1'b0);
       $display("full_time: %0d inserts found room under %s, bank at %0d entries", inserted,
                pattern[mode], model.count(0));
       check(times[mode].size() == samples, $sformatf(
@@ -1474,6 +1532,13 @@ module tb_exact_path
     reset_count    = 0;
     stage_checks   = 0;
     profile_cycle  = 0;
+    search_moves   = -1;
+    foreach (kick_total[moves]) begin
+      kick_inserts[moves] = 0;
+      kick_total[moves]   = 0;
+    end
+    kick_worst       = 0;
+    kick_total_worst = 0;
     if (!$value$plusargs("audit=%d", audit_every)) begin
       audit_every = (BANK_ENTRIES <= 2048) ? 1 : 64;
     end
@@ -1533,6 +1598,7 @@ module tb_exact_path
       $display("status %s: %0d, longest %0d cycles", status.name(), status_count[status],
                longest[status]);
     end
+    report_kicks("whole test", 1'b1);
     $display("cycles %0d, lookup stage %0d checked on %0d keys, hits checked at %0d cycles", cycle,
              LOOKUP_STAGE, stage_checks, EXACT_LAT);
     if (errors == 0) begin
