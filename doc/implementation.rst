@@ -819,8 +819,7 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_excp``
      - nic
      - ``inv_excp:inv_fce_nic.f:default``
-     - taken through global routing with the port references, with no
-       negative slack there (section 5.4.1). Detailed routing not yet run
+     - signed off in its first attempt (section 5.4.1)
    * - ``inv_stats``
      - both
      - ``inv_stats:inv_fce_nic.f:min``
@@ -1865,6 +1864,23 @@ below.
      - 0
      - 45
      - 13.8
+   * - ``inv_excp``
+     - default
+     - 42,490
+     - 26
+     - 2
+     - 244.6
+     - 321.1
+     - 143.7
+     - 199.0
+     - +446.0
+     - +64.5
+     - +970.2
+     - +14.4
+     - 0
+     - 0
+     - 119
+     - 13.6
 
 ``inv_tcam_slice``, ``inv_edit_excq``, ``inv_edit_rewrite`` and
 ``inv_cuckoo_seq`` were laid out with ``NUM_CORES=3``, two at a time on
@@ -1938,6 +1954,11 @@ at flops (section 5.2), with ``NUM_CORES=3`` beside the detailed routing
 of ``inv_cuckoo_slots``, and signed off. Its detailed routing needed
 four passes (1,802 violations after the first), and it has one hold
 buffer.
+
+``inv_excp`` was signed off in its first attempt, with two hold
+buffers. Its macros are the 26 register-file tiles of the exception
+beats and record queues, and detailed routing needed five passes (8,616
+violations after the first).
 
 ``inv_edit_shift`` was signed off in its first attempt, with
 ``NUM_CORES=5`` beside the clock tree and global routing of
@@ -2194,6 +2215,15 @@ a fault of the flow scripts counts as an attempt, as in section 5.4.2.
        +31.9 ps on the global routes (``make -C syn report-one
        STAGE=grt``). Its detailed routing was held for memory beside the
        route of ``inv_cuckoo_slots`` and not run for time
+   * - ``inv_excp``
+     - default
+     - 1
+     - laid out from synthesis with ``NUM_CORES=4`` and signed off (table
+       above), on the same netlist as the trial. Its detailed routing was
+       held stopped at its start for 33 minutes while the route of
+       ``inv_ctrl`` finished, then left 8,616, 806, 315, 4 and 0
+       violations after its five passes, at a peak of 13.6 GB. It took 119
+       minutes, the pause included
    * - ``inv_tcam_slice``
      - default
      - 2

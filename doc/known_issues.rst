@@ -102,55 +102,42 @@ fully measured. Measured figures name the make target that measured them.
    * - ``make pnr`` sign-off of every run
      - The port delays are referred to each unit's own clock pins, the
        earliest or the latest at each corner, whichever makes the check at
-       hand harder (doc/implementation.rst section 2.2), so every run is
-       laid out again. Signed off with the port references (every net
-       routed, no DRC violation, no negative slack at WC or BC, ``make -C
-       syn pnr-one``, routed databases timed again by ``make -C syn
-       report-one STAGE=final``): 26 of the 28 runs, ``inv_nic_route``,
-       ``inv_exact_issue``, ``inv_resolve``, ``inv_tcam_upd``,
-       ``inv_key_arb``, ``inv_ingress``, ``inv_pipe_port``,
-       ``inv_lookup_cmd``, ``inv_profile``, ``inv_edit_disp``,
-       ``inv_edit_line``, ``inv_tcam_slice``, ``inv_edit_excq``,
-       ``inv_edit_rewrite``, ``inv_cuckoo_seq``, ``inv_edit_ofifo`` (in its
-       second attempt, 198 hold buffers against 10,755 under the earlier
-       port model, WC setup +314.0 ps, BC hold +32.3 ps),
-       ``inv_cuckoo_search`` (in its second attempt, no hold buffer, WC
-       setup +451.1 ps, BC hold +31.4 ps), ``inv_stats`` at the minimum
-       point (in its third attempt, with its tiles in mirrored pairs, 997
-       hold buffers, WC setup +410.0 ps, BC hold +10.4 ps, 15.5 GB peak),
-       and
-       ``inv_tcam_prio``,
-       ``inv_age``, ``inv_cuckoo_fill``, ``inv_tcam_match`` and
-       ``inv_exact`` at the minimum point (``inv_exact`` in its second
-       attempt, 3,353 hold buffers, WC setup +80.0 ps, BC hold +12.9 ps,
-       18.3 GB peak), and ``inv_ctrl`` in its second
-       attempt, with the hold repair on global routes aimed 25 ps high
-       (WC setup +97.8 ps, BC hold +8.5 ps, 593 hold buffers), and
-       ``inv_lookup_action`` at the minimum point in its fourth attempt,
-       with its macros counted at the utilization target (1,419 hold
-       buffers, WC setup +673.1 ps, BC hold +19.1 ps, 15.1 GB peak, on the
-       RTL before the grouped write data of the action RAM; on the current
-       RTL its global routes have no negative slack, WC setup +756.3 ps and
-       BC hold +0.6 ps, and its detailed routing was stopped for time in
-       its second pass, so it must be laid out again),
-       ``inv_edit_shift`` in its first attempt (no hold buffer, WC setup
-       +160.8 ps, BC hold +37.4 ps, 13.8 GB peak) and ``inv_tcam_slice``
-       laid out again on its changed RTL (WC setup +662.5 ps, BC hold
-       +21.4 ps). The timer keeps one
+       hand harder (doc/implementation.rst section 2.2), so every run was
+       laid out again. Signed off with the port references on the current
+       RTL (every net routed, no DRC violation, no negative slack at WC or
+       BC, ``make -C syn pnr-one``, routed databases timed again by ``make
+       -C syn report-one STAGE=final``): 27 of the 28 runs. Among them
+       ``inv_edit_ofifo`` in its second attempt (198 hold buffers against
+       10,755 under the earlier port model), ``inv_stats`` at the minimum
+       point in its third, with its tiles in mirrored pairs (997 hold
+       buffers, BC hold +10.4 ps), ``inv_exact`` at the minimum point in
+       its second (3,353 hold buffers, WC setup +80.0 ps, 18.3 GB peak),
+       ``inv_lookup_action`` at the minimum point in its sixth, on its
+       grouped write data, with its macros counted at the utilization
+       target (854 hold buffers, WC setup +793.7 ps, BC hold +12.3 ps,
+       15.1 GB peak, where the earlier port model stopped at the buffer
+       cap with 14,180 and still missed hold by 64.0 ps), ``inv_ctrl`` in
+       its third, on the release 1.0 ID value (737 hold buffers, WC setup
+       +55.4 ps, BC hold +10.6 ps) and ``inv_excp`` in its first (2 hold
+       buffers, WC setup +446.0 ps, BC hold +14.4 ps). The timer keeps one
        reference pin per port, and the earlier flow had left one check of
        each port made against the nearer pin. Timed again with the
        references of each check, no signed-off run changed a hold figure
-       and none lost its sign-off. Two runs are not signed off.
-       ``inv_cuckoo_slots`` missed in both its attempts and stays a listed
-       miss. In the first, global placement did not converge on a core of
-       1.9% set by its 13,367 ports. In the second, with its pins on every
-       track of M4 to M7 in a core of 96.7 um, detailed routing left 9
-       violations after nine passes and was stopped for time, while its
+       and none lost its sign-off.
+
+       ``inv_cuckoo_slots`` is not signed off, and it is the one run that
+       a release may carry as a listed miss, because it missed in both its
+       attempts. In the first, global placement did not converge on a core
+       of 1.9% set by its 13,367 ports. In the second, with its pins on
+       every track of M4 to M7 in a core of 96.7 um, detailed routing left
+       9 violations after nine passes and was stopped for time, while its
        global routes had no negative slack (WC setup +346.6 ps, BC hold
-       +21.4 ps). ``inv_excp`` has been taken through global routing only
-       (WC setup +471.8 ps, BC hold +31.9 ps on the global routes), and
-       its detailed routing is still to be run. The core of a unit with macros is sized
-       from its cells and macro rows (doc/implementation.rst section 2.4).
+       +21.4 ps, 1 hold buffer). Its logic meets 450 MHz at synthesis at
+       the default and maximum points, and its slack on the global routes
+       shows that timing is not what stops it. The next floorplan should keep its pins off
+       M6, where the power straps end at the die edge. ``make pnr`` reports
+       this run as failing. The core of a unit with macros is sized from
+       its cells and macro rows (doc/implementation.rst section 2.4).
    * - ``make pnr`` gate-level step
      - ``make pnr`` runs ``gls-top`` once, then the testbenches of
        ``inv_ingress`` and ``inv_stats`` on their routed netlists. ``make

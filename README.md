@@ -167,7 +167,7 @@ the specification.
 | synthesis of both tops at the slow corner, minimum point | 2,222 ps period (requirements) | nic 500,270 cells, +516.2 ps, and lookup 241,388 cells, +742.2 ps, on the RTL before the shared bucket functions of the cuckoo package, the ternary slice enables, the grouped action RAM write data and the ID change | `make -C syn gls-top` (doc/implementation.rst section 5.3) |
 | synthesis of the whole variants at the slow corner, default point | 2,222 ps period (requirements) | nic 1,113,401 cells, 1,124 macros, +437.3 ps (62 minutes, 5.2 GB peak), and lookup 863,072 cells, 981 macros, +709.5 ps. Both runs predate the shared bucket functions of the cuckoo package, the ternary slice enables, the grouped action RAM write data and the ID change, and the lookup run also predates the pipelined kick search. Neither has been repeated on the current RTL | `make synth SYNTH_RUNS=...` (doc/implementation.rst section 5.3) |
 | synthesis of the parts at the slow corner, maximum point | 2,222 ps period (requirements) | every part whose logic grows with the table sizes (exact path, command sequencer, kick search and its full flags, slot pipeline, ternary slices, match, priority tree and updater, resolver, action unit, statistics, aging and control) meets it, the smallest slack +122.3 ps in the full flags and the largest part inv_tcam_match with 497,703 cells (+258.5 ps), after two fixes in the RTL, the action RAM write data (-6,813.8 ps, now +1,210.7 ps) and the ternary slice enables (-1,085.5 ps, now +453.6 ps). The whole variants are not synthesized at the maximum point | `make -C syn synth-max`, `make -C syn synth-one` for the two fixed parts (doc/implementation.rst sections 5.2 and 5.5) |
-| layout at 450 MHz, WC and BC, port delays referred to the unit's own clock pins | every net routed, no DRC, no negative slack | signed off: 26 of the 28 runs (inv_nic_route, inv_exact_issue, inv_resolve, inv_tcam_upd, inv_key_arb, inv_ingress, inv_pipe_port, inv_lookup_cmd, inv_profile, inv_edit_disp, inv_edit_line, inv_ctrl, inv_tcam_slice, inv_edit_excq, inv_edit_rewrite, inv_cuckoo_seq, inv_edit_ofifo, inv_cuckoo_search, inv_edit_shift, and inv_tcam_prio, inv_age, inv_cuckoo_fill, inv_tcam_match, inv_exact, inv_stats and inv_lookup_action at the minimum point), every routed database timed again with the reference pin of each check; inv_lookup_action signed off in its fourth attempt with its macros counted at the utilization target, 1,419 hold buffers, WC setup +673.1 ps and BC hold +19.1 ps, on the RTL before its grouped write data (its layout on the current RTL has no negative slack on its global routes and has not finished detailed routing), where the earlier port model missed hold by 64.0 ps at 14,180; inv_edit_ofifo signed off in its second attempt with 198 hold buffers against 10,755 under the earlier port model; inv_stats signed off in its third attempt with its counter tiles in mirrored pairs; inv_cuckoo_search signed off in its second attempt; inv_tcam_slice laid out again on its changed RTL; inv_cuckoo_slots missed in two attempts, the second stopped for time with 9 router violations left after nine passes and no negative slack on its global routes; inv_excp taken through global routing only, with no negative slack there (doc/implementation.rst section 5.4, doc/known_issues.rst) | `make -C syn pnr-one RUN=...`, `make -C syn report-one STAGE=final`, `make -C syn report-one STAGE=grt` |
+| layout at 450 MHz, WC and BC, port delays referred to the unit's own clock pins | every net routed, no DRC, no negative slack (requirements) | signed off on the current RTL: 27 of the 28 runs (inv_nic_route, inv_exact_issue, inv_resolve, inv_tcam_upd, inv_key_arb, inv_ingress, inv_pipe_port, inv_lookup_cmd, inv_profile, inv_edit_disp, inv_edit_line, inv_ctrl, inv_tcam_slice, inv_edit_excq, inv_edit_rewrite, inv_cuckoo_seq, inv_edit_ofifo, inv_cuckoo_search, inv_edit_shift, inv_excp, and inv_tcam_prio, inv_age, inv_cuckoo_fill, inv_tcam_match, inv_exact, inv_stats and inv_lookup_action at the minimum point), every routed database timed again with the reference pin of each check; inv_lookup_action signed off in its sixth attempt, on its grouped write data, with 854 hold buffers, WC setup +793.7 ps and BC hold +12.3 ps, where the earlier port model missed hold by 64.0 ps at 14,180; inv_ctrl in its third, on the release 1.0 ID value (WC setup +55.4 ps, BC hold +10.6 ps); inv_excp in its first (WC setup +446.0 ps, BC hold +14.4 ps); inv_edit_ofifo in its second with 198 hold buffers against 10,755 under the earlier port model; not signed off: inv_cuckoo_slots, a listed miss after two attempts, the second stopped for time with 9 router violations left after nine passes and no negative slack on its global routes (doc/implementation.rst section 5.4, doc/known_issues.rst) | `make -C syn pnr-one RUN=...`, `make -C syn report-one STAGE=final`, `make -C syn report-one STAGE=grt` |
 | gate-level tops, minimum point | reset from X with known control outputs, one top-level test (requirements) | both tops leave reset known (217 checks each), and the flattened nic netlist passes the smoke test (1,520 checks, the same as the RTL run), on the RTL before the shared bucket functions of the cuckoo package, the ternary slice enables, the grouped action RAM write data and the ID change. Not yet run on the current RTL | `make -C syn gls-top` |
 | CI run time | about ten minutes for `make lint elab test` and half an hour in all (requirements) | not met. On two CPUs of a machine of eight CPUs and 24 GB, beside two detailed routes, the latest run took 4,940 s (82.3 minutes) and passed, with 2,950 s for `make lint elab test` (361 tests), on the code before the ID change. The fastest two-CPU run took 3,823 s (63.7 minutes). On six CPUs beside a layout, 2,703 s in all with 1,899 s for `make lint elab test` (356 tests), on the code before the shared test dispatch of the top testbenches. No CI run has been made on the current commit (doc/known_issues.rst, section 2) | `.ci/run` on a clean clone under `taskset -c 0,1` and `taskset -c 2-7` |
 
