@@ -138,6 +138,21 @@ were `fce_lookup/reserve_updates/max` (7,029 s),
 `fce_lookup/table_fill_all_banks/max` (2,747 s) and
 `fce_lookup/insert_load/max` (2,159 s).
 
+## Release
+
+The RTL carries release number 1.0 in its ID register (0x494E5610,
+specification section 8.3), and every feature above is built in both
+variants. The release is not marked yet, because its runs on one release
+commit are still to be made: `make regress` in one go, `.ci/run` on a
+clean clone, `make synth` of both variants at the default point and
+`make -C syn gls-top`, all of which last ran on earlier RTL. Of the 28
+layout runs of `make pnr`, 27 are signed off on the current RTL. The
+release will carry one listed miss, `inv_cuckoo_slots`, which missed
+sign-off in two attempts (9 router violations left after nine passes of
+detailed routing, no negative slack on its global routes), so `make pnr`
+reports that run as failing. doc/known_issues.rst gives the reason for
+each check that is not met.
+
 ## Measured results
 
 Each figure below names the make target that measured it. The second
