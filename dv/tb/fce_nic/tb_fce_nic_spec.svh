@@ -25,6 +25,16 @@ task automatic send_flow(input int unsigned port, input inv_frame_spec_t spec,
   end
 endtask
 
+// 1 when the bank masks the key to the masked value of one of the others
+function automatic bit masked_clash(int bank, inv_key_t key, inv_key_t others[$]);
+  inv_key_t masked;
+  masked = model.masked_key(bank, key, model.version);
+  foreach (others[idx]) begin
+    if (model.masked_key(bank, others[idx], model.version) == masked) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
 task automatic test_command_errors();
   flow_t exact_flow;
   flow_t tcam_flow;
@@ -39,6 +49,7 @@ task automatic test_command_errors();
   longint unsigned bytes_after[2];
   int unsigned free_slot;
   int unsigned probe_slot;
+  int unsigned rejected;
   bit wide_bank;
   bit wide_slot;
   start_up();
@@ -65,7 +76,14 @@ task automatic test_command_errors();
 
   reserved = forward_to(6);
   reserved.kind = inv_act_kind_e'(2'd3);
+
+  // The refused commands need a key that bank 0 does not hold.
+  rejected = 0;
   fresh = random_flow(0);
+  while (masked_clash(0, key_of(fresh, 0), '{key_of(exact_flow.spec, 0)})) begin
+    fresh = random_flow(0);
+    rejected++;
+  end
   free_slot = alloc_slot();
   probe_slot = alloc_slot();
 
@@ -220,8 +238,17 @@ task automatic test_command_errors();
   send_flow(1, fresh, 4);
   settle();
 
-  // the profile of bank 1 is still its own, and the refused slot is free
+  // The profile of bank 1 is still its own, and the refused slot is free.
+  // Random flows share a /24 one time in 16, so the probe flow is drawn
+  // again until its rule takes none of the other flows' frames.
   probe_flow.spec = random_flow(0);
+  while (masked_clash(1, key_of(probe_flow.spec, 0), '{
+      key_of(exact_flow.spec, 0), key_of(tcam_flow.spec, 1), key_of(fresh, 0), key_of(fresh, 1)
+  })) begin
+    probe_flow.spec = random_flow(0);
+    rejected++;
+  end
+  note($sformatf("%0d flow draws rejected for a masked key shared with another flow", rejected));
   exact_insert(1, key_of(probe_flow.spec, 0), alloc_rule(), 200, forward_to(8), 0, rec);
   u_host.wait_done(rec, 5000);
   check(rec.status == ST_OK, $sformatf("insert into bank 1: %s", rec.status.name()));
