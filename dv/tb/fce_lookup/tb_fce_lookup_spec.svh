@@ -675,6 +675,40 @@ endtask
 // =============================================================================
 // spec_register_order
 // =============================================================================
+// One rule of the write order step, drawn as add_rule draws an exact rule.
+// Keys of the small random universe often share a masked key, so the draw
+// is repeated until the model gives the rule its own key and leaves it every
+// earlier key it matches to that key's rule. A tie counts as a clash.
+task automatic add_order_rule(input inv_key_t earlier[$], output rule_t rule,
+                              inout int unsigned rejected);
+  inv_rule winner;
+  int unsigned prio;
+  bit clash;
+  rule.rule_id = alloc_rule();
+  rule.slot = 0;
+  forever begin
+    rule.key = random_key();
+    // the ternary draw of add_rule, so that seeds without a clash keep
+    // their stimulus
+    void'(rng.chance(0));
+    rule.unit = rng.below(NUM_BANKS);
+    prio = rng.below(1000);
+    winner = model.lookup(rule.key, model.version);
+    clash = winner != null && winner.prio >= prio;
+    foreach (earlier[idx]) begin
+      if (model.masked_key(rule.unit, earlier[idx], model.version) ==
+          model.masked_key(rule.unit, rule.key, model.version)) begin
+        winner = model.lookup(earlier[idx], model.version);
+        if (winner == null || prio >= winner.prio) clash = 1'b1;
+      end
+    end
+    if (!clash) break;
+    rejected++;
+  end
+  exact_cmd(CMD_EXACT_INSERT, rule.unit, rule.key, rule.rule_id, prio, random_action(), 0,
+            rule.rec);
+endtask
+
 // Writes go out one at a time, each as soon as the one before is answered.
 // STATS_READs of four rules with distinct counts are staged and rung back to
 // back, so the rule ID of one is written in the cycles right after the
@@ -683,12 +717,16 @@ task automatic write_order();
   localparam int unsigned HOT = 4;
   localparam int unsigned READS = 24;
   rule_t hot[HOT];
+  inv_key_t hot_keys[$];
   int unsigned packets[HOT];
   longint unsigned bytes[HOT];
+  int unsigned rejected;
   inv_cmd_rec recs[$];
   inv_cmd_t cmd;
+  rejected = 0;
   for (int rule = 0; rule < int'(HOT); rule++) begin
-    add_rule(0, 0, hot[rule]);
+    add_order_rule(hot_keys, hot[rule], rejected);
+    hot_keys.push_back(hot[rule].key);
     u_host.wait_done(hot[rule].rec, 20000);
     check(hot[rule].rec.status == ST_OK, $sformatf("rule %0d insert: %s", rule,
                                                    hot[rule].rec.status.name()));
@@ -702,6 +740,7 @@ task automatic write_order();
       bytes[rule] += length;
     end
   end
+  note($sformatf("%0d rule draws rejected for a clash with an earlier rule", rejected));
   settle();
   repeat (64) @(posedge clk);
 
