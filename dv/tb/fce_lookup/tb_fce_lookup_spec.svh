@@ -179,6 +179,10 @@ endfunction
 task automatic port_counter_wrap();
   logic [31:0] preload[4];
   logic [31:0] counts[NUM_COUNTERS];
+  int unsigned needed;
+  int unsigned misses;
+  int unsigned added;
+  int unsigned rejected;
   preload[C_FRAMES_IN] = 32'hFFFF_FFB0;
   preload[C_BYTES_IN] = 32'hFFF8_0000;
   preload[C_HITS] = 32'hFFFF_FFC0;
@@ -197,6 +201,32 @@ task automatic port_counter_wrap();
   // keys past every wrap; the settle compares modulo 2^32
   install_rules(2 * NUM_BANKS + 2, 40);
   offer_keys(300, 30);
+
+  // A ternary rule with a sparse random mask can take every key of the
+  // small random universe, so keys that the model says miss are added until
+  // MISSES must cross its wrap.
+  needed = 33'h1_0000_0000 - preload[C_MISSES];
+  misses = 0;
+  foreach (u_keys.accepted[idx]) begin
+    if (model.lookup(u_keys.accepted[idx].key, model.version) == null) misses++;
+  end
+  foreach (u_keys.pending[idx]) begin
+    if (model.lookup(u_keys.pending[idx].key, model.version) == null) misses++;
+  end
+  added = 0;
+  rejected = 0;
+  while (misses + added < needed) begin
+    inv_key_t value;
+    value = inv_key_t'(rng.wide());
+    if (model.lookup(value, model.version) != null) begin
+      rejected++;
+      continue;
+    end
+    offer_key(value, 60 + rng.below(9000));
+    added++;
+  end
+  note($sformatf("%0d of the offered keys miss, %0d more added, %0d key draws rejected",
+                 misses, added, rejected));
   settle();
   u_host.read_counters(0, counts);
   for (int idx = 0; idx < 4; idx++) begin
