@@ -17,33 +17,49 @@ tested at the minimum, default and maximum points and with 4-bit slices
 1. Failing tests
 ================
 
-In the latest CI run (section 2, CI run time), on the code before the ID
-change, every test of ``make test`` passed (361 tests). No CI run has been
-made on the current commit.
+No test fails. In the latest CI run (section 2, CI run time), on the code
+before the ID change, every test of ``make test`` passed (361 tests). No CI
+run has been made on the current commit.
 
-Five tests of ``make test`` fail. They are listed in dv/known_failures.txt,
-so they run and are reported without failing the run. Each reruns a
-top-level test at the minimum point on a seed whose random rules break an
-assumption of the test's own expected values. In every one of them the
-design's results equal the model's, so all five are faults of the
-testbench. In the first four, two random flows or keys share in_port and
-the destination /24, the fields that bank 1 of the standard profiles keeps.
+A soak of the top-level tests on new seeds at the minimum point found the
+seeds below, on which a test's random rules broke an assumption of its own
+expected values. In every one of them the design's results equaled the
+model's, so all were faults of the testbench, and they are fixed. The first
+seeds found of each test stay in tests.txt as named tests
+(``command_errors_seed1002`` and ``command_errors_seed1003`` of fce_nic,
+``spec_register_order_seed1002``, ``spec_register_order_seed1005`` and
+``spec_counter_wrap_seed1047`` of fce_lookup), and they now pass. In the
+first four of them, two random flows or keys shared in_port and the
+destination /24, the fields that bank 1 of the standard profiles keeps.
 
-- ``fce_nic/command_errors_seed1002`` and ``command_errors_seed1003``. The
-  bank 1 probe rule (priority 200) also takes the frames of the exact rule
-  (seed 1002) or of the flow used by the refused commands (seed 1003). The
-  test expects 6 packets on the probe rule and reads 10, and at seed 1002
-  the exact rule gains no packet after its modify.
-- ``fce_lookup/spec_register_order_seed1002`` and
-  ``spec_register_order_seed1005``. Two of the four rules of the write
-  order step share their bank 1 masked key. At seed 1002 the fourth insert
-  completes EXISTS, and at seed 1005 the keys of the third rule hit the
-  second, which has the higher priority. The STATS_READ results then differ
-  from the counts that the test expects.
-- ``fce_lookup/spec_counter_wrap_seed1047``. One ternary rule of the port
-  counter step has a random mask of only 17 bits, and every one of the 300
-  keys hits a rule. MISSES, preloaded 16 below 2^32, receives no miss and
-  does not wrap, so the wrap check fails.
+- ``fce_nic/command_errors``, seeds 1002, 1003, 1004, 1025, 1038, 1050,
+  1055, 1062, 1065, 1072, 1081 and 1090. The bank 1 probe rule (priority
+  200) also took the frames of the exact rule (seed 1002) or of the flow
+  used by the refused commands (seeds 1003 and 1004). The test expected 6
+  packets on the probe rule and read 10, and at seed 1002 the exact rule
+  gained no packet after its modify. The probe flow is now drawn again
+  until the model masks it in bank 1 to a key that no other frame of the
+  test has, and the flow of the refused commands until bank 0 holds no
+  entry for it.
+- ``fce_lookup/spec_register_order``, seeds 1002, 1005, 1011, 1014, 1023,
+  1034 and 1050, and seed 2027, found when seeds 2001 to 2030 were run on
+  the test before the fix. At seed 1002 two of the four rules of the write
+  order step shared their bank 1 masked key and the fourth insert completed
+  EXISTS, and at seed 1005 the keys of the third rule hit the second, which
+  had the higher priority. The STATS_READ results then differed from the
+  counts that the test expected. Each rule is now drawn again until the
+  model gives it its own key and leaves every earlier key that it matches
+  to that key's rule.
+- ``fce_lookup/spec_counter_wrap``, seeds 1047 and 1111. One ternary rule
+  of the port counter step had a random mask of only 17 bits, and every one
+  of the 300 keys hit a rule. MISSES, preloaded 16 below 2^32, received no
+  miss and did not wrap, so the wrap check failed. The step now adds random
+  keys that the model says miss until at least 16 of the offered keys miss.
+
+Each fixed test logs how many draws it rejected. It passes at the minimum
+and default points on its CI seed and on every seed above, and at the
+minimum point on seeds 2001 to 2030. On a seed without a rejected draw its
+stimulus and checks are those of the test before the fix.
 
 2. Targets not met or not measured
 ==================================

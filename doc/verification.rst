@@ -137,6 +137,19 @@ ternary path, parser, key arbiter, editor and exception merge take
 The other unit testbenches draw their stimulus from
 ``+verilator+seed+N``.
 
+A tests.txt line may rerun a test under its own label on another seed, so
+that a seed that once exposed a fault keeps running. Three top-level tests
+have such lines for testbench faults that a soak on new seeds found. In
+``fce_nic/command_errors_seed1002`` and ``command_errors_seed1003`` the
+bank 1 probe rule shared its masked key with another flow of the test. In
+``fce_lookup/spec_register_order_seed1002`` and
+``spec_register_order_seed1005`` two write order rules shared a masked key
+or one took the keys of another. In ``fce_lookup/spec_counter_wrap_seed1047``
+every key of the port counter step hit a rule, so MISSES could not wrap.
+Each of these tests now draws its flows or keys again until the model
+shows that its expected counts hold, and logs the number of rejected
+draws.
+
 2. Parameter points
 ===================
 
