@@ -520,7 +520,7 @@ module inv_host_bfm (
   function automatic inv_reg_map_t reset_values(input int unsigned ports);
     /* verilator no_inline_task */
     inv_reg_map_t values;
-    values[REG_ID]         = ID_VALUE;
+    values[REG_ID]         = ID_READ;
     values[REG_IRQ_STATUS] = 32'h0;
     values[REG_IRQ_ENABLE] = 32'h0;
     values[REG_ERROR]      = 32'h0;
@@ -576,7 +576,6 @@ module inv_host_bfm (
 
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam int unsigned ADDR_SPAN = 4096;
-  localparam logic [31:0] ID_READ = 32'h494E_5610;
 
   function automatic reg_info_t info_of(string name, access_e access, logic [31:0] fields);
     /* verilator no_inline_task */

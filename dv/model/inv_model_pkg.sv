@@ -35,6 +35,9 @@ package inv_model_pkg;
   // a hit is counted at most COUNT_LAG cycles after it leaves the block
   localparam int unsigned COUNT_LAG = 64;
 
+  // ID register of release 1.0: block "INV", major 1, minor 0
+  localparam logic [31:0] ID_READ = {24'h494E56, 4'd1, 4'd0};
+
   // ===========================================================================
   // Random numbers on a fixed seed
   // ===========================================================================

@@ -8,6 +8,7 @@ module tb_ctrl
   import inv_pkg::*;
   import inv_tb_pkg::*;
   import inv_reg_pkg::*;
+  import inv_model_pkg::ID_READ;
 #(
     parameter int unsigned NUM_BANKS       = 4,
     parameter int unsigned BANK_ENTRIES    = 8192,
@@ -864,7 +865,7 @@ module tb_ctrl
   // ===========================================================================
 
   function automatic void q_reset_values(input bit lookup);
-    q_read(REG_ID, ID_VALUE);
+    q_read(REG_ID, ID_READ);
     q_read(REG_CONFIG, config_value(lookup));
     q_read(REG_STATUS, {31'd0, tables_ready});
     q_read(REG_IRQ_STATUS, 32'h0);
@@ -1001,7 +1002,7 @@ module tb_ctrl
     q_write(REG_EVT_RULE, $urandom);
     q_write(REG_CNT_BASE + 12'h8, $urandom);
     q_write(REG_CNT_BASE + 12'h78, $urandom);
-    q_read(REG_ID, ID_VALUE);
+    q_read(REG_ID, ID_READ);
     q_read(REG_CONFIG, config_value(1'b0));
     q_read(REG_DB_REFUSED, 32'h0);
     q_read(REG_EVT_DROPS, 32'h0);
@@ -1362,7 +1363,7 @@ module tb_ctrl
     st_by.delete();
     run_cycles(5);
     // a read offered in the first cycle after reset waits and completes
-    q_read(REG_ID, ID_VALUE);
+    q_read(REG_ID, ID_READ);
     release_reset = 1'b1;
     step();
     in_reset_checks = 1'b0;
@@ -1528,7 +1529,7 @@ module tb_ctrl
     end
 
     // a register read is offered during reset and waits for it to end
-    q_read(REG_ID, ID_VALUE);
+    q_read(REG_ID, ID_READ);
     repeat (4) @(negedge clk);
     release_reset = 1'b1;
     step();

@@ -187,7 +187,7 @@ task automatic test_smoke();
   logic [31:0] value;
   logic [1:0] resp;
   start_up();
-  reg_check(REG_ID, ID_VALUE, "ID");
+  reg_check(REG_ID, ID_READ, "ID");
   reg_check(REG_CONFIG, {
             15'h0,
             1'b1,
@@ -205,7 +205,7 @@ task automatic test_smoke();
   check(resp == 2'b10, "unmapped write must give SLVERR");
   u_host.u_master.write_resp(REG_ID, 32'h1, resp);
   check(resp == 2'b00, "write to a read-only register must give OKAY");
-  reg_check(REG_ID, ID_VALUE, "ID after a write");
+  reg_check(REG_ID, ID_READ, "ID after a write");
   u_host.check_idle_queues();
 
   watch_reserve(3);

@@ -329,7 +329,7 @@ task automatic test_smoke();
   start_up();
 
   // identity and build
-  reg_check(REG_ID, ID_VALUE, "ID");
+  reg_check(REG_ID, ID_READ, "ID");
   reg_check(REG_CONFIG, {
             15'h0,
             1'b0,
@@ -1666,7 +1666,7 @@ task automatic test_reset_mid_traffic();
   id_read_done = 1'b0;
   fork
     begin
-      reg_check(REG_ID, ID_VALUE, "ID read offered in reset");
+      reg_check(REG_ID, ID_READ, "ID read offered in reset");
       id_read_done = 1'b1;
     end
   join_none
