@@ -222,9 +222,9 @@ fce_nic      Both ports end to end against the model: line rate with 60- to
              counters. Equal priorities resolve in the tie order and
              priorities compare unsigned. An event queue overflow counts
              EVT_DROPS, sets ERROR.evt_overflow and re-offers the refused
-             events at the next pass, a modify re-arms a reported rule and
-             a deleted rule raises no event. Malformed frames take only
-             their MAC and VLAN edits.
+             events at the next pass, TCAM_MODIFY and EXACT_MODIFY re-arm a
+             reported rule and set its timeout, and a deleted rule raises
+             no event. Malformed frames take only their MAC and VLAN edits.
 fce_lookup   The lookup variant: the worked example of the FlowCache thesis
              (section 2.3, Tables 2 and 3), the update reservation, lane
              toggling, table fill to 90% occupancy per bank, random traffic
@@ -951,7 +951,10 @@ against its command.
    * - 113
      - EXACT_MODIFY and TCAM_MODIFY set the timeout and re-arm the idle timer
      - 9.1, 11.2
-     - event_overflow (TCAM_MODIFY only)
+     - event_overflow (a reported ternary and a reported exact rule of
+       timeout 1, modified with timeout 1 by TCAM_MODIFY and EXACT_MODIFY,
+       report again, a reported exact rule modified to timeout 0 does not,
+       and an exact rule of timeout 0 modified to timeout 1 reports)
    * - 114
      - TCAM_WRITE fills an invalid slot, and with retire_en invalidates the
        retire slot at the same commit point

@@ -420,7 +420,12 @@ endtask
 // event_overflow
 // =============================================================================
 // More idle rules expire in one pass than the event queue holds. The tick is
-// 2 x P, so a pass ends at least P cycles before the next one starts.
+// 2 x P, so a pass ends at least P cycles before the next one starts. Two of
+// the idle rules are exact. Once every idle rule has reported, a ternary and
+// an exact one are modified with timeout 1 and must report again, the other
+// exact one is modified to timeout 0 and must not, and an exact rule of
+// timeout 0 is modified to timeout 1 and must report.
+localparam int unsigned OVERFLOW_EXACT = 2;
 localparam int unsigned OVERFLOW_RULES = 20;
 localparam int unsigned EVENT_QUEUE = 16;
 localparam int unsigned OVERFLOW_POLL = 500;
@@ -446,6 +451,8 @@ task automatic test_event_overflow();
   int unsigned idle_slots[OVERFLOW_RULES];
   int unsigned deleted_id;
   int unsigned deleted_slot;
+  inv_key_t exact_keys[OVERFLOW_EXACT + 1];
+  int unsigned armed_id;
   inv_cmd_rec rec;
   inv_cmd_t cmd;
   logic [31:0] value;
@@ -455,15 +462,31 @@ task automatic test_event_overflow();
   longint seen_at;
   int unsigned missing;
   start_up();
+  setup_profiles();
   tick = 2 * age_pass_bound();
   bound = tick + age_pass_bound() + 2 * OVERFLOW_POLL;
 
-  // idle rules with a timeout of one tick, and one of three that is deleted
+  // idle rules with a timeout of one tick, the ones after the first exact,
+  // an exact rule without timeout, and one of three ticks that is deleted
   for (int idx = 0; idx < int'(OVERFLOW_RULES); idx++) begin
-    idle_slots[idx] = alloc_slot();
     idle_ids[idx] = alloc_rule();
-    idle_rule(idle_slots[idx], idle_ids[idx], 1, rec);
+    if (idx >= 1 && idx <= int'(OVERFLOW_EXACT)) begin
+      exact_keys[idx-1] = key_of(random_flow(0), 0);
+      exact_insert(0, exact_keys[idx-1], idle_ids[idx], 1, forward_to(9), 1, rec);
+      u_host.wait_done(rec, 5000);
+      check(rec.status == ST_OK, $sformatf("exact idle rule %0d: %s", idle_ids[idx],
+                                           rec.status.name()));
+    end else begin
+      idle_slots[idx] = alloc_slot();
+      idle_rule(idle_slots[idx], idle_ids[idx], 1, rec);
+    end
   end
+  armed_id = alloc_rule();
+  exact_keys[OVERFLOW_EXACT] = key_of(random_flow(0), 0);
+  exact_insert(0, exact_keys[OVERFLOW_EXACT], armed_id, 1, forward_to(9), 0, rec);
+  u_host.wait_done(rec, 5000);
+  check(rec.status == ST_OK, $sformatf("exact rule %0d without timeout: %s", armed_id,
+                                       rec.status.name()));
   deleted_slot = alloc_slot();
   deleted_id = alloc_rule();
   idle_rule(deleted_slot, deleted_id, 3, rec);
@@ -510,21 +533,41 @@ task automatic test_event_overflow();
   reg_check(REG_EVT_DROPS, OVERFLOW_RULES - EVENT_QUEUE, "EVT_DROPS after the second pass");
   reg_check(REG_ERROR, 32'h0, "ERROR after the second pass");
 
-  // a modify re-arms a reported rule
+  // a modify re-arms a reported rule and sets its timeout
   cmd = blank_cmd(CMD_TCAM_MODIFY);
   cmd.slot = TSLOT_W'(idle_slots[0]);
   cmd.prio = 1;
   cmd.timeout = 1;
   cmd.action = forward_to(9);
   u_host.run_expect(cmd, ST_OK, rec);
+  cmd = blank_cmd(CMD_EXACT_MODIFY);
+  cmd.bank = 0;
+  cmd.key = exact_keys[0];
+  cmd.prio = 2;
+  cmd.timeout = 1;
+  cmd.action = forward_to(10);
+  u_host.run_expect(cmd, ST_OK, rec);
+  cmd.key = exact_keys[1];
+  cmd.timeout = 0;
+  u_host.run_expect(cmd, ST_OK, rec);
+  cmd.key = exact_keys[OVERFLOW_EXACT];
+  cmd.timeout = 1;
+  u_host.run_expect(cmd, ST_OK, rec);
   start = cycle;
   do begin
     repeat (OVERFLOW_POLL) @(posedge clk);
     poll_events();
-  end while (events_of(idle_ids[0]) < 2 && cycle <= start + bound);
+  end while ((events_of(idle_ids[0]) < 2 || events_of(idle_ids[1]) < 2 ||
+              events_of(armed_id) < 1) && cycle <= start + bound);
   check(events_of(idle_ids[0]) == 2, $sformatf(
-        "modified rule %0d reported %0d times, twice expected", idle_ids[0],
-        events_of(idle_ids[0])));
+        "rule %0d after TCAM_MODIFY with timeout 1: reported %0d times, twice expected",
+        idle_ids[0], events_of(idle_ids[0])));
+  check(events_of(idle_ids[1]) == 2, $sformatf(
+        "rule %0d after EXACT_MODIFY with timeout 1: reported %0d times, twice expected",
+        idle_ids[1], events_of(idle_ids[1])));
+  check(events_of(armed_id) == 1, $sformatf(
+        "rule %0d after EXACT_MODIFY from timeout 0 to 1: reported %0d times, once expected",
+        armed_id, events_of(armed_id)));
 
   // one more pass raises nothing
   start = cycle;
@@ -533,13 +576,15 @@ task automatic test_event_overflow();
     poll_events();
   end
   foreach (idle_ids[idx]) begin
-    check(events_of(idle_ids[idx]) == ((idx == 0) ? 2 : 1), $sformatf(
+    check(events_of(idle_ids[idx]) == ((idx <= 1) ? 2 : 1), $sformatf(
           "idle rule %0d reported %0d times", idle_ids[idx], events_of(idle_ids[idx])));
   end
+  check(events_of(armed_id) == 1, $sformatf("rule %0d modified to timeout 1 reported %0d times",
+                                            armed_id, events_of(armed_id)));
   check(events_of(deleted_id) == 0, $sformatf("deleted rule %0d reported %0d times", deleted_id,
                                               events_of(deleted_id)));
-  check(evt_log.size() == OVERFLOW_RULES + 1, $sformatf(
-        "%0d events in all, %0d expected", evt_log.size(), OVERFLOW_RULES + 1));
+  check(evt_log.size() == OVERFLOW_RULES + 3, $sformatf(
+        "%0d events in all, %0d expected", evt_log.size(), OVERFLOW_RULES + 3));
   foreach (evt_log[idx]) begin
     check(evt_log[idx].entry.kind == EVT_EXPIRY && evt_log[idx].entry.info == 0, $sformatf(
           "event kind %0d info %h for rule %0d", evt_log[idx].entry.kind, evt_log[idx].entry.info,
