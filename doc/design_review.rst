@@ -86,7 +86,8 @@ says which named tests do not pass.
      - The insert first checks for the key and secures a place. Counters,
        idle timer, match entry and action are written only after, and a
        failing status changes nothing.
-     - ``exact_path/insert_exists``, ``exact_path/insert_full``
+     - ``exact_path/insert_exists``, ``exact_path/insert_full``,
+       ``fce_lookup/spec_refused_insert``, ``fce_nic/spec_idle_timers``
    * - DR-7
      - Rewriting the valid ternary slot of the only rule for a flow
        invalidates it for the whole column rewrite, about 750 cycles, and

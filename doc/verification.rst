@@ -219,12 +219,17 @@ fce_nic      Both ports end to end against the model: line rate with 60- to
              same shape starting on the other port in the same cycle).
              Refused commands of every status leave tables, actions,
              counters and profiles as they were, and a modify keeps the
-             counters. Equal priorities resolve in the tie order and
-             priorities compare unsigned. An event queue overflow counts
-             EVT_DROPS, sets ERROR.evt_overflow and re-offers the refused
-             events at the next pass, TCAM_MODIFY and EXACT_MODIFY re-arm a
-             reported rule and set its timeout, and a deleted rule raises
-             no event. Malformed frames take only their MAC and VLAN edits.
+             counters. Inserts refused with EXISTS and with FULL (a new
+             flow of the hash of sixteen flows that fill both buckets and
+             the stash) carry idle timeouts while aging passes run back to
+             back, and arm no timer, change no timeout and keep the
+             actions and counters of the rules they name. Equal priorities
+             resolve in the tie order and priorities compare unsigned. An
+             event queue overflow counts EVT_DROPS, sets
+             ERROR.evt_overflow and re-offers the refused events at the
+             next pass, TCAM_MODIFY and EXACT_MODIFY re-arm a reported
+             rule and set its timeout, and a deleted rule raises no event.
+             Malformed frames take only their MAC and VLAN edits.
 fce_lookup   The lookup variant: the worked example of the FlowCache thesis
              (section 2.3, Tables 2 and 3), the update reservation, lane
              toggling, table fill to 90% occupancy per bank, random traffic
@@ -242,7 +247,10 @@ fce_lookup   The lookup variant: the worked example of the FlowCache thesis
              check on state that a truncated check would change, removals
              under keys with the counters read right behind them and the
              rule ID reused at once, and aging with timeouts above 1, hits,
-             modifies, deletes and retires.
+             modifies, deletes and retires. Inserts refused with EXISTS and
+             with FULL carry idle timeouts while passes run back to back:
+             no refused rule ID expires, and the rules they name keep their
+             timeouts, priorities, actions and counters.
 lookup       inv_lookup with both match paths: worked example, tie order,
              modify under hits (old or new rule, never a mix), drain before
              a delete completes, random mixed commands, reset mid-command.
@@ -989,7 +997,13 @@ against its command.
        EXACT_INSERT, EXACT_MODIFY, EXACT_DELETE, TCAM_WRITE and TCAM_MODIFY
        aimed at an exact and a ternary rule of timeout 5, with timeout 1 after
        pass 1 and 60 after pass 3, and both rules expire once, between the
-       markers of passes 4 and 6)
+       markers of passes 4 and 6. The same batches insert the key and rule ID
+       of the first of sixteen flows of one hash that fill both buckets and
+       the stash of bank 0 (EXISTS), and a new flow of that hash under a new
+       rule ID and the IDs of the three rules (FULL). The flow, of timeout 5
+       and hit before the first pass, expires once between the markers of
+       passes 5 and 7, no new rule ID expires, and later frames keep the
+       actions and counters of the flow and the exact rule)
    * - 121
      - Argument checks come before EXISTS, NOT_FOUND and BUSY
      - 9.2
@@ -1003,7 +1017,7 @@ against its command.
      - FULL when no way, no path of at most four moves and no stash entry is
        free
      - 9.2
-     - full_insert
+     - full_insert, spec_idle_timers
    * - 124
      - BUSY for TCAM_WRITE to a valid slot and PROFILE_SET of a bank holding
        an entry
@@ -1584,7 +1598,14 @@ from section 3.2.
    * - 68
      - A status other than OK changes no table, action, counter or timer
      - 9.2
-     - reserved_action, table_fill, full_insert, bad_args
+     - reserved_action, table_fill, full_insert, bad_args,
+       spec_refused_insert (EXACT_INSERT refused with EXISTS and FULL while
+       passes run back to back, with timeout 1 after pass 1 and 60 after pass
+       3, naming two unused rule IDs, a deleted rule's ID and the IDs of three
+       rules of timeout 5 hit before the first pass. No refused ID expires,
+       the three expire once between the markers of passes 5 and 7, and later
+       keys find their priorities, actions and counters, and the deleted
+       rule's counters, unchanged)
    * - 69
      - Argument checks come before EXISTS and BUSY
      - 9.2
@@ -1592,7 +1613,7 @@ from section 3.2.
    * - 70
      - EXISTS for an insert of a present masked key
      - 9.2
-     - table_fill, random
+     - table_fill, random, spec_refused_insert
    * - 71
      - NOT_FOUND for an absent key or an invalid slot
      - 9.2
@@ -1600,7 +1621,7 @@ from section 3.2.
    * - 72
      - FULL when no way, path or stash entry is free
      - 9.2
-     - table_fill, full_insert
+     - table_fill, full_insert, spec_refused_insert
    * - 73
      - BUSY for TCAM_WRITE to a valid slot or PROFILE_SET of a bank in use
      - 9.2

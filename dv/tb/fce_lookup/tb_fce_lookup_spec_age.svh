@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_fce_lookup_spec_age.svh : commands timed against the aging scan
+// tb_fce_lookup_spec_age.svh : aging against commands and refused inserts
 // =============================================================================
 
 // =============================================================================
@@ -547,3 +547,298 @@ task automatic test_spec_age_collision();
         "due deletes: %0d of %0d with an event", collision_due_events, collision_trials[3]));
   check(collision_skipped <= passes, $sformatf("%0d trials skipped", collision_skipped));
 endtask
+
+// =============================================================================
+// spec_refused_insert
+// =============================================================================
+// Inserts refused with EXISTS and FULL carry an idle timeout while passes run
+// back to back. Ternary markers of timeouts 1 to 8, never hit, expire in
+// their own pass, so the event order places every other event in its pass.
+// Three victims of timeout 5, hit before the first pass, must expire in pass
+// 6: an exact rule in bank 1, and the first and last of sixteen keys of one
+// hash that fill both buckets of the hash and the stash of bank 0. Each batch
+// of refused commands names the victims' keys and rule IDs, the ID of a
+// deleted rule whose counters are final and two IDs never used. The batch
+// with timeout 1 runs after the event of marker 1 and the one with timeout
+// 60 after that of marker 3. No refused ID may ever expire, and the victims
+// must keep their priority, action and counters.
+localparam int unsigned REFUSED_MARKERS = 8;
+localparam int unsigned REFUSED_TIMEOUT = 5;
+localparam int unsigned REFUSED_BANK = 1;
+localparam int unsigned REFUSED_SAME_HASH = 2 * WAYS + STASH_ENTRIES;
+localparam int unsigned REFUSED_VICTIMS = 4;
+localparam int unsigned REFUSED_DELETED = 3;
+
+typedef struct {
+  inv_key_t        key;
+  int unsigned     rule_id;
+  int unsigned     prio;
+  inv_action_t     action;
+  longint unsigned packets;
+  longint unsigned bytes;
+  string           name;
+} refused_victim_t;
+
+refused_victim_t refused_victims[REFUSED_VICTIMS];
+
+function automatic int event_place(const ref inv_evt_t events[$], input int unsigned rule_id);
+  foreach (events[idx]) if (events[idx].rule_id == RULE_ID_W'(rule_id)) return idx;
+  return -1;
+endfunction
+
+task automatic refused_insert(input inv_cmd_t base, input int unsigned bank, input inv_key_t value,
+                              input int unsigned rule_id, input inv_status_e status,
+                              input string what);
+  inv_cmd_t cmd;
+  cmd = base;
+  cmd.bank = BANK_W'(bank);
+  cmd.key = value;
+  cmd.rule_id = RULE_ID_W'(rule_id);
+  u_host.expect_status(cmd, status, $sformatf("%s, timeout %0d", what, cmd.timeout), 1'b1);
+endtask
+
+task automatic refused_batch(input inv_key_t full_key, input int unsigned fresh[2],
+                             input int unsigned timeout);
+  inv_cmd_t cmd;
+  int unsigned full_percent;
+  cmd = blank_cmd(CMD_EXACT_INSERT);
+  cmd.prio = 16'd900;
+  cmd.action = forward_action(12);
+  cmd.action.set_dscp = 1'b1;
+  cmd.action.dscp = 6'h2A;
+  cmd.timeout = TIMEOUT_W'(timeout);
+
+  // keys in the tables
+  refused_insert(cmd, REFUSED_BANK, refused_victims[0].key, fresh[0], ST_EXISTS,
+                 "insert of the exact victim's key under an unused rule ID");
+  refused_insert(cmd, REFUSED_BANK, refused_victims[0].key, refused_victims[0].rule_id, ST_EXISTS,
+                 "insert of the exact victim's key and rule ID");
+  refused_insert(cmd, REFUSED_BANK, refused_victims[0].key,
+                 refused_victims[REFUSED_DELETED].rule_id, ST_EXISTS,
+                 "insert of the exact victim's key with the deleted rule's ID");
+  refused_insert(cmd, FULL_BANK, refused_victims[1].key, refused_victims[1].rule_id, ST_EXISTS,
+                 "insert of the first same-hash victim's key and rule ID");
+  refused_insert(cmd, FULL_BANK, refused_victims[2].key, refused_victims[0].rule_id, ST_EXISTS,
+                 "insert of the last same-hash victim's key with the exact victim's ID");
+
+  // a new key of the full hash; the model allows FULL only near the
+  // occupancy of section 4.1, so it is told to here
+  full_percent = model.full_percent;
+  model.full_percent = 0;
+  refused_insert(cmd, FULL_BANK, full_key, fresh[1], ST_FULL,
+                 "insert into the full buckets under an unused rule ID");
+  for (int idx = 0; idx < int'(REFUSED_VICTIMS); idx++) begin
+    refused_insert(cmd, FULL_BANK, full_key, refused_victims[idx].rule_id, ST_FULL,
+                   $sformatf("insert into the full buckets with the ID of the %s",
+                             refused_victims[idx].name));
+  end
+  model.full_percent = full_percent;
+endtask
+
+task automatic refused_victim_install(input int unsigned index, input inv_key_t value,
+                                     input int unsigned bank, input int unsigned rule_id,
+                                     input int unsigned prio, input int unsigned timeout,
+                                     input string name);
+  inv_cmd_rec rec;
+  refused_victims[index].key = value;
+  refused_victims[index].rule_id = rule_id;
+  refused_victims[index].prio = prio;
+  refused_victims[index].action = forward_action(20 + index);
+  refused_victims[index].action.set_l4_dst = 1'b1;
+  refused_victims[index].action.l4_dst = 16'(rule_id);
+  refused_victims[index].name = name;
+  exact_cmd(CMD_EXACT_INSERT, bank, value, rule_id, prio, refused_victims[index].action, timeout,
+            rec);
+  u_host.wait_done(rec, 20000);
+  check(rec.status == ST_OK, $sformatf("%s install: %s", name, rec.status.name()));
+endtask
+
+task automatic test_spec_refused_insert();
+  int unsigned markers[$];
+  int unsigned fresh[2];
+  int unsigned hits[REFUSED_VICTIMS];
+  longint unsigned new_bytes[REFUSED_VICTIMS];
+  inv_key_t full_key;
+  inv_key_t same_hash[$];
+  logic [31:0] target;
+  inv_evt_t events[$];
+  longint seen[$];
+  inv_cmd_rec rec;
+  bit batch_done[2];
+  int last;
+  longint start;
+  start_up();
+  watch_reserve(3);
+  for (int bank = 0; bank < int'(NUM_BANKS); bank++) begin
+    set_profile(bank, '1, 32, 32, (bank == FULL_BANK) ? FULL_SEED : 32'h7EF0_0000 + bank);
+  end
+
+  // both buckets and the stash of one hash, the first and last keys armed
+  target = rng.next();
+  for (int idx = 0; idx < int'(REFUSED_SAME_HASH); idx++) begin
+    same_hash.push_back(key_with_hash(fill_key(), target));
+    if (idx == 0 || idx == REFUSED_SAME_HASH - 1) begin
+      refused_victim_install((idx == 0) ? 1 : 2, same_hash[idx], FULL_BANK, alloc_rule(), 200 + idx,
+                             REFUSED_TIMEOUT, (idx == 0) ? "first same-hash victim" :
+                                              "last same-hash victim");
+    end else begin
+      exact_cmd(CMD_EXACT_INSERT, FULL_BANK, same_hash[idx], alloc_rule(), 200 + idx,
+                forward_action(idx), 0, rec);
+      u_host.wait_done(rec, 20000);
+      check(rec.status == ST_OK, $sformatf("same-hash key %0d: %s", idx, rec.status.name()));
+    end
+  end
+  full_key = key_with_hash(fill_key(), target);
+
+  // the exact victim and the rule to delete, all victims hit
+  refused_victim_install(0, fill_key(), REFUSED_BANK, alloc_rule(), 300, REFUSED_TIMEOUT,
+                         "exact victim");
+  refused_victim_install(REFUSED_DELETED, fill_key(), REFUSED_BANK, alloc_rule(), 310, 1,
+                         "deleted rule");
+  for (int idx = 0; idx < int'(REFUSED_VICTIMS); idx++) begin
+    refused_victims[idx].packets = idx + 1;
+    refused_victims[idx].bytes = 0;
+    for (int copy = 0; copy <= idx; copy++) begin
+      offer_key(refused_victims[idx].key, 100 + 7 * copy);
+      refused_victims[idx].bytes += 100 + 7 * copy;
+    end
+  end
+  settle();
+  exact_cmd(CMD_EXACT_DELETE, REFUSED_BANK, refused_victims[REFUSED_DELETED].key, 0, 0, '0, 0, rec);
+  u_host.wait_done(rec, 20000);
+  check(rec.status == ST_OK, $sformatf("delete: %s", rec.status.name()));
+  for (int idx = 0; idx < int'(REFUSED_VICTIMS); idx++) begin
+    stats_read(refused_victims[idx].rule_id, 1'b0, rec);
+    check(rec.status == ST_OK && rec.data0 == refused_victims[idx].packets &&
+              rec.data1 == refused_victims[idx].bytes, $sformatf(
+          "%s counters %0d packets %0d bytes before the refused inserts, %0d and %0d sent",
+          refused_victims[idx].name, rec.data0, rec.data1, refused_victims[idx].packets,
+          refused_victims[idx].bytes));
+  end
+  fresh[0] = alloc_rule();
+  fresh[1] = alloc_rule();
+
+  // markers
+  for (int timeout = 1; timeout <= int'(REFUSED_MARKERS); timeout++) begin
+    markers.push_back(alloc_rule());
+    tcam_cmd(CMD_TCAM_WRITE, timeout - 1, fill_key(), full_mask(), markers[$], 1,
+             forward_action(1), timeout, 1'b0, 0, rec);
+    u_host.wait_done(rec, 20000);
+    check(rec.status == ST_OK, $sformatf("marker %0d: %s", timeout, rec.status.name()));
+  end
+
+  // passes back to back, with the two batches
+  u_host.reg_write(REG_AGE_TICK, 1);
+  start = cycle;
+  batch_done = '{1'b0, 1'b0};
+  while (event_place(events, markers[REFUSED_MARKERS-1]) < 0 &&
+         cycle - start < (REFUSED_MARKERS + 1) * PASS_BOUND) begin
+    repeat (EVENT_POLL) @(posedge clk);
+    read_events(events, seen);
+    if (!batch_done[0] && event_place(events, markers[0]) >= 0) begin
+      refused_batch(full_key, fresh, 1);
+      read_events(events, seen);
+      check(event_place(events, markers[2]) < 0, "refused inserts of timeout 1 ran into pass 3");
+      batch_done[0] = 1'b1;
+    end
+    if (!batch_done[1] && event_place(events, markers[2]) >= 0) begin
+      refused_batch(full_key, fresh, 60);
+      read_events(events, seen);
+      check(event_place(events, markers[REFUSED_TIMEOUT-1]) < 0, $sformatf(
+            "refused inserts of timeout 60 ran into pass %0d", REFUSED_TIMEOUT));
+      batch_done[1] = 1'b1;
+    end
+  end
+  u_host.reg_write(REG_AGE_TICK, 0);
+  read_events(events, seen);
+  check(batch_done[0] && batch_done[1] && event_place(events, markers[REFUSED_MARKERS-1]) >= 0,
+        $sformatf("aging ran %0d cycles: batches %b%b, %0d events", cycle - start,
+                  batch_done[1], batch_done[0], events.size()));
+  note($sformatf("%0d passes in %0d cycles", REFUSED_MARKERS, cycle - start));
+
+  // markers in their passes, victims in pass 6, and nothing else
+  last = -1;
+  foreach (markers[idx]) begin
+    int at;
+    at = event_place(events, markers[idx]);
+    check(at > last && count_events(events, markers[idx]) == 1, $sformatf(
+          "marker of timeout %0d: %0d events, at place %0d after %0d", idx + 1,
+          count_events(events, markers[idx]), at, last));
+    if (at >= 0) last = at;
+  end
+  for (int idx = 0; idx < int'(REFUSED_VICTIMS); idx++) begin
+    int at;
+    int low;
+    int high;
+    if (idx == REFUSED_DELETED) continue;
+    at = event_place(events, refused_victims[idx].rule_id);
+    low = event_place(events, markers[REFUSED_TIMEOUT-1]);
+    high = event_place(events, markers[REFUSED_TIMEOUT+1]);
+    check(count_events(events, refused_victims[idx].rule_id) == 1 && low >= 0 && at > low &&
+              at < high, $sformatf(
+          {"%s of timeout %0d, hit before the first pass: %0d events, at place %0d, markers of ",
+           "passes %0d and %0d at %0d and %0d"}, refused_victims[idx].name, REFUSED_TIMEOUT,
+          count_events(events, refused_victims[idx].rule_id), at, REFUSED_TIMEOUT,
+          REFUSED_TIMEOUT + 2, low, high));
+  end
+  check(count_events(events, fresh[0]) == 0 && count_events(events, fresh[1]) == 0 &&
+            count_events(events, refused_victims[REFUSED_DELETED].rule_id) == 0, $sformatf(
+        "refused rule IDs expired: unused IDs %0d and %0d %0d and %0d times, deleted %0d %0d times",
+        fresh[0], fresh[1], count_events(events, fresh[0]), count_events(events, fresh[1]),
+        refused_victims[REFUSED_DELETED].rule_id,
+        count_events(events, refused_victims[REFUSED_DELETED].rule_id)));
+  check(events.size() == REFUSED_MARKERS + REFUSED_VICTIMS - 1, $sformatf(
+        "%0d events, %0d expected", events.size(), REFUSED_MARKERS + REFUSED_VICTIMS - 1));
+
+  // victims keep priority and action, the deleted rule and the refused key miss
+  for (int idx = 0; idx < int'(REFUSED_VICTIMS); idx++) begin
+    hits[idx] = (idx == REFUSED_DELETED) ? 0 : 2;
+    new_bytes[idx] = 0;
+    for (int copy = 0; copy < 2; copy++) begin
+      offer_key(refused_victims[idx].key, 200 + 11 * copy);
+      if (idx != REFUSED_DELETED) new_bytes[idx] += 200 + 11 * copy;
+    end
+  end
+  for (int idx = 1; idx < int'(REFUSED_SAME_HASH) - 1; idx++) offer_key(same_hash[idx], 64);
+  offer_key(full_key, 64);
+  drain();
+  for (int idx = 0; idx < u_keys.accepted.size() && idx < u_keys.results.size(); idx++) begin
+    inv_key_item sent;
+    inv_key_item seen_result;
+    sent = u_keys.accepted[idx];
+    seen_result = u_keys.results[idx];
+    if (sent.key == full_key) begin
+      check(!seen_result.hit, $sformatf("refused key of the full buckets hit rule %0d",
+                                        seen_result.rule_id));
+    end
+    for (int pick = 0; pick < int'(REFUSED_VICTIMS); pick++) begin
+      if (sent.key != refused_victims[pick].key) continue;
+      if (pick == REFUSED_DELETED) begin
+        check(!seen_result.hit, $sformatf("key of the deleted rule hit rule %0d",
+                                          seen_result.rule_id));
+      end else begin
+        check(seen_result.hit &&
+                  seen_result.rule_id == RULE_ID_W'(refused_victims[pick].rule_id) &&
+                  seen_result.prio == PRIO_W'(refused_victims[pick].prio) &&
+                  seen_result.action == refused_victims[pick].action, $sformatf(
+              {"%s after the refused inserts: hit %0d rule %0d prio %0d action %h, rule %0d ",
+               "prio %0d action %h expected"}, refused_victims[pick].name, seen_result.hit,
+              seen_result.rule_id, seen_result.prio, seen_result.action,
+              refused_victims[pick].rule_id, refused_victims[pick].prio,
+              refused_victims[pick].action));
+      end
+    end
+  end
+  settle();
+
+  // counters kept
+  for (int idx = 0; idx < int'(REFUSED_VICTIMS); idx++) begin
+    stats_read(refused_victims[idx].rule_id, 1'b0, rec);
+    check(rec.status == ST_OK && rec.data0 == refused_victims[idx].packets + hits[idx] &&
+              rec.data1 == refused_victims[idx].bytes + new_bytes[idx], $sformatf(
+          {"%s counters %0d packets %0d bytes after the refused inserts and %0d hits, %0d and ",
+           "%0d before"}, refused_victims[idx].name, rec.data0, rec.data1, hits[idx],
+          refused_victims[idx].packets, refused_victims[idx].bytes));
+  end
+endtask
+

@@ -106,27 +106,36 @@ endfunction
 // =============================================================================
 // spec_idle_timers
 // =============================================================================
-// Six markers run with a tick of one cycle, so passes follow each other.
+// Seven markers run with a tick of one cycle, so passes follow each other.
 // Around them:
 //   victims  timeout 5, an exact and a ternary rule, aimed at by refused
 //            commands after pass 1 (timeout 1) and after pass 3 (timeout 60),
 //            must expire in pass 5
+//   full     sixteen flows of one hash that fill both buckets and the stash
+//            of bank 0, the first of timeout 5 and hit before the first
+//            pass, named by the same refused commands and by inserts of a
+//            new flow of their hash that complete FULL, must expire in pass 6
+//            and keep its action and counters
 //   deleted  deleted in pass 1, two of their IDs reused without a timeout,
 //            must never expire
 //   reported timeout 1, hit after its event, must not expire again
 //   held     hit before the first pass, then read, read with clear, modified
 //            and followed by other inserts, must expire in pass 2
-localparam int unsigned TIMER_MARKERS = 6;
+localparam int unsigned TIMER_MARKERS = 7;
 localparam int unsigned VICTIM_TIMEOUT = 5;
 localparam int unsigned HELD_LOW_ID = 3;
+localparam int unsigned SAME_HASH_FLOWS = 2 * WAYS + STASH_ENTRIES;
 
-// refused commands aimed at the two victims, each carrying the timeout
+// refused commands aimed at the victims, each carrying the timeout
 task automatic refused_on_victims(input inv_key_t exact_key, input int unsigned exact_id,
                                   input int unsigned slot, input int unsigned tcam_id,
+                                  input inv_key_t full_victim_key,
+                                  input int unsigned full_victim_id, input inv_key_t full_key,
                                   input int unsigned timeout);
   inv_cmd_t cmd;
   inv_action_t reserved;
   int unsigned free_slot;
+  int unsigned full_percent;
   reserved = forward_to(6);
   reserved.kind = inv_act_kind_e'(2'd3);
   free_slot = alloc_slot();
@@ -201,6 +210,32 @@ task automatic refused_on_victims(input inv_key_t exact_key, input int unsigned 
   cmd.timeout = TIMEOUT_W'(timeout);
   cmd.action = reserved;
   u_host.expect_status(cmd, ST_BAD_ARG, "modify of the ternary victim with action kind 3", 1'b1);
+
+  // full buckets; the model allows FULL only near the occupancy of section
+  // 4.1, so it is told to here
+  cmd = blank_cmd(CMD_EXACT_INSERT);
+  cmd.bank = BANK_W'(FULL_BANK);
+  cmd.key = full_victim_key;
+  cmd.rule_id = RULE_ID_W'(full_victim_id);
+  cmd.prio = 700;
+  cmd.timeout = TIMEOUT_W'(timeout);
+  cmd.action = forward_to(7);
+  u_host.expect_status(cmd, ST_EXISTS, "insert of the full victim's key and rule ID", 1'b1);
+  full_percent = model.full_percent;
+  model.full_percent = 0;
+  cmd.key = full_key;
+  cmd.rule_id = RULE_ID_W'(alloc_rule());
+  u_host.expect_status(cmd, ST_FULL, "insert into the full buckets under a new rule ID", 1'b1);
+  cmd.rule_id = RULE_ID_W'(full_victim_id);
+  u_host.expect_status(cmd, ST_FULL, "insert into the full buckets with the full victim's ID",
+                       1'b1);
+  cmd.rule_id = RULE_ID_W'(exact_id);
+  u_host.expect_status(cmd, ST_FULL, "insert into the full buckets with the exact victim's ID",
+                       1'b1);
+  cmd.rule_id = RULE_ID_W'(tcam_id);
+  u_host.expect_status(cmd, ST_FULL, "insert into the full buckets with the ternary victim's ID",
+                       1'b1);
+  model.full_percent = full_percent;
 endtask
 
 task automatic test_spec_idle_timers();
@@ -211,7 +246,14 @@ task automatic test_spec_idle_timers();
   int unsigned held_ids[2];
   inv_frame_spec_t hit_spec;
   int unsigned hit_id;
+  inv_frame_spec_t victim_spec;
   inv_key_t victim_key;
+  inv_frame_spec_t full_specs[SAME_HASH_FLOWS];
+  int unsigned full_ids[SAME_HASH_FLOWS];
+  inv_frame_spec_t full_refused;
+  logic [31:0] full_target;
+  longint unsigned packets;
+  longint unsigned bytes;
   int unsigned victim_id;
   int unsigned victim_slot;
   int unsigned victim_tcam_id;
@@ -239,6 +281,20 @@ task automatic test_spec_idle_timers();
           "insert of held rule %0d: %s", held_ids[idx], rec.status.name()));
     send_flow(0, held_spec[idx], 4);
   end
+
+  // full buckets, the first flow armed and hit
+  full_target = flow_hash(fill_flow(), FULL_BANK);
+  foreach (full_specs[idx]) begin
+    full_specs[idx] = flow_with_hash(fill_flow(), FULL_BANK, full_target);
+    full_ids[idx] = alloc_rule();
+    exact_insert(FULL_BANK, key_of(full_specs[idx], 0), full_ids[idx], 400 + idx,
+                 forward_to(16 + idx % 8), (idx == 0) ? VICTIM_TIMEOUT : 0, rec);
+    u_host.wait_done(rec, 5000);
+    check(rec.status == ST_OK, $sformatf("insert of same-hash flow %0d: %s", idx,
+                                         rec.status.name()));
+  end
+  full_refused = flow_with_hash(fill_flow(), FULL_BANK, full_target);
+  send_flow(1, full_specs[0], 4);
   settle();
   stats_read(held_ids[0], 1'b1, rec);
   stats_read(held_ids[1], 1'b0, rec);
@@ -251,7 +307,8 @@ task automatic test_spec_idle_timers();
   u_host.run_expect(cmd, ST_OK, rec);
 
   // victims, reported rule, rules to delete, then the markers
-  victim_key = key_of(fill_flow(), 0);
+  victim_spec = fill_flow();
+  victim_key = key_of(victim_spec, 0);
   victim_id  = alloc_rule();
   exact_insert(0, victim_key, victim_id, 200, forward_to(4), VICTIM_TIMEOUT, rec);
   victim_slot = alloc_slot();
@@ -307,11 +364,13 @@ task automatic test_spec_idle_timers();
     repeat (AGE_POLL) @(posedge clk);
     poll_events();
     if (!batch_done[0] && find_event(markers[0]) >= 0) begin
-      refused_on_victims(victim_key, victim_id, victim_slot, victim_tcam_id, 1);
+      refused_on_victims(victim_key, victim_id, victim_slot, victim_tcam_id,
+                         key_of(full_specs[0], 0), full_ids[0], key_of(full_refused, 0), 1);
       batch_done[0] = 1'b1;
     end
     if (!batch_done[1] && find_event(markers[2]) >= 0) begin
-      refused_on_victims(victim_key, victim_id, victim_slot, victim_tcam_id, 60);
+      refused_on_victims(victim_key, victim_id, victim_slot, victim_tcam_id,
+                         key_of(full_specs[0], 0), full_ids[0], key_of(full_refused, 0), 60);
       batch_done[1] = 1'b1;
     end
     if (!hits_sent && find_event(hit_id) >= 0) begin
@@ -331,6 +390,8 @@ task automatic test_spec_idle_timers();
   check_markers(markers, started, pass_floor(), "tick of one cycle");
   check_in_pass(victim_id, markers, VICTIM_TIMEOUT - 1, VICTIM_TIMEOUT + 1, "exact victim");
   check_in_pass(victim_tcam_id, markers, VICTIM_TIMEOUT - 1, VICTIM_TIMEOUT + 1, "ternary victim");
+  check_in_pass(full_ids[0], markers, VICTIM_TIMEOUT, VICTIM_TIMEOUT + 2,
+                "full victim hit before the first pass");
   foreach (held_ids[idx]) begin
     int at;
     check_in_pass(held_ids[idx], markers, 1, 3, "rule hit before the first pass");
@@ -360,6 +421,7 @@ task automatic test_spec_idle_timers();
   expected.push_back(held_ids[0]);
   expected.push_back(held_ids[1]);
   expected.push_back(hit_id);
+  expected.push_back(full_ids[0]);
   foreach (evt_log[idx]) begin
     check(is_listed(evt_log[idx].entry.rule_id, expected
           ) && evt_log[idx].entry.kind == EVT_EXPIRY && evt_log[idx].entry.info == 0, $sformatf(
@@ -373,6 +435,18 @@ task automatic test_spec_idle_timers();
   check_stats(hit_id);
   check_stats(held_ids[0]);
   check_stats(held_ids[1]);
+
+  // victims keep their actions and counters, and the refused flow misses
+  send_flow(0, victim_spec, 3);
+  foreach (full_specs[idx]) send_flow(1, full_specs[idx], (idx == 0) ? 3 : 1);
+  send_flow(0, full_refused, 2);
+  settle();
+  read_counts(victim_id, packets, bytes);
+  check(packets == 3, $sformatf("exact victim counted %0d packets, 3 frames sent", packets));
+  read_counts(full_ids[0], packets, bytes);
+  check(packets == 7, $sformatf("full victim counted %0d packets, 7 frames sent", packets));
+  check_stats(victim_id);
+  check_stats(full_ids[0]);
 endtask
 
 // =============================================================================
