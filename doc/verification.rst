@@ -250,7 +250,8 @@ fce_lookup   The lookup variant: the worked example of the FlowCache thesis
              modifies, deletes and retires. Inserts refused with EXISTS and
              with FULL carry idle timeouts while passes run back to back:
              no refused rule ID expires, and the rules they name keep their
-             timeouts, priorities, actions and counters.
+             timeouts, priorities, actions and counters. A write of 0 to
+             AGE_TICK inside a pass lets that pass end and starts no other.
 lookup       inv_lookup with both match paths: worked example, tie order,
              modify under hits (old or new rule, never a mix), drain before
              a delete completes, random mixed commands, reset mid-command.
@@ -1467,7 +1468,11 @@ from section 3.2.
    * - 37
      - AGE_TICK = 0 stops aging
      - 8.3
-     - smoke, register_map (no event with aging off)
+     - smoke, register_map (no event with AGE_TICK at 0 since reset),
+       spec_age_stop (AGE_TICK written 0 inside the first pass of a one-cycle
+       tick: the 16 ternary rules of timeout 1 spread over the rule IDs all
+       expire, at least one offered after the write, and none of the 16 of
+       timeout 2 beside them up to two pass bounds after the tick was set)
    * - 38
      - DB_REFUSED and EVT_DROPS count refusals
      - 8.3

@@ -731,7 +731,7 @@ module tb_fce_lookup #(
       "tie_order", "bad_args", "delete_in_flight", "age_rules",
       // specification traces
       "spec_counter_wrap", "spec_command_fifo", "spec_drain_read", "spec_register_order",
-      "spec_aging_rules", "spec_age_collision", "spec_refused_insert":
+      "spec_aging_rules", "spec_age_collision", "spec_refused_insert", "spec_age_stop":
         return 1'b1;
       default: return 1'b0;
     endcase
@@ -952,6 +952,14 @@ module tb_fce_lookup #(
     wait (start_test);
     if (test_name == "spec_refused_insert") begin
       test_spec_refused_insert();
+      test_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (start_test);
+    if (test_name == "spec_age_stop") begin
+      test_spec_age_stop();
       test_finished = 1'b1;
     end
   end

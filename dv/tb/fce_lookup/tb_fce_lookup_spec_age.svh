@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_fce_lookup_spec_age.svh : aging against commands and refused inserts
+// tb_fce_lookup_spec_age.svh : aging against commands, refused inserts and the tick
 // =============================================================================
 
 // =============================================================================
@@ -842,3 +842,81 @@ task automatic test_spec_refused_insert();
   end
 endtask
 
+// =============================================================================
+// spec_age_stop
+// =============================================================================
+// AGE_TICK is written 0 inside the first pass of a one-cycle tick, right
+// after its first event. A pass takes at least 2 x RULE_IDS cycles, so the
+// pass running at the write is the first. Ternary rules of timeout 1, never
+// hit and spread over the rule IDs, must all expire because that pass ends
+// normally, and the rules of timeout 2 beside them never, because no pass
+// starts after the write. The check runs until two pass bounds after the
+// tick was set.
+localparam int unsigned STOP_RULES = 16;
+
+task automatic test_spec_age_stop();
+  int unsigned early_ids[$];
+  int unsigned late_ids[$];
+  inv_evt_t events[$];
+  longint seen[$];
+  inv_cmd_rec rec;
+  logic [1:0] resp;
+  logic [31:0] status;
+  longint accepted;
+  longint started;
+  longint stopped;
+  int unsigned offered_before;
+  start_up();
+  watch_reserve(3);
+  for (int idx = 0; idx < int'(STOP_RULES); idx++) begin
+    int unsigned rule_id;
+    rule_id = (2 * idx + 1) * (RULE_IDS / (2 * STOP_RULES));
+    early_ids.push_back(rule_id);
+    late_ids.push_back(rule_id + 1);
+    tcam_cmd(CMD_TCAM_WRITE, 2 * idx, fill_key(), full_mask(), rule_id, 1, forward_action(1), 1,
+             1'b0, 0, rec);
+    tcam_cmd(CMD_TCAM_WRITE, 2 * idx + 1, fill_key(), full_mask(), rule_id + 1, 1,
+             forward_action(1), 2, 1'b0, 0, rec);
+  end
+  u_host.wait_all(20000);
+
+  // tick of one cycle, then 0 once the first pass has shown an event
+  u_host.u_master.write_timed(REG_AGE_TICK, 32'h1, resp, accepted, started);
+  check(resp == 2'b00, $sformatf("write of AGE_TICK: response %0d", resp));
+  while (events.size() == 0 && cycle < started + 2 * RULE_IDS) begin
+    read_events(events, seen);
+    repeat (4) @(posedge clk);
+  end
+  u_host.u_master.write_timed(REG_AGE_TICK, 32'h0, resp, accepted, stopped);
+  check(resp == 2'b00, $sformatf("write of 0 to AGE_TICK: response %0d", resp));
+  u_host.reg_read(REG_STATUS, status);
+  offered_before = events.size() + status[STATUS_EVT_LEVEL+:5];
+  check(events.size() != 0 && stopped + 16 < started + 2 * RULE_IDS, $sformatf(
+        {"AGE_TICK written 0 %0d cycles after the tick was set, %0d events before, inside the ",
+         "first pass expected"}, stopped - started, events.size()));
+
+  // the first pass ends within P of its tick, and a second would end within P of its start
+  while (cycle < started + 2 * PASS_BOUND + 4 * EVENT_POLL) begin
+    repeat (EVENT_POLL) @(posedge clk);
+    read_events(events, seen);
+  end
+  foreach (early_ids[idx]) begin
+    check(count_events(events, early_ids[idx]) == 1, $sformatf(
+          "rule %0d of timeout 1: %0d events, 1 expected from the pass running at the stop",
+          early_ids[idx], count_events(events, early_ids[idx])));
+  end
+  foreach (late_ids[idx]) begin
+    check(count_events(events, late_ids[idx]) == 0, $sformatf(
+          "rule %0d of timeout 2: %0d events with AGE_TICK 0 since the first pass",
+          late_ids[idx], count_events(events, late_ids[idx])));
+  end
+  check(events.size() == STOP_RULES, $sformatf("%0d events, %0d expected", events.size(),
+                                              STOP_RULES));
+  check(offered_before < STOP_RULES, $sformatf(
+        "all %0d events offered before the write of 0, so the pass was not seen to go on",
+        offered_before));
+  reg_check(REG_AGE_TICK, 32'h0, "AGE_TICK after the write of 0");
+  reg_check(REG_EVT_DROPS, 32'h0, "EVT_DROPS");
+  note($sformatf({"AGE_TICK written 0 %0d cycles after the tick of 1 was set, %0d of %0d events ",
+                  "offered after"}, stopped - started, STOP_RULES - offered_before, STOP_RULES));
+endtask
