@@ -167,6 +167,7 @@ the specification.
 | exact bank occupancy at the first FULL | at least 90% (requirements) | 97.4% to 99.3% in the unit, 97.7% to 98.3% at the top (default point); 97.4% to 97.8% in all eight banks at the top at the maximum point | `make test` (exact_path/table_fill, fce_lookup/table_fill), `make regress` (fce_lookup/table_fill_all_banks) |
 | exact insert at 85% fill, keys on two cycles of three, one insert every 500 cycles | within 500 cycles of the doorbell response, at most two commands queued or executing (specification, section 9.4) | mean 61 and worst 87 cycles from doorbell to completion read at the default point, and the same at the maximum point over all eight banks; no other command outstanding at any doorbell, none refused | `make test` (fce_lookup/insert_load), `make regress` at the maximum point |
 | exact insert into a full bank, keys on two cycles of three | FULL within 500 cycles (specification, section 9.4) | in the unit, mean 276.0 to 277.2 and worst 277 to 280 cycles at the minimum, default and maximum points; under random keys mean 273.7 to 274.5, worst 339 to 344 | `make test` (exact_path/full_time) |
+| exact insert that needs a kick path or the stash, in the unit | OK within 500 cycles (specification, section 9.4) | every such insert of every exact_path test within the bound; worst 311, 326 and 326 cycles in full_time at the minimum, default and maximum points with keys on two cycles of three, 330 in insert_load above 85% fill, 374 over all tests (insert_load_random at the minimum point, random keys); every full flag of the kick search equal to the table in every cycle | `make test` (exact_path tests, fill_flag_check) |
 | exact insert into a full bank, one every 500 cycles, nic at line rate and lookup at two keys in three cycles | every insert FULL within 500 cycles of its doorbell response, at most two commands queued or executing, no refused doorbell (specification, sections 9.4 and 10.2) | every insert FULL, posted 261 cycles worst (nic) and 286 (lookup) at the minimum, default and maximum points, at most one command outstanding, none refused, table unchanged | `make test` (fce_nic/full_insert, fce_lookup/full_insert), `make regress` at the maximum point |
 | header rewrite | output byte for byte as expected, no checksum error reported by tshark (requirements) | every scapy case delivered exactly as scapy expects it, and no bad IPv4, TCP or UDP checksum in the delivered frames | `make test` (edit/scapy), `make rewrite` |
 | per-port accounting | rule hits plus misses plus drops equal packets in, per port, after every run (requirements) | holds after every fce_nic test at every point, with the drops checked by reason against the model | `make test` (every fce_nic test, among them fce_nic/accounting and fce_nic/accounting_paced) |
