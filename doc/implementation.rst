@@ -3096,11 +3096,13 @@ Verilator. The results are given below.
      - passed, 72 checks
 
 The ``inv_ingress`` row was measured by ``make -C syn gls
-GLS_RUNS=inv_ingress:inv_fce_nic.f:default`` on the layout signed off with
-the port delays from the ideal clock edge (section 5.4.2), which is
-superseded, and its synthesized netlist passed as well. Its RTL has not
-changed since, but its layout signed off with the port references (section
-5.4.1) has not been run at gate level. ``GLS_NETLIST=1_2_yosys.v`` runs the
+GLS_RUNS=inv_ingress:inv_fce_nic.f:default`` on its layout with the port
+references, taken again from synthesis on the current RTL by ``make -C syn
+pnr-one``. That layout gave the figures of its row in section 5.4.1 again
+(11,337 cells, no hold buffer, WC setup +922.0 ps, BC hold +39.2 ps, 47
+minutes, 5.0 GB peak). The same testbench had passed on its earlier
+layout with the port delays from the ideal clock edge (section 5.4.2) and
+on its synthesized netlist. ``GLS_NETLIST=1_2_yosys.v`` runs the
 synthesized netlist instead, which is how the synthesized ``inv_stats`` row
 was measured on the current RTL and RAM tiler, from the synthesis of its
 layout run. The routed ``inv_stats`` row was measured by ``make -C syn

@@ -164,12 +164,13 @@ fully measured. Measured figures name the make target that measured them.
        each), and the flattened nic netlist passed the smoke test (1,520
        checks). It has not been run on the current RTL. The routed
        ``inv_stats`` netlist of its signed-off layout passes its testbench
-       (72 checks, ``make -C syn gls-one``). The routed ``inv_ingress`` run
-       (43 checks) was made on its earlier layout, with the port delays
-       from the ideal clock edge, which is superseded, and its signed-off
-       layout has not been run at gate level. ``make pnr`` as a whole has
-       not passed, because three of its runs are not signed off. A release
-       must pass this step as part of ``make pnr``.
+       (72 checks, ``make -C syn gls-one``). The routed ``inv_ingress``
+       netlist of its layout with the port references, taken again on the
+       current RTL, passes its testbench (43 checks, ``make -C syn gls``).
+       ``make pnr`` has not been run as one command. Its 28 runs were each
+       taken by ``make -C syn pnr-one``, and it would report
+       ``inv_cuckoo_slots`` as failing. A release must run ``gls-top`` on
+       its own RTL, because the tops' reset check reads the ID register.
    * - Logic outside the layout runs
      - The reset synchronizer of each top (two flops) is in no layout run,
        because every unit laid out alone receives an already synchronized
