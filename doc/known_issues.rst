@@ -21,8 +21,12 @@ No test fails. In the latest CI run (section 2, CI run time), on the code
 before the ID change, every test of ``make test`` passed (361 tests). No CI
 run has been made on the current commit.
 
-A soak of the top-level tests on new seeds at the minimum point found the
-seeds below, on which a test's random rules broke an assumption of its own
+A soak ran every test of both tops at the minimum point on seeds that CI
+does not use, 1001 to 1090 for the 45 nic tests and 1001 to 1114 for the
+26 lookup-variant tests (4,050 and 2,959 runs). It called the binaries that
+dv/run_tests.py builds with ``+test`` and ``+seed``, because no make target
+takes a seed. No run reached its cycle watchdog, and no result of the
+design differed from the model. The soak found the seeds below, on which a test's random rules broke an assumption of its own
 expected values. In every one of them the design's results equaled the
 model's, so all were faults of the testbench, and they are fixed. The first
 seeds found of each test stay in tests.txt as named tests
