@@ -17,9 +17,9 @@ tested at the minimum, default and maximum points and with 4-bit slices
 1. Failing tests
 ================
 
-No test fails. In the latest CI run (section 2, CI run time), on the code
-before the ID change, every test of ``make test`` passed (361 tests). No CI
-run has been made on the current commit.
+No test fails. In the latest CI run (section 2, CI run time), on the
+last commit that changed code or tests, every test of ``make test``
+passed (370 tests), and dv/known_failures.txt lists none.
 
 A soak ran every test of both tops at the minimum point on seeds that CI
 does not use, 1001 to 1090 for the 45 nic tests and 1001 to 1114 for the
@@ -246,9 +246,18 @@ fully measured. Measured figures name the make target that measured them.
        run in CI.
    * - CI run time
      - The requirements aim at ten minutes for ``make lint elab test`` and
-       at half an hour for the whole CI run. Neither aim has been met. The
-       runs below used a machine of eight CPUs and 24 GB of memory, with
-       layouts on the other CPUs. The latest .ci/run, on two CPUs
+       at half an hour for the whole CI run. On all eight CPUs of a machine
+       of 24 GB, on a clean clone with an empty HOME and with one layout on
+       four of the CPUs for its first 14 minutes, the latest .ci/run took
+       1,631 s (27.2 minutes) in all and passed, so the half-hour aim was
+       met there. ``make lint elab test`` took 1,054 s (370 tests), so the
+       ten-minute aim was not. ``make rewrite`` took 2 s, ``make regs``
+       under 1 s, ``make mutants`` 316 s (31 rows) and ``make coverage``
+       10 s (99.4% of 2,820 lines, 98.5% of 1,094 branches), while ``make
+       formal`` (4 jobs, 1,621 s) ran beside them. That run was made on the
+       last commit that changed code or tests. Later commits change
+       documents only. The earlier runs below used the same machine with
+       layouts on the other CPUs. A .ci/run on two CPUs
        (``taskset -c 0,1``, clean clone, empty HOME) beside two detailed
        routes on five of the other CPUs, took 4,940 s (82.3 minutes) and
        passed, with 2,950 s for ``make lint elab test`` (361 tests), 724 s
@@ -256,8 +265,7 @@ fully measured. Measured figures name the make target that measured them.
        ``make coverage`` (99.4% of 2,820 lines, 98.5% of 1,094 branches).
        It ran on the code before the ID change, before the lookup
        delete-ordering tests shared their STATUS snapshots and before
-       ``make regs`` joined CI, so no CI run has been made on the current
-       commit. The fastest two-CPU run took 3,823 s (63.7 minutes) and
+       ``make regs`` joined CI. The fastest two-CPU run took 3,823 s (63.7 minutes) and
        passed, with 2,343 s for ``make lint elab test`` (356 tests), 3 s
        for ``make rewrite``, 565 s for ``make mutants``, 865 s for ``make
        formal`` on its own after the mutants and 10 s for ``make

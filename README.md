@@ -142,16 +142,20 @@ were `fce_lookup/reserve_updates/max` (7,029 s),
 
 The RTL carries release number 1.0 in its ID register (0x494E5610,
 specification section 8.3), and every feature above is built in both
-variants. The release is not marked yet, because its runs on one release
-commit are still to be made: `make regress` in one go, `.ci/run` on a
-clean clone, `make synth` of both variants at the default point and
-`make -C syn gls-top`, all of which last ran on earlier RTL. Of the 28
-layout runs of `make pnr`, 27 are signed off on the current RTL. The
+variants. `.ci/run` passed on the last commit that changed code or tests
+(370 tests, 1,631 s on eight CPUs). Of the 28 layout runs of `make pnr`,
+27 are signed off on the current RTL, and the routed netlists of
+`inv_ingress` and `inv_stats` pass their gate-level testbenches. The
 release will carry one listed miss, `inv_cuckoo_slots`, which missed
 sign-off in two attempts (9 router violations left after nine passes of
 detailed routing, no negative slack on its global routes), so `make pnr`
-reports that run as failing. doc/known_issues.rst gives the reason for
-each check that is not met.
+reports that run as failing.
+
+The release is not marked yet, because some of its runs have not been
+made on one release commit. `make regress`, `make synth` of both variants
+at the default point and `make -C syn gls-top` last ran on earlier RTL,
+and `.ci/run` must be repeated on that commit. doc/known_issues.rst gives
+the reason for each check that is not met.
 
 ## Measured results
 
@@ -185,7 +189,7 @@ the specification.
 | synthesis of the parts at the slow corner, maximum point | 2,222 ps period (requirements) | every part whose logic grows with the table sizes (exact path, command sequencer, kick search and its full flags, slot pipeline, ternary slices, match, priority tree and updater, resolver, action unit, statistics, aging and control) meets it, the smallest slack +122.3 ps in the full flags and the largest part inv_tcam_match with 497,703 cells (+258.5 ps), after two fixes in the RTL, the action RAM write data (-6,813.8 ps, now +1,210.7 ps) and the ternary slice enables (-1,085.5 ps, now +453.6 ps). The whole variants are not synthesized at the maximum point | `make -C syn synth-max`, `make -C syn synth-one` for the two fixed parts (doc/implementation.rst sections 5.2 and 5.5) |
 | layout at 450 MHz, WC and BC, port delays referred to the unit's own clock pins | every net routed, no DRC, no negative slack (requirements) | signed off on the current RTL: 27 of the 28 runs (inv_nic_route, inv_exact_issue, inv_resolve, inv_tcam_upd, inv_key_arb, inv_ingress, inv_pipe_port, inv_lookup_cmd, inv_profile, inv_edit_disp, inv_edit_line, inv_ctrl, inv_tcam_slice, inv_edit_excq, inv_edit_rewrite, inv_cuckoo_seq, inv_edit_ofifo, inv_cuckoo_search, inv_edit_shift, inv_excp, and inv_tcam_prio, inv_age, inv_cuckoo_fill, inv_tcam_match, inv_exact, inv_stats and inv_lookup_action at the minimum point), every routed database timed again with the reference pin of each check; inv_lookup_action signed off in its sixth attempt, on its grouped write data, with 854 hold buffers, WC setup +793.7 ps and BC hold +12.3 ps, where the earlier port model missed hold by 64.0 ps at 14,180; inv_ctrl in its third, on the release 1.0 ID value (WC setup +55.4 ps, BC hold +10.6 ps); inv_excp in its first (WC setup +446.0 ps, BC hold +14.4 ps); inv_edit_ofifo in its second with 198 hold buffers against 10,755 under the earlier port model; not signed off: inv_cuckoo_slots, a listed miss after two attempts, the second stopped for time with 9 router violations left after nine passes and no negative slack on its global routes (doc/implementation.rst section 5.4, doc/known_issues.rst) | `make -C syn pnr-one RUN=...`, `make -C syn report-one STAGE=final`, `make -C syn report-one STAGE=grt` |
 | gate-level tops, minimum point | reset from X with known control outputs, one top-level test (requirements) | both tops leave reset known (217 checks each), and the flattened nic netlist passes the smoke test (1,520 checks, the same as the RTL run), on the RTL before the shared bucket functions of the cuckoo package, the ternary slice enables, the grouped action RAM write data and the ID change. Not yet run on the current RTL | `make -C syn gls-top` |
-| CI run time | about ten minutes for `make lint elab test` and half an hour in all (requirements) | not met. On two CPUs of a machine of eight CPUs and 24 GB, beside two detailed routes, the latest run took 4,940 s (82.3 minutes) and passed, with 2,950 s for `make lint elab test` (361 tests), on the code before the ID change. The fastest two-CPU run took 3,823 s (63.7 minutes). On six CPUs beside a layout, 2,703 s in all with 1,899 s for `make lint elab test` (356 tests), on the code before the shared test dispatch of the top testbenches. No CI run has been made on the current commit (doc/known_issues.rst, section 2) | `.ci/run` on a clean clone under `taskset -c 0,1` and `taskset -c 2-7` |
+| CI run time | about ten minutes for `make lint elab test` and half an hour in all (requirements) | on eight CPUs of a machine of 24 GB, on a clean clone with an empty HOME, the latest run passed in 1,631 s (27.2 minutes) in all, so the half-hour aim was met, with 1,054 s for `make lint elab test` (370 tests), so the ten-minute aim was not; 316 s for `make mutants` and 1,621 s for `make formal` beside them, on the last commit that changed code or tests. On two CPUs beside two detailed routes, 4,940 s (82.3 minutes) with 2,950 s for `make lint elab test` (361 tests), on the code before the ID change; the fastest two-CPU run took 3,823 s (63.7 minutes) (doc/known_issues.rst, section 2) | `.ci/run` on a clean clone, on all CPUs and under `taskset -c 0,1` |
 
 The targets not yet met and the known weaknesses are listed in
 doc/known_issues.rst.
