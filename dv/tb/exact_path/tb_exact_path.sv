@@ -595,12 +595,17 @@ module tb_exact_path
   longint unsigned kick_worst;
   longint unsigned kick_total_worst;
 
-  always @(posedge clk) begin
-    if (rst_n && cur_active && u_dut.u_cuckoo.u_search.done_o) begin
-      search_moves = 0;
-      if (u_dut.u_cuckoo.u_search.found_o) begin
-        search_moves = int'(u_dut.u_cuckoo.u_search.path_len_o);
-      end
+  // every kick search by the moves of its path, 0 when it found none
+  int unsigned search_starts;
+  int unsigned search_levels[5];
+
+  always @(posedge clk) begin : search_watch
+    int moves;
+    if (rst_n && u_dut.u_cuckoo.u_search.done_o) begin
+      moves = u_dut.u_cuckoo.u_search.found_o ? int'(u_dut.u_cuckoo.u_search.path_len_o) : 0;
+      search_starts++;
+      search_levels[moves]++;
+      if (cur_active) search_moves = moves;
     end
   end
 
@@ -1229,20 +1234,6 @@ module tb_exact_path
   // would fill the FIFO behind it.
   localparam int unsigned INSERT_INTERVAL = 500;
   localparam int unsigned CMD_FIFO = 8;
-
-  int unsigned search_starts;
-  int unsigned search_levels[5];
-
-  always @(posedge clk) begin
-    if (rst_n && u_dut.u_cuckoo.u_search.done_o) begin
-      search_starts++;
-      if (u_dut.u_cuckoo.u_search.found_o) begin
-        search_levels[u_dut.u_cuckoo.u_search.path_len_o]++;
-      end else begin
-        search_levels[0]++;
-      end
-    end
-  end
 
   task automatic report_times(input string label, ref longint unsigned times[$]);
     longint unsigned sum;
