@@ -171,6 +171,12 @@ function automatic int count_events(const ref inv_evt_t events[$], input int uns
   return total;
 endfunction
 
+// place of the first event of a rule, -1 when it has none
+function automatic int event_place(const ref inv_evt_t events[$], input int unsigned rule_id);
+  foreach (events[idx]) if (events[idx].rule_id == RULE_ID_W'(rule_id)) return idx;
+  return -1;
+endfunction
+
 // =============================================================================
 // spec_counter_wrap
 // =============================================================================
@@ -1212,8 +1218,7 @@ task automatic delete_race(input int unsigned pick, input longint predicted, inp
     // marker is in the queue once the level passes its place among the
     // events read. Seen first after a snapshot that showed the completion,
     // it came after the completion.
-    place = -1;
-    foreach (events[idx]) if (place < 0 && events[idx].rule_id == rule.rule_id) place = idx;
+    place = event_place(events, rule.rule_id);
     first_evt = first_level_above(levels, place);
     if (first_evt >= 0 && first_evt == first_cpl) race_outcomes[3]++;
     check(first_evt >= 0 && first_evt <= first_cpl, $sformatf(

@@ -239,12 +239,7 @@ task automatic collision_due_delete(input int target, input inv_cmd_t cmd, input
   u_host.wait_done(rec, 20000);
   repeat (16) @(posedge clk);
   read_events(events, seen);
-  place = -1;
-  foreach (events[idx]) begin
-    if (place < 0 && events[idx].rule_id == RULE_ID_W'(collision_targets[target].rule_id)) begin
-      place = idx;
-    end
-  end
+  place = event_place(events, collision_targets[target].rule_id);
   collision_take(events, 1'b1);
   if (place >= 0) begin
     // nothing is popped during the snapshots, so the event is in the queue
@@ -580,11 +575,6 @@ typedef struct {
 } refused_victim_t;
 
 refused_victim_t refused_victims[REFUSED_VICTIMS];
-
-function automatic int event_place(const ref inv_evt_t events[$], input int unsigned rule_id);
-  foreach (events[idx]) if (events[idx].rule_id == RULE_ID_W'(rule_id)) return idx;
-  return -1;
-endfunction
 
 task automatic refused_insert(input inv_cmd_t base, input int unsigned bank, input inv_key_t value,
                               input int unsigned rule_id, input inv_status_e status,
