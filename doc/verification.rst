@@ -7,7 +7,11 @@ Verification
 
 The block has one transaction-level reference model, the SystemVerilog
 package ``inv_model_pkg`` in dv/model. It and the top-level tests are
-written from the interface specification and the top's ports only. The
+written from the interface specification, and the top-level tests drive and
+check the top's ports. The exceptions are the wrap tests, which preload
+counters, idle counts, DB_REFUSED and EVT_DROPS by hierarchical name, and
+fce_lookup/spec_age_collision, which reads age entries by hierarchical name
+to count its collisions (known issues, section 4). The
 hardest units (the exact path with its cuckoo engine, the ternary path,
 the lookup core, the statistics lanes, control, the editor and the
 exception merge) have testbenches of their own with models written from the
