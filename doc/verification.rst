@@ -2188,13 +2188,17 @@ so the winner never changes.
 5.1 Planted faults of the specification trace tests
 ---------------------------------------------------
 
-The faults below are deliberate test bugs as well. Each was applied by hand
-to a copy of the tree, once, to show that a test of the specification
-traces fails on the fault by its own comparisons, and none is part of
-``make mutants``. For ``command_errors`` and ``malformed_edits`` the copy
-was built with ``-DSYNTHESIS``, which compiles out the RTL assertion macros,
-while the testbench kept its own assertions. Every run was at the minimum
-point.
+The faults below are deliberate test bugs as well. Each was applied to a
+copy of the tree and run once, outside ``make mutants``, to show that a
+test of the specification traces fails on the fault by its own
+comparisons. Every fault but A10 and A11 was run on the code before the
+shared test dispatch of the top testbenches, and A10 and A11 on the code
+before the ternary slice enables, the grouped action RAM write data and
+the ID change. The error counts are those of these runs, and the line
+numbers are those of the current RTL. For ``command_errors`` and
+``malformed_edits`` the copy was built with ``-DSYNTHESIS``, which
+compiles out the RTL assertion macros, while the testbench kept its own
+assertions. Every run was at the minimum point.
 
 .. list-table:: Planted faults with the RTL assertions compiled out
    :header-rows: 1
@@ -2279,8 +2283,9 @@ point.
      - not run
 
 The faults below were planted in the same way against the tests of the
-trace rows closed last. Each was applied to a copy at the minimum point,
-and each is caught by the named test's own comparisons, except A11.
+trace rows closed last. Each was applied to a copy and run at the minimum
+point (A10 also at every point of age/slot_collide), and each is caught
+by the named test's own comparisons, except A11.
 
 The removal of the age unit's read-modify-write forwarding (A10) is caught
 by fce_lookup/spec_age_collision, which rings modifies, inserts and deletes
