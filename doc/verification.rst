@@ -298,7 +298,7 @@ edit         Delay line, cut-through and store-and-forward, late and stale
 excp         Token buckets, record FIFO room, both ports in one cycle, bursts,
              refill, a record in the cycle of a TOKEN_CFG write, and reset.
 ram, fifo    RAM and FIFO wrappers: random traffic against a model, full and
-             empty, simultaneous read and write, reset mid-operation; the
+             empty, simultaneous read and write, reset mid-operation. The
              ``_asap7`` folders repeat them on the macro tiles.
 ===========  ==================================================================
 
@@ -451,7 +451,7 @@ against its command.
      - Profile field-enable bit n enables field n, bit 12 all three flags
      - 3.1, 4.1
      - spec_profile_hash (a profile enabling field 1, 5, 9 or 12 alone holds
-       one rule given with random disabled fields; frames that change only that
+       one rule given with random disabled fields. Frames that change only that
        field miss, each of the three flags alone for field 12, while frames
        that change any other field, every other field at once or only the ECN
        bits hit), and every test with the standard profiles for fields 0, 2 to
@@ -521,7 +521,7 @@ against its command.
      - The bucket pair of a masked key follows CRC-32C with the bank seed
      - 4.1
      - spec_profile_hash (CRC-32C of the testbench checked against the check
-       value; 16 masked keys of one bucket pair by that hash fill both buckets
+       value. Sixteen masked keys of one bucket pair by that hash fill both buckets
        and the stash, the 17th and a later key of the pair complete FULL, keys
        one row bit away complete OK, at seeds 0x12345678, 0, 0xFFFFFFFF and a
        random one), full_insert. The seed is not visible at the ports: CRC-32C
@@ -675,10 +675,10 @@ against its command.
      - 6.3
      - spec_output_fifo (sink held off and the FIFO filled to a random room of
        r beats on each port: a frame of r + 1 beats is dropped, one of r beats
-       admitted and a one-beat frame after it dropped; a 60-byte push is
-       dropped with 1 beat of room and admitted with 2; a store-and-forward
-       frame is dropped with 144 beats of room and admitted with 145;
-       DROP_OUT_FULL compared exactly), drops
+       admitted and a one-beat frame after it dropped. A 60-byte push is
+       dropped with 1 beat of room and admitted with 2, a store-and-forward
+       frame is dropped with 144 beats of room and admitted with 145, and
+       DROP_OUT_FULL is compared exactly), drops
    * - 59
      - Back-to-back 9,216-byte frames pass without drop while the sink is
        ready
@@ -770,7 +770,7 @@ against its command.
      - 7.2, 10.2
      - spec_tokens (the TOKEN_CFG0 write response placed from 6 cycles before
        to 14 after the record offer, one cycle a step, so that one step puts
-       both in one cycle; with one token of an empty bucket of one, the probe
+       both in one cycle. With one token of an empty bucket of one, the probe
        record takes the refilled token whenever the response is no later than
        the offer, and with one token of two the write comes first at the same
        steps)
@@ -802,9 +802,9 @@ against its command.
      - token_period 0 acts as 1 and token_burst above 8 acts as 8
      - 8.3
      - spec_tokens (burst 1 with token_period 0, 1 and 2 against a miss in
-       every cycle: all 8 records at periods 0 and 1 and at most 5 at period 2;
-       token_burst 5, 8, 9, 12 and 15 against 12 misses: exactly min(burst, 8)
-       records, the first ones)
+       every cycle gives all 8 records at periods 0 and 1 and at most 5 at
+       period 2, and token_burst 5, 8, 9, 12 and 15 against 12 misses gives
+       exactly min(burst, 8) records, the first ones)
    * - 82
      - Address bits 1:0, wstrb, awprot and arprot are ignored
      - 8.1
@@ -827,7 +827,7 @@ against its command.
      - 8.1
      - spec_register_order (CMD_CTRL rewritten right after each doorbell
        response, so that each completion carries the tag and opcode staged
-       before its doorbell; back-to-back writes of IRQ_ENABLE, MISS_CFG and
+       before its doorbell, and back-to-back writes of IRQ_ENABLE, MISS_CFG and
        TOKEN_CFG1, of which the later holds)
    * - 87
      - Every register has the reset value of the register summary, CONFIG the
@@ -883,7 +883,7 @@ against its command.
      - AGE_TICK of 0 stops aging
      - 8.3
      - spec_error_clear (no event for one tick time with AGE_TICK at 0 since
-       reset and 17 rules of timeout 1; after AGE_TICK is written 0, at most
+       reset and 17 rules of timeout 1. After AGE_TICK is written 0, at most
        the refusal of the pass whose tick came before the write response and
        none in the two ticks after it)
    * - 98
@@ -1128,7 +1128,7 @@ against its command.
      - spec_irq (the pop of a completion already read answered from 12 cycles
        before to 6 after the next completion is due: that completion stays
        queued with the cpl cause and irq_o high, and writes to IRQ_STATUS and
-       ERROR do not clear it; both orders occur)
+       ERROR do not clear it. Both orders occur)
    * - 143
      - A read and a write of one register in one cycle return the old or the
        new value
@@ -1136,7 +1136,7 @@ against its command.
      - spec_register_order (reads of seven registers offered from 3 cycles
        before to 3 after a write of the same register return only the old or
        the new value, the old one when the read ends before the write is
-       accepted and the new one when it starts after the response; handshakes
+       accepted and the new one when it starts after the response. Handshakes
        in one cycle occur and return the old value)
    * - 144
      - Counters are 64-bit and wrap
@@ -1674,7 +1674,7 @@ from section 3.2.
      - spec_drain_read (the completion of EXACT_DELETE, TCAM_DELETE and a
        retiring TCAM_WRITE raises irq_o no earlier than the result of the last
        key that hit the rule, and a STATS_READ queued behind it returns every
-       hit; a completion that skips the drain fails it, section 5.1),
+       hit. A completion that skips the drain fails it, section 5.1),
        delete_in_flight
    * - 83
      - A removed rule ID can be reused at its completion
@@ -1742,7 +1742,7 @@ from section 3.2.
      - spec_age_collision (96 deletes, due and one visit from due, in a
        bucket and in the stash, rung from 8 cycles before to 8 after the
        predicted visit, with the command and the visit in consecutive read
-       slots in both orders; an event must be queued before the
+       slots in both orders. An event must be queued before the
        completion, and a rule that is not due raises none), and
        spec_aging_rules in part (deletes at offsets of -105 to +20 cycles
        around the expiry of due rules, with STATUS read back to back and no
@@ -1792,7 +1792,7 @@ from section 3.2.
      - The idle count saturates at 65,535
      - 11.2
      - spec_counter_wrap (idle counts preloaded to 65,535 and 65,534 by
-       hierarchical name in the testbench; the rules report at the next visit
+       hierarchical name in the testbench. The rules report at the next visit
        for timeouts 9 and 65,535 and never for timeout 0)
    * - 106
      - An idle rule with timeout 1 is reported at its first visit
@@ -2318,7 +2318,7 @@ ports in this design. The argument is not proved.
    * - D1
      - rtl/lookup/inv_lookup_cmd.sv:155
      - completion no longer waits for the drain (``&& !drain_busy`` removed)
-     - fce_lookup/spec_drain_read, 5 errors: EXACT_DELETE, TCAM_DELETE and a retiring TCAM_WRITE complete one cycle before the result of their last hit, and the STATS_READ behind them misses 2 hits; passes on the unchanged tree
+     - fce_lookup/spec_drain_read, 5 errors: EXACT_DELETE, TCAM_DELETE and a retiring TCAM_WRITE complete one cycle before the result of their last hit, and the STATS_READ behind them misses 2 hits. The test passes on the unchanged tree
    * - P1
      - rtl/pkg/inv_pkg.sv, bucket B
      - bucket B taken one hash bit lower
@@ -2424,10 +2424,10 @@ ports in this design. The argument is not proved.
      - read-modify-write forward select made ``1'b0``
      - fce_lookup/spec_age_collision, 14 errors (a modify or insert with
        timeout 1 written in the slot before its rule's visit raises no
-       event, and a deleted rule raises one after its completion);
+       event, and a deleted rule raises one after its completion),
        age/slot_collide, 11 errors at each point (an insert right ahead of
-       a visit of its rule is lost); age/forward_race. It passes every other
-       trace test of the lookup variant run on it
+       a visit of its rule is lost), and age/forward_race. It passes every
+       other trace test of the lookup variant run on it
    * - A11
      - rtl/lookup/inv_cuckoo_seq.sv:554
      - EXACT_DELETE leaves its rule wait without the age operation's done
