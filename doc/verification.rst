@@ -317,7 +317,8 @@ in the bank. The test fails when any FULL takes more than 500 cycles, or
 when 800 inserts of one pattern find room before it has its 200 FULL
 results. The figures below were measured by ``make test``, the
 maximum-point ``insert_load`` figure before that test moved to ``make
-regress``.
+regress``, on the RTL before the shared bucket functions of the cuckoo
+package.
 
 =========================================  ===============  ===============  ===============
 Figure (cycles, mean and worst)            min              default          max
@@ -343,7 +344,9 @@ under keys on two cycles of three throughout. The fill of ``full_time``
 runs under random keys on 33% of the cycles, and its full bank under both
 patterns. The counts and worst times (in cycles) of those two tests are
 given below, measured by the tests of ``make test`` and, for
-``insert_load`` at the maximum point, of ``make regress``.
+``insert_load`` at the maximum point, of ``make regress``, on the current
+RTL and on the testbench before its two kick-search watchers were merged
+into one.
 
 ===================================================  ================  ==================  ====================
 Figure                                               min               default             max
