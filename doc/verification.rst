@@ -2118,6 +2118,11 @@ eager_four   as eager, must report a four-move path        40     no     reached
 eager_fail   as eager, must report a failure               150    no     reached in step 91
 ===========  ============================================  =====  =====  ===========================
 
+The results of ``complete``, ``paths`` and the four reach tasks were
+taken by ``sby`` outside ``make formal``, and the run time of ``eager`` by
+``make formal``, all on the RTL before the shared bucket functions of the
+cuckoo package. ``eager`` and ``walk`` run in every ``make formal``.
+
 The bound of ``eager`` contains searches that report paths of one to four
 moves. A failure is first reported in step 91, so the check that a failed
 search had no valid path of up to four moves needs the deeper ``complete``
