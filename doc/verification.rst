@@ -170,7 +170,8 @@ slice4     4          8,192         512           4
 =========  =========  ============  ============  ===============
 
 Every top-level test of both variants runs at the minimum, default and
-maximum points in ``make regress``. The unit tests of bucket and stash
+maximum points in ``make regress``, and a line that reruns a test on
+another seed (section 1) runs at one point. The unit tests of bucket and stash
 crowding, FULL, kick paths, table fill, ternary slot ranges and tie order,
 the initialization sweep and the aging pass run at all three as well.
 ``make test``, which CI runs, takes every test at the minimum and default
