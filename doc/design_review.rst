@@ -2,20 +2,21 @@
 Design review
 =============
 
-The architecture was reviewed against the requirements before design work
-started, by working concrete cases through it: requests meeting on one
-rule or queue, full queues, errors at the limits, and the cycle budgets.
-Each fault found is listed below with its failing case, its severity, the
-fix now in the design and the test or run that covers it, or the part left
-uncovered. DR-1 to DR-10 come from the review of the first plan, DR-11 to
-DR-15 from the review of the revised plan, and DR-16 to DR-20 from the
-review of the design changes for paced input, overload and counter lane
-sharing. DR-21 and DR-22 come from the review of two later changes, the
-pipelined kick search and the grouped action write data with the early
-ternary slice request. That review found no fault, so their rows give the
-cases worked through, the reason no fix is needed and the tests that cover
-the changes. A test is named as ``testbench/test``. The known-issues list
-says which named tests do not pass.
+The plan of the architecture was reviewed against the requirements before
+design work started, and later changes of the architecture were reviewed as
+well. Each review worked concrete cases through the design, among them
+requests meeting on one rule or queue, full queues, errors at the limits
+and the cycle budgets. Each fault found is listed below with its failing
+case, its severity, the fix now in the design and the test or run that
+covers it, or the part left uncovered. DR-1 to DR-10 come from the review
+of the first plan, DR-11 to DR-15 from the review of the revised plan, and
+DR-16 to DR-20 from the review of the design changes for paced input,
+overload and counter lane sharing. DR-21 and DR-22 come from the review of
+two later changes, the pipelined kick search and the grouped action write
+data with the early ternary slice request. That review found no fault, so
+their rows give the cases worked through, the reason no fix is needed and
+the tests that cover the changes. A test is named as ``testbench/test``.
+The known-issues list says which named tests do not pass.
 
 .. list-table:: Review findings
    :header-rows: 1
