@@ -204,7 +204,7 @@ The known-issues list says which named tests do not pass.
    * - DR-19
      - Under input beyond line rate a 4-key queue per port in the key
        arbiter holds keys past the result deadline, so almost every frame
-       goes late (67 of 35,200 classified).
+       goes late.
      - medium
      - The arbiter keeps one key per port, which covers two ports within
        line rate and keeps every issued key inside the budget.
