@@ -238,7 +238,7 @@ The known-issues list says which named tests do not pass.
        ``exact_path/reset_mid``, ``exact_path/table_fill``, each with
        search_path_check, relocation_check and fill_flag_check bound in and
        every OK insert after a kick search held to the insert bound, and
-       formal/cuckoo_search
+       ``make formal`` (formal/cuckoo_search)
    * - DR-22
      - No failing case was found in the action RAM write data registered
        per group of 4,096 actions, or in the ternary slice request
@@ -260,4 +260,4 @@ The known-issues list says which named tests do not pass.
      - ``ram/random``, ``ram_asap7/random``, ``lookup/random_mixed``,
        ``lookup/modify_mix``, ``tcam_path/atomic_update``,
        ``tcam_path/update_worst``, ``tcam_path/reset_mid``, and
-       formal/tcam
+       ``make formal`` (formal/tcam)
