@@ -66,7 +66,8 @@ The known-issues list says which named tests do not pass.
        lane gives its next slot to a waiting host operation or aging
        visit, so a visit starts within 8 cycles. A pass then ends within
        11 x RULE_IDS cycles at any load, which is argued, not proved. The
-       worst pass measured takes 10.0 x RULE_IDS (``age/pass_load``).
+       worst pass measured takes 10.0 x RULE_IDS (``age/pass_load`` at the
+       maximum point, ``make test``).
      - ``fce_nic/stats_under_load``, ``age/pass_load``,
        ``stats/side_bound``
    * - DR-5
