@@ -148,11 +148,14 @@ have such lines for testbench faults that a soak on new seeds found. In
 bank 1 probe rule shared its masked key with another flow of the test. In
 ``fce_lookup/spec_register_order_seed1002`` and
 ``spec_register_order_seed1005`` two write order rules shared a masked key
-or one took the keys of another. In ``fce_lookup/spec_counter_wrap_seed1047``
-every key of the port counter step hit a rule, so MISSES could not wrap.
-Each of these tests now draws its flows or keys again until the model
-shows that its expected counts hold, and logs the number of rejected
-draws.
+or one took the keys of another. In
+``fce_lookup/spec_counter_wrap_seed1047`` every key of the port counter
+step hit a rule, so MISSES could not wrap. Each of these tests now draws
+its flows or keys again until the model shows that its expected counts
+hold, and logs the number of rejected draws. The other seed lines run the
+smoke test of each top from further random start states (``smoke_seed2``,
+``_seed3``, ``_seed5`` and ``_seed7``) and two lookup tests on further
+stimulus seeds (``lane_toggle_seed12`` and ``counters_directed_seed17``).
 
 2. Parameter points
 ===================
