@@ -17,6 +17,11 @@ the lookup core, the statistics lanes, control, the editor and the
 exception merge) have testbenches of their own with models written from the
 unit contracts. Expected values always come from a model or from an
 independent implementation (scapy for the rewrites), never from the design.
+The model and the top-level testbenches take the types and widths of the
+ports from the RTL package, and every limit that the specification gives
+(the frame lengths of 60 and 9,216 bytes, the result delay of 21 cycles of
+the lookup variant, 4 ways a bucket and 8 stash entries) from their own
+constants, so a changed design constant fails the tests.
 
 Both top-level testbenches log every rule hit with the cycle its key
 entered and the cycle by which it had surely left the block, and check
@@ -197,7 +202,8 @@ Testbench    Checks
 fce_nic      Both ports end to end against the model: line rate with 60- to
              65-byte frames and one insert every 500 cycles (no drops, every
              frame equal to the model's, constant latency of at most 48
-             cycles, printed), accounting after every test, drops by reason,
+             cycles, printed, and frames hitting a rule in every exact bank
+             and in the ternary table), accounting after every test, drops by reason,
              parsing corner cases, every rewrite, exception records, late
              bursts, jumbo and oversize frames, VLAN push bursts, hitless
              updates, ternary retire, rule ID reuse, statistics under load,

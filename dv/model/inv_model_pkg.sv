@@ -35,6 +35,14 @@ package inv_model_pkg;
   // a hit is counted at most COUNT_LAG cycles after it leaves the block
   localparam int unsigned COUNT_LAG = 64;
 
+  // Limits of the specification, written out here rather than taken from
+  // the RTL package, so that a changed design constant fails the tests
+  localparam int unsigned FRAME_MIN_BYTES = 60;
+  localparam int unsigned FRAME_MAX_BYTES = 9216;
+  localparam int unsigned RESULT_CYCLES   = 21;
+  localparam int unsigned BUCKET_SLOTS    = 4;
+  localparam int unsigned STASH_SLOTS     = 8;
+
   // ID register of release 1.0: block "INV", major 1, minor 0
   localparam logic [31:0] ID_READ = {24'h494E56, 4'd1, 4'd0};
 
@@ -320,9 +328,9 @@ package inv_model_pkg;
   function automatic inv_in_drop_e ingress_drop(input int unsigned length, input bit mac_error);
 
     /* verilator no_inline_task */
-    if (length > MAX_FRAME_BYTES) return DROP_OVERSIZE;
+    if (length > FRAME_MAX_BYTES) return DROP_OVERSIZE;
     if (mac_error) return DROP_MAC_ERR;
-    if (length < MIN_FRAME_BYTES) return DROP_RUNT;
+    if (length < FRAME_MIN_BYTES) return DROP_RUNT;
     return DROP_NONE;
   endfunction
 

@@ -31,7 +31,7 @@ localparam int unsigned COLLISION_SWEEP = 8;
 localparam int unsigned COLLISION_OFFSETS = 2 * COLLISION_SWEEP + 1;
 localparam int unsigned COLLISION_ROUNDS = 3;
 localparam longint COLLISION_SETUP_GAP = 200;
-localparam int unsigned COLLISION_FILLERS = 2 * WAYS;
+localparam int unsigned COLLISION_FILLERS = 2 * BUCKET_SLOTS;
 
 typedef struct {
   int unsigned rule_id;
@@ -410,7 +410,7 @@ task automatic test_spec_age_collision();
     int unsigned full_percent;
     full_percent = model.full_percent;
     model.full_percent = 0;
-    extra = STASH_ENTRIES - (count / 2);
+    extra = STASH_SLOTS - (count / 2);
     for (int idx = 0; idx <= int'(extra); idx++) begin
       inv_key_t base;
       base = common_key;
@@ -560,7 +560,7 @@ endtask
 localparam int unsigned REFUSED_MARKERS = 8;
 localparam int unsigned REFUSED_TIMEOUT = 5;
 localparam int unsigned REFUSED_BANK = 1;
-localparam int unsigned REFUSED_SAME_HASH = 2 * WAYS + STASH_ENTRIES;
+localparam int unsigned REFUSED_SAME_HASH = 2 * BUCKET_SLOTS + STASH_SLOTS;
 localparam int unsigned REFUSED_VICTIMS = 4;
 localparam int unsigned REFUSED_DELETED = 3;
 

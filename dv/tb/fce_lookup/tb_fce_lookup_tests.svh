@@ -750,7 +750,7 @@ task automatic test_table_fill();
         scanned++;
       end
       placed++;
-      if (placed > BANK_ENTRIES + STASH_ENTRIES + 16) begin
+      if (placed > BANK_ENTRIES + STASH_SLOTS + 16) begin
         fail($sformatf("bank %0d took %0d inserts without FULL", bank, placed));
         break;
       end

@@ -124,7 +124,7 @@ endfunction
 localparam int unsigned TIMER_MARKERS = 7;
 localparam int unsigned VICTIM_TIMEOUT = 5;
 localparam int unsigned HELD_LOW_ID = 3;
-localparam int unsigned SAME_HASH_FLOWS = 2 * WAYS + STASH_ENTRIES;
+localparam int unsigned SAME_HASH_FLOWS = 2 * BUCKET_SLOTS + STASH_SLOTS;
 
 // refused commands aimed at the victims, each carrying the timeout
 task automatic refused_on_victims(input inv_key_t exact_key, input int unsigned exact_id,
@@ -941,7 +941,6 @@ endtask
 // the posting.
 localparam int unsigned SHARED_BOTH = 10;
 localparam int unsigned SHARED_ONE = 6;
-localparam int unsigned BUCKET_WAYS = 4;
 localparam int unsigned KICKED = 3;
 
 task automatic timed_insert(input inv_frame_spec_t spec, input int unsigned bank,
@@ -1021,11 +1020,11 @@ task automatic test_spec_insert_latency();
   // each must move a resident of the A bucket to its own B bucket.
   kick_low  = 16'(rng.next());
   kick_high = 16'(rng.next());
-  for (int idx = 0; idx < int'(BUCKET_WAYS); idx++) begin
+  for (int idx = 0; idx < int'(BUCKET_SLOTS); idx++) begin
     flows.push_back(flow_with_hash(fill_flow(), 0, {16'(rng.next()), kick_low}));
     banks.push_back(0);
   end
-  for (int idx = 0; idx < int'(BUCKET_WAYS); idx++) begin
+  for (int idx = 0; idx < int'(BUCKET_SLOTS); idx++) begin
     flows.push_back(flow_with_hash(fill_flow(), 0, {kick_high, target[15:0]}));
     banks.push_back(0);
   end

@@ -862,7 +862,7 @@ task automatic store_latency();
       inv_frame_spec_t spec;
       inv_frame frame;
       spec = random_flow(0);
-      spec.length = (idx == 0) ? 40 * 64 : MAX_FRAME_BYTES;
+      spec.length = (idx == 0) ? 40 * 64 : FRAME_MAX_BYTES;
       frame = make_frame(0, spec);
       frame.mac_error = error;
       frame.gap = 100;

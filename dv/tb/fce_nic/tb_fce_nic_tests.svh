@@ -450,6 +450,24 @@ task automatic test_line_rate();
   settle();
   print_latency();
   check_flow_stats();
+  check_units_hit();
+endtask
+
+// every exact bank and the ternary table hold a rule that frames hit
+task automatic check_units_hit();
+  for (int unit = -1; unit < int'(NUM_BANKS); unit++) begin
+    longint unsigned packets;
+    packets = 0;
+    foreach (flow_pool[idx]) begin
+      if (flow_pool[idx].unit == unit && flow_pool[idx].rec != null &&
+          flow_pool[idx].rec.done && flow_pool[idx].rec.status == ST_OK) begin
+        inv_counter counter;
+        counter = model.counter_of(flow_pool[idx].rule_id);
+        packets += counter.packets_low;
+      end
+    end
+    check(packets > 0, $sformatf("no frame hit a rule of unit %0d (-1 is the ternary table)", unit));
+  end
 endtask
 
 // =============================================================================

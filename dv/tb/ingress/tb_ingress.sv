@@ -14,7 +14,10 @@ module tb_ingress;
   localparam int unsigned DRAIN_CYCLES = 24;
   localparam int unsigned MAX_ERRORS = 20;
   localparam int unsigned BEAT_BYTES = BEAT_W / 8;
-  localparam int unsigned LEN_LIMIT = MAX_FRAME_BYTES + BEAT_BYTES;
+  // frame limits of the specification, not of the RTL package
+  localparam int unsigned FRAME_MIN_BYTES = 60;
+  localparam int unsigned FRAME_MAX_BYTES = 9216;
+  localparam int unsigned LEN_LIMIT = FRAME_MAX_BYTES + BEAT_BYTES;
 
   // A key leaves at most 5 cycles after its frame's first beat, or 4 after
   // the second beat when the headers reach into it. Paced by the wire, the
@@ -594,7 +597,7 @@ module tb_ingress;
           end
         end else if (item.last && item.user) begin
           model_count(at, DROP_MAC_ERR);
-        end else if (item.last && m_len < int'(MIN_FRAME_BYTES)) begin
+        end else if (item.last && m_len < int'(FRAME_MIN_BYTES)) begin
           model_count(at, DROP_RUNT);
         end else begin
           model_beat(at, item, 1'b1, item.last, m_seq, DROP_NONE);
@@ -610,7 +613,7 @@ module tb_ingress;
       end
       M_WRITE: begin
         m_len += bytes;
-        if (m_len > int'(MAX_FRAME_BYTES)) begin
+        if (m_len > int'(FRAME_MAX_BYTES)) begin
           model_beat(at, item, 1'b0, 1'b1, m_frame_seq, DROP_OVERSIZE);
           if (item.last) begin
             model_count(at, DROP_OVERSIZE);
