@@ -543,7 +543,9 @@ against its command.
    * - 29
      - Each bank reaches at least 90% occupancy before its first FULL
      - 4.1
-     - full_insert (the model allows FULL from 90%)
+     - full_insert in part (bank 0, filled with random flows, where the
+       model allows FULL from 90%). No fce_nic test fills another bank to
+       its first FULL
    * - 30
      - A valid ternary slot matches when ((K xor value) & mask) == 0, an
        invalid slot never matches
@@ -1303,8 +1305,8 @@ against its command.
      - 13.2
      - reset_mid_traffic, reset_doorbell
 
-Of the 170 statements, 169 are checked and 1 is checked in part (row
-141), and none is unchecked.
+Of the 170 statements, 168 are checked and 2 are checked in part (rows
+29 and 141), and none is unchecked.
 
 3.3 Specification trace, lookup variant
 ---------------------------------------
