@@ -1245,7 +1245,11 @@ against its command.
      - The cpl and evt causes equal queue not empty and fall only when the
        last entry is popped
      - 12
-     - register_map
+     - register_map (both causes set while their queues hold entries, and
+       the evt cause falling at the pop of its only entry), spec_irq (the
+       cpl cause and irq_o stay high after a pop that leaves a completion
+       queued), in part. No fce_nic test reads the evt cause after a pop
+       that leaves an event queued
    * - 161
      - The error cause is the OR of the ERROR bits and falls when they are
        cleared
@@ -1305,8 +1309,8 @@ against its command.
      - 13.2
      - reset_mid_traffic, reset_doorbell
 
-Of the 170 statements, 168 are checked and 2 are checked in part (rows
-29 and 141), and none is unchecked.
+Of the 170 statements, 167 are checked and 3 are checked in part (rows
+29, 141 and 160), and none is unchecked.
 
 3.3 Specification trace, lookup variant
 ---------------------------------------
@@ -1845,7 +1849,9 @@ from section 3.2.
    * - 114
      - The cpl and evt causes fall only when the last entry is popped
      - 12
-     - register_map
+     - register_map in part (both causes set while their queues hold
+       entries, and the evt cause falling at the pop of its only entry). No
+       fce_lookup test reads a cause after a pop that leaves an entry queued
    * - 115
      - Commands queued at reset are lost without completion
      - 13.1
@@ -1897,8 +1903,8 @@ from section 3.2.
      - 14.2
      - every test (result matching)
 
-Of the 126 statements, 125 are checked and 1 is checked in part (row
-97), and none is unchecked.
+Of the 126 statements, 124 are checked and 2 are checked in part (rows
+97 and 114), and none is unchecked.
 
 4. Formal proofs
 ================
