@@ -1176,59 +1176,78 @@ against its command.
      - 11.1
      - stats_under_load, overload
    * - 148
+     - The hit bit is cleared only by the aging scan, EXACT_INSERT and
+       TCAM_WRITE
+     - 11.1
+     - spec_idle_timers (two exact rules of timeout 1, hit before the first
+       pass and then given a STATS_READ with or without clear, one of them
+       also an EXACT_MODIFY, expire once between the markers of passes 1
+       and 3 and not before a second pass can start)
+   * - 149
      - Insert and write make a rule active and unreported with idle count 0
      - 11.2
      - stats_under_load, event_overflow
-   * - 149
+   * - 150
      - A rule with timeout T > 0 offers EXPIRY (rule ID, info 0) at the T-th
        visit with its hit bit clear
      - 11.2
      - stats_under_load, overload, event_overflow
-   * - 150
+   * - 151
+     - A visit that finds the hit bit set makes the idle count 0
+     - 11.2
+     - spec_idle_timers (the rules of timeout 1 of row 148, and a rule of
+       timeout 5 hit before the first pass that expires between the markers
+       of passes 5 and 7, while rules of timeout 5 that are never hit expire
+       between those of passes 4 and 6)
+   * - 152
+     - The idle count saturates at 65,535
+     - 11.2
+     - unchecked. No fce_nic test brings an idle count near 65,535
+   * - 153
      - An accepted event marks the rule reported, and it raises no further
        event until inserted again or modified
      - 11.2
      - stats_under_load, event_overflow
-   * - 151
+   * - 154
      - A hit does not re-arm a reported rule
      - 11.2
      - spec_idle_timers (a rule of timeout 1 hit after its event raises no
        second event through pass 6)
-   * - 152
+   * - 155
      - A refused event counts EVT_DROPS, sets ERROR.evt_overflow and is
        offered again at the next pass
      - 11.2
      - event_overflow
-   * - 153
+   * - 156
      - A deleted rule raises no event
      - 11.2
      - event_overflow (TCAM_DELETE)
-   * - 154
+   * - 157
      - A tick during a pass is skipped
      - 11.2
      - spec_aging_pass (with a tick of 2 x (RULE_IDS - 1) - 1 cycles, the
        marker rule of pass m expires no earlier than (m - 1) x 2 ticks after
        the tick is set)
-   * - 155
+   * - 158
      - A pass visits at most one rule ID every two cycles
      - 11.2
      - spec_idle_timers (with a tick of one cycle, the marker rule of pass m
        expires no earlier than (m - 1) x 2 x (RULE_IDS - 1) cycles after the
        tick is set)
-   * - 156
+   * - 159
      - A pass ends within P = 11 x RULE_IDS cycles of its tick under any load
      - 11.2
      - stats_under_load, overload
-   * - 157
+   * - 160
      - With AGE_TICK >= P an idle rule expires between (T - 1) x AGE_TICK - P
        and T x AGE_TICK + P after its insert
      - 11.2
      - stats_under_load, overload
-   * - 158
+   * - 161
      - The block never deletes an expired rule
      - 11.2
      - event_overflow (the expired rule is modified with status OK)
-   * - 159
+   * - 162
      - irq_o is high while IRQ_STATUS & IRQ_ENABLE is not zero and follows
        within two cycles
      - 12
@@ -1241,7 +1260,7 @@ against its command.
        the last read that saw the queue empty and no later than 2 cycles
        after the read that saw an entry, with irq_o low before and high while
        the event stays queued), smoke, event_overflow
-   * - 160
+   * - 163
      - The cpl and evt causes equal queue not empty and fall only when the
        last entry is popped
      - 12
@@ -1250,25 +1269,25 @@ against its command.
        cpl cause and irq_o stay high after a pop that leaves a completion
        queued), in part. No fce_nic test reads the evt cause after a pop
        that leaves an event queued
-   * - 161
+   * - 164
      - The error cause is the OR of the ERROR bits and falls when they are
        cleared
      - 12
      - smoke, register_map, event_overflow
-   * - 162
+   * - 165
      - No port accepts a transfer during reset and until the synchronized
        reset ends
      - 13.1
      - every test (reset window monitor), reset_mid_traffic, reset_doorbell
-   * - 163
+   * - 166
      - A reset in mid-frame cuts a frame in progress on tx or exc
      - 13.1
      - reset_mid_traffic, reset_doorbell
-   * - 164
+   * - 167
      - Commands queued or executing at reset are lost without completion
      - 13.1
      - reset_doorbell
-   * - 165
+   * - 168
      - Reset clears registers, queues, counters, profiles and ternary valid
        bits and fills the token buckets
      - 13.1
@@ -1280,17 +1299,17 @@ against its command.
        8 accepted back to back, the next 8 refused, a token again one period
        later). A bucket left short by reset is not visible at the top, because
        it refills within 8 x 16 cycles, before the initialization sweep ends
-   * - 166
+   * - 169
      - The sweep ends within RULE_IDS + 64 cycles and STATUS.ready shows it
      - 13.2
      - every test (start-up), reset_doorbell, both with 64 cycles of polling
        slack
-   * - 167
+   * - 170
      - During the sweep registers work and doorbells queue commands that
        start after it
      - 13.2
      - reset_doorbell
-   * - 168
+   * - 171
      - A frame arriving during the sweep is dropped as not-ready and counted
      - 13.2
      - spec_reset_sweep (frames every 4 cycles on both ports from the reset
@@ -1298,19 +1317,19 @@ against its command.
        = 0 is dropped with no tx frame and no record, every one after the first
        read with ready = 1 is delivered, and DROP_NOT_READY equals the frames
        not delivered), reset_mid_traffic
-   * - 169
+   * - 172
      - A frame arriving after STATUS.ready has read 1 is never dropped as
        not-ready
      - 13.2
      - reset_mid_traffic
-   * - 170
+   * - 173
      - An AXI4-Lite access offered during reset or in its first cycle after
        waits and completes normally
      - 13.2
      - reset_mid_traffic, reset_doorbell
 
-Of the 170 statements, 167 are checked and 3 are checked in part (rows
-29, 141 and 160), and none is unchecked.
+Of the 173 statements, 169 are checked, 3 are checked in part (rows 29,
+141 and 163) and 1 is unchecked (row 152).
 
 3.3 Specification trace, lookup variant
 ---------------------------------------
