@@ -305,6 +305,10 @@ edit         Delay line, cut-through and store-and-forward, late and stale
              results, output FIFO admission, jumbo frames, miss policy,
              actions, TTL, checksums, the scapy cases, paced beats, the
              cut-through window and sustained frame-operation backpressure.
+             The scapy test compares every delivered frame byte for byte
+             with the frame that scapy expects, and ``make rewrite``, which
+             CI runs after the tests, has tshark verify the IPv4, TCP and
+             UDP checksums of the frames that it delivered.
 excp         Token buckets, record FIFO room, both ports in one cycle, bursts,
              refill, a record in the cycle of a TOKEN_CFG write, and reset.
 ram, fifo    RAM and FIFO wrappers: random traffic against a model, full and
