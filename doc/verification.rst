@@ -1369,7 +1369,7 @@ from section 3.2.
    * - 2
      - TCAM_SLICE_BITS is not visible at the ports
      - 1.2
-     - random (slice4 point)
+     - random (slice4 point, run by ``make regress`` only)
    * - 3
      - No transfer takes place during reset and the two synchronizer cycles
      - 1.3, 13.1
