@@ -179,9 +179,15 @@ slice4     4          8,192         512           4
 
 Every top-level test of both variants runs at the minimum, default and
 maximum points in ``make regress``, and a line that reruns a test on
-another seed (section 1) runs at one point. The unit tests of bucket and stash
-crowding, FULL, kick paths, table fill, ternary slot ranges and tie order,
-the initialization sweep and the aging pass run at all three as well.
+another seed (section 1) runs at one point. The unit tests of bucket and
+stash crowding, FULL, kick paths, table fill, ternary tie order and the
+aging pass run at all three as well. The ternary argument checks
+(tcam_path/errors) run at the default and maximum points, and their slot
+range part at the default point only, because at the maximum point no
+slot field can exceed TCAM_ENTRIES. The aging initialization sweep
+(age/init_sweep) runs at the default and maximum points and at the age
+testbench's own size of 16 rule IDs, and the tie order of inv_lookup
+(lookup/tie_order) at the minimum and maximum points.
 ``make test``, which CI runs, takes every test at the minimum and default
 points and, at the maximum point and at 4-bit slices, only the tests of
 what those builds alone have. dv/regress.txt lists the tests that only
