@@ -44,8 +44,8 @@ the number of profiles. Rules are named by a rule ID chosen by the host in
 the range 0 to RULE_IDS - 1, where RULE_IDS = NUM_BANKS x BANK_ENTRIES +
 TCAM_ENTRIES (33,280 at the default point). A bank holds BANK_ENTRIES
 entries in two half tables (A and B) of BANK_ENTRIES / 8 buckets of 4 ways,
-plus a stash of 8 entries. TCAM_SLICE_BITS changes area and timing only and
-is not visible at the ports.
+plus a stash of 8 entries. TCAM_SLICE_BITS changes area and timing only,
+and the host sees it only in the CONFIG register (section 8.3).
 
 1.3 Clock and reset
 -------------------

@@ -166,7 +166,7 @@ the specification.
 | quantity | target (source) | measured | make target (test) |
 |---|---|---|---|
 | first rx beat to first tx beat, sink ready | constant, at most 48 cycles (requirements) | 43 cycles on both ports, constant over 3,000 frames per port, with beats back to back and paced at wire speed, and frames hitting rules in every exact bank and in the ternary table | `make test` (fce_nic/line_rate, fce_nic/line_rate_paced) |
-| inserts, deletes and modifies under traffic on both ports | each frame classified against the rule set committed at its lookup cycle, and a key under relocation keeps hitting (requirements) | every frame equal to the model's for the rules committed at its lookup cycle, with inserts that relocate entries of a filled bank and a ternary rule replaced through a retire slot. A key looked up on every cycle hits throughout its relocation | `make test` (fce_nic/hitless_update, fce_nic/tcam_retire_hitless, exact_path/relocate_hit), `make regress` at the maximum point |
+| inserts, deletes and modifies under traffic on both ports | each frame classified against the rule set committed at its lookup cycle, and a key under relocation keeps hitting (requirements) | every frame equal to the model's for the rules committed at its lookup cycle, with inserts, deletes and modifies into a bank filled to 80% at the minimum point and 40% at the default point, and a ternary rule replaced through a retire slot. The top-level tests do not count how many of those inserts relocate an entry. In the unit, a key looked up on every cycle hits throughout its relocation | `make test` (fce_nic/hitless_update, fce_nic/tcam_retire_hitless, exact_path/relocate_hit), `make regress` at the maximum point |
 | ternary update under keys on two cycles of three | within 1,024 cycles (requirements) | 786 cycles worst with 8-bit slices when the keys leave one half of every slice only the idle cycle, 403 to 405 when they keep both halves busy; 66 and 45 with 4-bit slices | `make test` (tcam_path/update_worst, tcam_path/update_time) |
 | exact bank occupancy at the first FULL | at least 90% (requirements) | 97.4% to 99.3% in the unit, 97.7% to 98.3% at the top (default point); 97.4% to 97.8% in all eight banks at the top at the maximum point | `make test` (exact_path/table_fill, fce_lookup/table_fill), `make regress` (fce_lookup/table_fill_all_banks) |
 | exact insert at 85% fill, keys on two cycles of three, one insert every 500 cycles | within 500 cycles of the doorbell response, at most two commands queued or executing (specification, section 9.4) | mean 61 and worst 87 cycles from doorbell to completion read at the default point, and the same at the maximum point over all eight banks; no other command outstanding at any doorbell, none refused | `make test` (fce_lookup/insert_load), `make regress` at the maximum point |
