@@ -374,9 +374,11 @@ class Pool:
                         return
                     self.lock.wait()
                 priority, jobs, action = self.ready.pop(0)
-                # one compiler per build while builds wait for slots, so that
-                # parallel builds do not oversubscribe the cores and memory
-                if jobs > 1 and sum(1 for item in self.ready if item[1] > 1) >= self.free:
+                # one compiler per build while builds wait for slots or no
+                # slot is spare, so that builds do not oversubscribe the
+                # cores and memory
+                waiting = sum(1 for item in self.ready if item[1] > 1)
+                if jobs > 1 and (self.free < 2 or waiting >= self.free):
                     jobs = 1
                 self.free -= 1
                 self.active += 1

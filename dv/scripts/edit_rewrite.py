@@ -14,6 +14,7 @@ checksum. Any bad checksum fails the check.
 """
 
 import argparse
+import os
 import random
 import subprocess
 import sys
@@ -177,6 +178,9 @@ def generate(args):
 
 def check(args):
     frames = []
+    if not os.path.exists(args.dump):
+        print(f"{args.dump} not found, run the edit/scapy test first (make test)")
+        return 1
     with open(args.dump) as handle:
         for line in handle:
             fields = line.split()
@@ -198,17 +202,21 @@ def check(args):
         print(result.stderr)
         return 1
     bad = 0
-    checked = 0
+    good = 0
+    other = 0
     for line in result.stdout.splitlines():
         fields = line.split("\t")
         statuses = [value for field in fields[1:] for value in field.split(",") if value]
-        checked += len(statuses)
         # tshark gives 0 for a bad checksum, 1 for a good one, 2 if unverified
+        # and 3 if not present (a UDP checksum of zero)
+        good += statuses.count("1")
+        other += sum(1 for value in statuses if value not in ("0", "1"))
         if "0" in statuses:
             bad += 1
             print(f"bad checksum in frame {fields[0]}")
-    print(f"{len(frames)} frames, {checked} checksums verified by tshark, {bad} frames bad")
-    return 1 if bad or checked == 0 else 0
+    print(f"{len(frames)} frames, {good} checksums good, {other} not verified "
+          f"(absent or unverifiable), {bad} frames with a bad checksum")
+    return 1 if bad or good == 0 else 0
 
 
 def main():
