@@ -42,8 +42,38 @@ with their key. One lookup is issued per cycle at 450 MHz.
   events, and exception records under a per-port token bucket.
 
 The specification is doc/interface.rst. doc/design_review.rst holds the
-design review, doc/verification.rst the test plan and doc/known_issues.rst
-what is not yet met.
+design review, doc/verification.rst the test plan, doc/implementation.rst
+the ASAP7 flow and its results, and doc/known_issues.rst what is not yet
+met.
+
+## Integration
+
+Each top takes four parameters. The tests run them at the points below,
+and the top's defaults are the default point. The ranges and their rules
+are in the specification, section 1.2.
+
+| point | NUM_BANKS | BANK_ENTRIES | TCAM_ENTRIES | TCAM_SLICE_BITS |
+|---|---|---|---|---|
+| min | 2 | 1,024 | 64 | 8 |
+| default | 4 | 8,192 | 512 | 8 |
+| max | 8 | 16,384 | 2,048 | 8 |
+| slice4 | 4 | 8,192 | 512 | 4 |
+
+The block has one clock, `clk_i` at 450 MHz, and one active-low reset,
+`rst_ni`, asserted asynchronously and released through a two-stage
+synchronizer inside the block (specification, sections 1.3 and 13). The
+ports are in section 2 of the specification, and the lookup ports use the
+packed types of rtl/pkg/inv_pkg.sv. The register header for drivers is
+sw/inv_fce_regs.h.
+
+Each file list (rtl/inv_fce_nic.f, rtl/inv_fce_lookup.f) is read with `-F`,
+because its paths are relative to the list. It builds every RAM from the
+behavioural models of rtl/common/. For ASAP7, `INV_ASAP7` is defined and
+rtl/asap7/*.sv added, which tiles every RAM onto the fakeram and
+fakeregfile macros, and a simulation of that build also needs the macro
+models of syn/models/. Synthesis defines `SYNTHESIS`, which leaves out the
+assertions. Another memory library replaces the bodies of `inv_ram_sp` and
+`inv_ram_1r1w`.
 
 ## Layout
 
@@ -60,9 +90,12 @@ what is not yet met.
 ## Build and test
 
 The tools are Verilator 5.052, slang 11.0.0, Yosys 0.69, SymbiYosys 0.68
-and a C compiler (cc, GCC 12.4.0 from Debian's build-essential). The layout
-flow adds OpenROAD with the OpenROAD flow scripts, and the gate-level runs
-Icarus Verilog 13.0. The test command is
+and a C compiler (cc, GCC 12.4.0 from Debian's build-essential), with
+Python 3, GNU make and the slang front end of Yosys (yosys-slang). `make
+rewrite` runs the Debian python3-scapy under /usr/bin/python3 and tshark.
+The layout flow adds OpenROAD with the OpenROAD flow scripts, found through
+`FLOW_HOME`, and the gate-level runs Icarus Verilog 13.0. The test command
+is
 
 ```
 make lint elab test
@@ -77,10 +110,12 @@ make lint elab test
 | `make coverage` | merges the coverage of the last `make test` and fails below 90% of lines or branches or on a missed cover point |
 | `make formal` | the SymbiYosys proofs listed in formal/tasks.txt, as many tasks at once as there are CPUs; a job that runs past FORMAL_TIMEOUT (3,600 s) is stopped and fails |
 | `make regs` | compiles a C program against the register header (sw/inv_fce_regs.h) and compares every offset, reset value, field and code it prints with the register map and layouts of the specification |
+| `make rewrite` | tshark checks the checksums of the frames that edit/scapy delivered, so it runs after `make test` |
 | `make mutants` | the deliberate one-line test bugs of dv/mutants.tsv, each on a copy, and the eqy proof of an equivalent one |
 | `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (outside CI) |
 | `make -C syn synth-max` | the 16 parts whose logic grows with the table sizes, synthesized at the maximum point (outside CI) |
 | `make -C syn gls-top` | gate-level reset check of both tops and the nic smoke test on the netlist (outside CI) |
+| `make -C syn synth-one RUN=...`, `pnr-one RUN=...`, `report-one RUN=... STAGE=...`, `gls`, `gls-one` | one synthesis or layout run of syn/Makefile, the timing of a layout at one stage, and the routed-netlist testbenches (outside CI) |
 
 .ci/run runs `make lint elab test`, then `make rewrite`, `make regs`,
 `make mutants` and `make coverage`, with `make formal` beside them on four
@@ -120,7 +155,9 @@ its ternary retire test there. make regress runs every test, and runs the
 aging, table-fill, insert-load, hitless-update and statistics-load tests of
 the maximum point at full length.
 
-`make test TESTS=regex` runs a subset (the regex matches `tb/test/point`).
+`make test TESTS=regex` runs a subset. The regex is searched in
+`tb/test/point`, not anchored, so `fce_nic/smoke/min` runs one test at one
+point. The test names are in dv/tb/*/tests.txt.
 
 make regress was run whole once, with `JOBS=3` on three CPUs of a machine
 that was running layouts beside it, before the reset and register map
