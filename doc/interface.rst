@@ -1018,6 +1018,28 @@ or executing (the one that may still run and the one just rung), and none
 of its doorbells is refused. This holds for an insert stream into a full
 bank, in which every insert completes FULL.
 
+9.5 Programming sequence
+------------------------
+
+A driver brings the block up and changes its tables in the order below.
+Each step refers to the section that defines it.
+
+1. After reset, read STATUS until ready = 1 (section 13.2), and read
+   CONFIG for the parameters of the build (section 8.3).
+2. Send PROFILE_SET for every bank that will hold rules, before its first
+   EXACT_INSERT. After reset every profile is all zero, so every key masks
+   to zero and a second insert into a bank without its profile completes
+   EXISTS (section 4.1).
+3. Write AGE_TICK, at least 11 x RULE_IDS when aging is used (section
+   11.2), and IRQ_ENABLE. The nic also takes MISS_CFG and TOKEN_CFGn, and
+   the lookup variant RESERVE (section 14.1).
+4. For each command, write the staging registers that its opcode uses
+   (section 9.1) and then DOORBELL. Read CPL_HEAD until valid = 1, check
+   its opcode, tag and status, read CPL_DATA for a STATS_READ, and write
+   CPL_POP.
+5. Give the rule ID of a deleted or retired rule to a new rule only after
+   the completion of its delete or retire (section 9.3).
+
 10. Ordering and concurrency
 ============================
 
