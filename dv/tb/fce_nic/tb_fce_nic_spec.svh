@@ -35,6 +35,72 @@ function automatic bit masked_clash(int bank, inv_key_t key, inv_key_t others[$]
   return 1'b0;
 endfunction
 
+// random bits in every staging field the opcode does not use
+function automatic inv_cmd_t fill_unused(input inv_cmd_t cmd);
+  inv_cmd_t noise;
+  inv_cmd_t used;
+  logic [4*KEY_W-1:0] bits;
+  bits   = {rng.wide(), rng.wide(), rng.wide(), rng.wide()};
+  noise  = inv_cmd_t'(bits[$bits(inv_cmd_t)-1:0]);
+  used   = '0;
+  used.opcode = inv_opcode_e'('1);
+  used.tag = '1;
+  case (cmd.opcode)
+    CMD_EXACT_INSERT: begin
+      used.bank    = '1;
+      used.key     = '1;
+      used.rule_id = '1;
+      used.prio    = '1;
+      used.timeout = '1;
+      used.action  = '1;
+    end
+    CMD_EXACT_DELETE: begin
+      used.bank = '1;
+      used.key  = '1;
+    end
+    CMD_EXACT_MODIFY: begin
+      used.bank    = '1;
+      used.key     = '1;
+      used.prio    = '1;
+      used.timeout = '1;
+      used.action  = '1;
+    end
+    CMD_TCAM_WRITE: begin
+      used.slot        = '1;
+      used.key         = '1;
+      used.mask        = '1;
+      used.rule_id     = '1;
+      used.prio        = '1;
+      used.timeout     = '1;
+      used.action      = '1;
+      used.retire_en   = '1;
+      used.retire_slot = '1;
+    end
+    CMD_TCAM_MODIFY: begin
+      used.slot    = '1;
+      used.prio    = '1;
+      used.timeout = '1;
+      used.action  = '1;
+    end
+    CMD_TCAM_DELETE: used.slot = '1;
+    CMD_PROFILE_SET: begin
+      used.bank    = '1;
+      used.profile = '1;
+    end
+    CMD_STATS_READ: begin
+      used.rule_id = '1;
+      used.clear   = '1;
+    end
+    default: ;
+  endcase
+  return inv_cmd_t'((cmd & used) | (noise & ~used));
+endfunction
+
+// a command with noise in its unused fields, which must not change its status
+task automatic expect_filled(input inv_cmd_t cmd, input inv_status_e status, input string what);
+  u_host.expect_status(fill_unused(cmd), status, what, 1'b1);
+endtask
+
 task automatic test_command_errors();
   flow_t exact_flow;
   flow_t tcam_flow;
@@ -52,6 +118,10 @@ task automatic test_command_errors();
   int unsigned rejected;
   bit wide_bank;
   bit wide_slot;
+  inv_frame_spec_t victim;
+  int unsigned victim_rule;
+  int unsigned kept_hits;
+  int unsigned victim_hits;
   start_up();
   setup_profiles();
   // bank and slot numbers past the build exist only below the field limits
@@ -94,21 +164,21 @@ task automatic test_command_errors();
   cmd.rule_id = RULE_ID_W'(tcam_flow.rule_id);
   cmd.prio = 900;
   cmd.action = forward_to(7);
-  u_host.expect_status(cmd, ST_EXISTS, "EXACT_INSERT of a present key", 1'b1);
+  expect_filled(cmd, ST_EXISTS, "EXACT_INSERT of a present key");
   cmd.action = reserved;
-  u_host.expect_status(cmd, ST_BAD_ARG, "EXACT_INSERT of a present key with action kind 3", 1'b1);
+  expect_filled(cmd, ST_BAD_ARG, "EXACT_INSERT of a present key with action kind 3");
   cmd.key = key_of(fresh, 0);
   cmd.rule_id = RULE_ID_W'(exact_flow.rule_id);
-  u_host.expect_status(cmd, ST_BAD_ARG, "EXACT_INSERT with action kind 3", 1'b1);
+  expect_filled(cmd, ST_BAD_ARG, "EXACT_INSERT with action kind 3");
   cmd.action = forward_to(7);
   cmd.rule_id = RULE_ID_W'(RULE_IDS);
-  u_host.expect_status(cmd, ST_BAD_ARG, "EXACT_INSERT with rule ID RULE_IDS", 1'b1);
+  expect_filled(cmd, ST_BAD_ARG, "EXACT_INSERT with rule ID RULE_IDS");
   cmd.rule_id = '1;
-  u_host.expect_status(cmd, ST_BAD_ARG, "EXACT_INSERT with the largest rule ID field", 1'b1);
+  expect_filled(cmd, ST_BAD_ARG, "EXACT_INSERT with the largest rule ID field");
   if (wide_bank) begin
     cmd.rule_id = RULE_ID_W'(exact_flow.rule_id);
     cmd.bank = BANK_W'(NUM_BANKS);
-    u_host.expect_status(cmd, ST_BAD_ARG, "EXACT_INSERT into bank NUM_BANKS", 1'b1);
+    expect_filled(cmd, ST_BAD_ARG, "EXACT_INSERT into bank NUM_BANKS");
   end
 
   cmd = blank_cmd(CMD_EXACT_MODIFY);
@@ -116,25 +186,25 @@ task automatic test_command_errors();
   cmd.key = key_of(exact_flow.spec, 0);
   cmd.prio = 900;
   cmd.action = reserved;
-  u_host.expect_status(cmd, ST_BAD_ARG, "EXACT_MODIFY with action kind 3", 1'b1);
+  expect_filled(cmd, ST_BAD_ARG, "EXACT_MODIFY with action kind 3");
   cmd.key = key_of(fresh, 0);
-  u_host.expect_status(cmd, ST_BAD_ARG, "EXACT_MODIFY of an absent key with action kind 3", 1'b1);
+  expect_filled(cmd, ST_BAD_ARG, "EXACT_MODIFY of an absent key with action kind 3");
   cmd.action = forward_to(7);
-  u_host.expect_status(cmd, ST_NOT_FOUND, "EXACT_MODIFY of an absent key", 1'b1);
+  expect_filled(cmd, ST_NOT_FOUND, "EXACT_MODIFY of an absent key");
   if (wide_bank) begin
     cmd.key = key_of(exact_flow.spec, 0);
     cmd.bank = BANK_W'(NUM_BANKS);
-    u_host.expect_status(cmd, ST_BAD_ARG, "EXACT_MODIFY in bank NUM_BANKS", 1'b1);
+    expect_filled(cmd, ST_BAD_ARG, "EXACT_MODIFY in bank NUM_BANKS");
   end
 
   cmd = blank_cmd(CMD_EXACT_DELETE);
   cmd.bank = 0;
   cmd.key = key_of(fresh, 0);
-  u_host.expect_status(cmd, ST_NOT_FOUND, "EXACT_DELETE of an absent key", 1'b1);
+  expect_filled(cmd, ST_NOT_FOUND, "EXACT_DELETE of an absent key");
   if (wide_bank) begin
     cmd.key = key_of(exact_flow.spec, 0);
     cmd.bank = BANK_W'(NUM_BANKS);
-    u_host.expect_status(cmd, ST_BAD_ARG, "EXACT_DELETE in bank NUM_BANKS", 1'b1);
+    expect_filled(cmd, ST_BAD_ARG, "EXACT_DELETE in bank NUM_BANKS");
   end
 
   // ternary commands
@@ -145,74 +215,74 @@ task automatic test_command_errors();
   cmd.rule_id = RULE_ID_W'(exact_flow.rule_id);
   cmd.prio = 900;
   cmd.action = forward_to(7);
-  u_host.expect_status(cmd, ST_BUSY, "TCAM_WRITE to a valid slot", 1'b1);
+  expect_filled(cmd, ST_BUSY, "TCAM_WRITE to a valid slot");
   cmd.action = reserved;
-  u_host.expect_status(cmd, ST_BAD_ARG, "TCAM_WRITE to a valid slot with action kind 3", 1'b1);
+  expect_filled(cmd, ST_BAD_ARG, "TCAM_WRITE to a valid slot with action kind 3");
   cmd.slot = TSLOT_W'(free_slot);
-  u_host.expect_status(cmd, ST_BAD_ARG, "TCAM_WRITE with action kind 3", 1'b1);
+  expect_filled(cmd, ST_BAD_ARG, "TCAM_WRITE with action kind 3");
   cmd.action = forward_to(7);
   cmd.retire_en = 1'b1;
   cmd.retire_slot = TSLOT_W'(free_slot);
-  u_host.expect_status(cmd, ST_BAD_ARG, "TCAM_WRITE retiring its own slot", 1'b1);
+  expect_filled(cmd, ST_BAD_ARG, "TCAM_WRITE retiring its own slot");
   cmd.retire_slot = TSLOT_W'(tcam_flow.slot);
   cmd.rule_id = RULE_ID_W'(RULE_IDS);
-  u_host.expect_status(cmd, ST_BAD_ARG, "TCAM_WRITE with rule ID RULE_IDS and a retire", 1'b1);
+  expect_filled(cmd, ST_BAD_ARG, "TCAM_WRITE with rule ID RULE_IDS and a retire");
   if (wide_slot) begin
     cmd.rule_id = RULE_ID_W'(exact_flow.rule_id);
     cmd.retire_slot = TSLOT_W'(TCAM_ENTRIES);
-    u_host.expect_status(cmd, ST_BAD_ARG, "TCAM_WRITE retiring slot TCAM_ENTRIES", 1'b1);
+    expect_filled(cmd, ST_BAD_ARG, "TCAM_WRITE retiring slot TCAM_ENTRIES");
     cmd.retire_en = 1'b0;
     cmd.slot = TSLOT_W'(TCAM_ENTRIES);
-    u_host.expect_status(cmd, ST_BAD_ARG, "TCAM_WRITE to slot TCAM_ENTRIES", 1'b1);
+    expect_filled(cmd, ST_BAD_ARG, "TCAM_WRITE to slot TCAM_ENTRIES");
   end
 
   cmd = blank_cmd(CMD_TCAM_MODIFY);
   cmd.slot = TSLOT_W'(tcam_flow.slot);
   cmd.prio = 900;
   cmd.action = reserved;
-  u_host.expect_status(cmd, ST_BAD_ARG, "TCAM_MODIFY with action kind 3", 1'b1);
+  expect_filled(cmd, ST_BAD_ARG, "TCAM_MODIFY with action kind 3");
   cmd.slot = TSLOT_W'(free_slot);
   cmd.action = forward_to(7);
-  u_host.expect_status(cmd, ST_NOT_FOUND, "TCAM_MODIFY of an invalid slot", 1'b1);
+  expect_filled(cmd, ST_NOT_FOUND, "TCAM_MODIFY of an invalid slot");
   if (wide_slot) begin
     cmd.slot = TSLOT_W'(TCAM_ENTRIES);
-    u_host.expect_status(cmd, ST_BAD_ARG, "TCAM_MODIFY of slot TCAM_ENTRIES", 1'b1);
+    expect_filled(cmd, ST_BAD_ARG, "TCAM_MODIFY of slot TCAM_ENTRIES");
   end
   cmd = blank_cmd(CMD_TCAM_DELETE);
   cmd.slot = TSLOT_W'(free_slot);
-  u_host.expect_status(cmd, ST_NOT_FOUND, "TCAM_DELETE of an invalid slot", 1'b1);
+  expect_filled(cmd, ST_NOT_FOUND, "TCAM_DELETE of an invalid slot");
   if (wide_slot) begin
     cmd.slot = TSLOT_W'(TCAM_ENTRIES);
-    u_host.expect_status(cmd, ST_BAD_ARG, "TCAM_DELETE of slot TCAM_ENTRIES", 1'b1);
+    expect_filled(cmd, ST_BAD_ARG, "TCAM_DELETE of slot TCAM_ENTRIES");
   end
 
   // profiles: bank 0 holds a rule, bank 1 is empty
   cmd = blank_cmd(CMD_PROFILE_SET);
   cmd.bank = 0;
   cmd.profile = standard_profile(1);
-  u_host.expect_status(cmd, ST_BUSY, "PROFILE_SET of a bank holding an entry", 1'b1);
+  expect_filled(cmd, ST_BUSY, "PROFILE_SET of a bank holding an entry");
   cmd.profile.src_prefix = 6'd33;
-  u_host.expect_status(cmd, ST_BAD_ARG, "PROFILE_SET of a bank holding an entry, prefix 33", 1'b1);
+  expect_filled(cmd, ST_BAD_ARG, "PROFILE_SET of a bank holding an entry, prefix 33");
   cmd.bank = 1;
   cmd.profile = standard_profile(1);
   cmd.profile.field_en = '1;
   cmd.profile.dst_prefix = 6'd63;
-  u_host.expect_status(cmd, ST_BAD_ARG, "PROFILE_SET with prefix 63", 1'b1);
+  expect_filled(cmd, ST_BAD_ARG, "PROFILE_SET with prefix 63");
   if (wide_bank) begin
     cmd.bank = BANK_W'(NUM_BANKS);
     cmd.profile = standard_profile(1);
-    u_host.expect_status(cmd, ST_BAD_ARG, "PROFILE_SET of bank NUM_BANKS", 1'b1);
+    expect_filled(cmd, ST_BAD_ARG, "PROFILE_SET of bank NUM_BANKS");
   end
 
   // reads and opcodes without a command
   cmd = blank_cmd(CMD_STATS_READ);
   cmd.rule_id = RULE_ID_W'(RULE_IDS);
   cmd.clear = 1'b1;
-  u_host.expect_status(cmd, ST_BAD_ARG, "STATS_READ of rule ID RULE_IDS", 1'b1);
+  expect_filled(cmd, ST_BAD_ARG, "STATS_READ of rule ID RULE_IDS");
   cmd = blank_cmd(CMD_NOP);
   cmd.rule_id = RULE_ID_W'(exact_flow.rule_id);
   cmd.clear = 1'b1;
-  u_host.expect_status(cmd, ST_BAD_ARG, "NOP", 1'b1);
+  expect_filled(cmd, ST_BAD_ARG, "NOP");
   for (int opcode = 9; opcode < 16; opcode++) begin
     cmd = blank_cmd(inv_opcode_e'(opcode));
     cmd.bank = 0;
@@ -220,7 +290,7 @@ task automatic test_command_errors();
     cmd.slot = TSLOT_W'(tcam_flow.slot);
     cmd.rule_id = RULE_ID_W'(exact_flow.rule_id);
     cmd.clear = 1'b1;
-    u_host.expect_status(cmd, ST_BAD_ARG, $sformatf("opcode %0d", opcode), 1'b1);
+    expect_filled(cmd, ST_BAD_ARG, $sformatf("opcode %0d", opcode));
   end
 
   // nothing changed: counters kept, refused keys and slots absent
@@ -296,12 +366,12 @@ task automatic test_command_errors();
   cmd.key = key_of(exact_flow.spec, 0);
   cmd.prio = 110;
   cmd.action = forward_to(12);
-  u_host.run_expect(cmd, ST_OK, rec);
+  u_host.run_expect(fill_unused(cmd), ST_OK, rec);
   cmd = blank_cmd(CMD_TCAM_MODIFY);
   cmd.slot = TSLOT_W'(tcam_flow.slot);
   cmd.prio = 95;
   cmd.action = forward_to(13);
-  u_host.run_expect(cmd, ST_OK, rec);
+  u_host.run_expect(fill_unused(cmd), ST_OK, rec);
   send_flow(0, exact_flow.spec, 5);
   send_flow(1, tcam_flow.spec, 5);
   settle();
@@ -315,6 +385,49 @@ task automatic test_command_errors();
   end
   check_stats(exact_flow.rule_id);
   check_stats(tcam_flow.rule_id);
+
+  // A delete that names the exact rule in its unused rule ID, with random
+  // priority and action, removes only its own key. The exact rule keeps its
+  // action and counts its frames.
+  victim = random_flow(0);
+  while (model.lookup(key_of(victim, 0), model.version) != null) victim = random_flow(0);
+  victim_rule = alloc_rule();
+  exact_insert(0, key_of(victim, 0), victim_rule, 120, forward_to(14), 0, rec);
+  u_host.wait_done(rec, 5000);
+  check(rec.status == ST_OK, $sformatf("insert of the rule to delete: %s", rec.status.name()));
+  send_flow(0, victim, 3);
+  settle();
+  read_counts(exact_flow.rule_id, packets_before[0], bytes_before[0]);
+  read_counts(victim_rule, packets_before[1], bytes_before[1]);
+  check(packets_before[1] == 3, $sformatf(
+        "rule to delete counted %0d packets, 3 sent", packets_before[1]));
+  cmd = blank_cmd(CMD_EXACT_DELETE);
+  cmd.bank = 0;
+  cmd.key = key_of(victim, 0);
+  cmd = fill_unused(cmd);
+  cmd.rule_id = RULE_ID_W'(exact_flow.rule_id);
+  u_host.run_expect(cmd, ST_OK, rec);
+  send_flow(0, exact_flow.spec, 5);
+  send_flow(0, victim, 5);
+  drain();
+  kept_hits = 0;
+  victim_hits = 0;
+  foreach (u_tx0.frames[idx]) begin
+    if (u_tx0.frames[idx].tuser == {1'b1, RULE_ID_W'(exact_flow.rule_id)} &&
+        u_tx0.frames[idx].tdest == QUEUE_W'(12)) begin
+      kept_hits++;
+    end
+    if (u_tx0.frames[idx].tuser == {1'b1, RULE_ID_W'(victim_rule)}) victim_hits++;
+  end
+  check(kept_hits == 5 && victim_hits == 0, $sformatf(
+        "delete naming rule %0d: %0d of 5 frames on it to queue 12, %0d on the deleted rule",
+        exact_flow.rule_id, kept_hits, victim_hits));
+  settle();
+  read_counts(exact_flow.rule_id, packets_after[0], bytes_after[0]);
+  read_counts(victim_rule, packets_after[1], bytes_after[1]);
+  check(packets_after[0] == packets_before[0] + 5 && packets_after[1] == packets_before[1],
+        $sformatf("after the delete: kept rule %0d packets, %0d before, deleted rule %0d, %0d",
+                  packets_after[0], packets_before[0], packets_after[1], packets_before[1]));
 endtask
 
 // =============================================================================
