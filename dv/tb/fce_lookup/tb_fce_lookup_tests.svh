@@ -2456,6 +2456,29 @@ task automatic test_register_map();
   settle();
   check_rule_stats();
   u_host.check_idle_queues();
+
+  // the cpl cause holds until the last of two completions is popped
+  u_host.poll_enable = 1'b0;
+  u_host.reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_CPL);
+  u_host.reg_write(REG_CMD_CTRL, {16'hC0DE, 12'h0, 4'(CMD_NOP)});
+  u_host.reg_write(REG_DOORBELL, 32'h1);
+  u_host.reg_write(REG_DOORBELL, 32'h1);
+  repeat (200) @(posedge clk);
+  u_host.reg_read(REG_STATUS, value);
+  check(value[STATUS_CPL_LEVEL+:5] == 2, $sformatf("STATUS %h after two doorbells", value));
+  u_host.reg_write(REG_CPL_POP, 32'h1);
+  repeat (IRQ_DELAY + 1) @(posedge clk);
+  reg_check(REG_IRQ_STATUS, 32'h1, "IRQ_STATUS with one of two completions popped");
+  check(irq == 1'b1, "irq_o low with one completion left and the cpl cause enabled");
+  u_host.reg_write(REG_CPL_POP, 32'h1);
+  repeat (IRQ_DELAY + 1) @(posedge clk);
+  reg_check(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS with both completions popped");
+  check(irq == 1'b0, "irq_o high with the completion queue empty");
+  u_host.reg_write(REG_IRQ_ENABLE, 32'h0);
+
+  // CMD_CTRL was written around the staging cache
+  u_host.staged.delete();
+  u_host.poll_enable = 1'b1;
 endtask
 
 // =============================================================================

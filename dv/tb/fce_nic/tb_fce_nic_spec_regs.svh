@@ -1087,6 +1087,25 @@ task automatic test_spec_irq();
     irq_edge_after(REG_CPL_POP, 32'h1, 1'b0, "completion popped");
   end
 
+  // the cpl cause holds until the last of two completions is popped
+  begin
+    int unsigned falls_before;
+    u_host.reg_write(REG_CMD_CTRL, {16'hC004, 12'h0, 4'(CMD_NOP)});
+    u_host.reg_write(REG_DOORBELL, 32'h1);
+    u_host.reg_write(REG_DOORBELL, 32'h1);
+    repeat (200) @(posedge clk);
+    u_host.reg_read(REG_STATUS, value);
+    check(value[STATUS_CPL_LEVEL+:5] == 2, $sformatf("STATUS %h after two doorbells", value));
+    falls_before = irq_falls.size();
+    u_host.reg_write(REG_CPL_POP, 32'h1);
+    repeat (IRQ_DELAY + 1) @(posedge clk);
+    reg_check(REG_IRQ_STATUS, 32'h1, "IRQ_STATUS with one of two completions popped");
+    check(irq == 1'b1 && irq_falls.size() == falls_before,
+          "irq_o fell with one completion left and every cause enabled");
+    irq_edge_after(REG_CPL_POP, 32'h1, 1'b0, "second of two completions popped");
+    reg_check(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS with both completions popped");
+  end
+
   // the error cause rises with a refused doorbell and falls with its clear
   u_host.reg_write(REG_IRQ_ENABLE, 32'h4);
   u_host.reg_write(REG_CMD_CTRL, {16'hC003, 12'h0, 4'(CMD_NOP)});
