@@ -433,7 +433,17 @@ by a failing test. Each says why a release may carry it.
   less area. This is a choice of the layout flow, and no statement of the
   specification depends on it.
 - The specification traces of the verification document (sections 3.2
-  and 3.3) check every statement, two of them in part. An expiry event
+  and 3.3) check every statement but one, eight of them in part (nic rows
+  29, 34, 132 and 141, lookup rows 21, 85, 97 and 114). The top-level tests
+  do not count the inserts that move an entry under traffic (nic rows 34
+  and 132, lookup rows 21 and 85), which ``exact_path/relocate_hit``
+  checks in the unit. The nic trace does not check that an
+  idle count holds at 65,535 (row 152), which
+  ``fce_lookup/spec_counter_wrap`` checks on the same aging unit. No test
+  of the lookup variant reads the evt cause after a pop that leaves an
+  event queued, which ``fce_nic/spec_error_clear`` reads on the same
+  control unit. A release may carry these, because each part left open in
+  one variant is checked in the other on the same RTL. An expiry event
   queued after a delete's completion is resolved at the top only to within
   one STATUS read (reads back to back, at most 4 cycles apart in the nic and
   8 in the lookup variant), because the specification does not say which

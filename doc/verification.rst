@@ -578,7 +578,10 @@ against its command.
      - The action is stored per rule ID and follows an entry that the exact
        engine moves
      - 4.3
-     - hitless_update
+     - hitless_update in part (inserts under traffic into bank 0 filled to
+       80% at the minimum point and 40% at the default point, every frame
+       equal to the model's). The test does not count the inserts that
+       move an entry, which exact_path/relocate_hit checks in the unit
    * - 35
      - The action word layout, bit 0 being bit 0 of CMD_ACT0
      - 5.1
@@ -1090,7 +1093,8 @@ against its command.
    * - 132
      - A relocated rule keeps matching in every cycle of the move
      - 9.3, 10.2
-     - hitless_update
+     - hitless_update in part (as row 34). exact_path/relocate_hit looks up
+       a key in every cycle of its move in the unit
    * - 133
      - An EXACT_INSERT completes within 500 cycles of its doorbell response,
        whatever its status
@@ -1276,9 +1280,10 @@ against its command.
      - 12
      - register_map (both causes set while their queues hold entries, and
        the evt cause falling at the pop of its only entry), spec_irq (the
-       cpl cause and irq_o stay high after a pop that leaves a completion
-       queued), in part. No fce_nic test reads the evt cause after a pop
-       that leaves an event queued
+       cpl cause read in IRQ_STATUS and irq_o high after a pop that leaves
+       one of two completions queued, both low after the second pop),
+       spec_error_clear (the evt cause read in IRQ_STATUS with one of 16
+       events left and clear after the last pop)
    * - 164
      - The error cause is the OR of the ERROR bits and falls when they are
        cleared
@@ -1337,9 +1342,17 @@ against its command.
        waits and completes normally
      - 13.2
      - reset_mid_traffic, reset_doorbell
+   * - 174
+     - A command ignores the staging fields it does not use
+     - 8.4
+     - command_errors (every refused command and both modifies of the test
+       sent with random bits in every staging field that their opcode does
+       not use, and an EXACT_DELETE with random priority, action and rule
+       ID that removes exactly its keyed entry, checked by frames and
+       STATS_READ)
 
-Of the 173 statements, 169 are checked, 3 are checked in part (rows 29,
-141 and 163) and 1 is unchecked (row 152).
+Of the 174 statements, 169 are checked, 4 are checked in part (rows 29,
+34, 132 and 141) and 1 is unchecked (row 152).
 
 3.3 Specification trace, lookup variant
 ---------------------------------------
@@ -1451,7 +1464,10 @@ from section 3.2.
    * - 21
      - The action follows a rule moved by the exact engine
      - 4.3
-     - insert_load
+     - insert_load in part (inserts into banks filled to 85% under keys on
+       two cycles of three, every result equal to the model's). The test
+       does not count the inserts that move an entry, which
+       exact_path/relocate_hit checks in the unit
    * - 22
      - An action of kind 3 completes BAD_ARG and changes nothing
      - 5.1, 9.2
@@ -1735,7 +1751,8 @@ from section 3.2.
    * - 85
      - A rule moved by an insert keeps matching in every cycle
      - 9.3, 10.2
-     - insert_load
+     - insert_load in part (as row 21). exact_path/relocate_hit looks up a
+       key in every cycle of its move in the unit
    * - 86
      - EXACT_INSERT completes within 500 cycles, OK or FULL
      - 9.4
@@ -1879,8 +1896,10 @@ from section 3.2.
      - The cpl and evt causes fall only when the last entry is popped
      - 12
      - register_map in part (both causes set while their queues hold
-       entries, and the evt cause falling at the pop of its only entry). No
-       fce_lookup test reads a cause after a pop that leaves an entry queued
+       entries, the evt cause falling at the pop of its only entry, and the
+       cpl cause read in IRQ_STATUS and irq_o high after a pop that leaves
+       one of two completions queued). No fce_lookup test reads the evt
+       cause after a pop that leaves an event queued
    * - 115
      - Commands queued at reset are lost without completion
      - 13.1
@@ -1932,8 +1951,8 @@ from section 3.2.
      - 14.2
      - every test (result matching)
 
-Of the 126 statements, 124 are checked and 2 are checked in part (rows
-97 and 114), and none is unchecked.
+Of the 126 statements, 122 are checked and 4 are checked in part (rows
+21, 85, 97 and 114), and none is unchecked.
 
 4. Formal proofs
 ================
