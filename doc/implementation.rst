@@ -190,7 +190,7 @@ times its side from the target. Its first attempt had the default pitch, a
 core of 372 um square at 1.9%, and a global placement that had not
 converged after 3,500 iterations (section 5.4.1). With the pins on every
 track it was taken through placement, the clock tree and global routing
-with ``NUM_CORES=2`` on two cores shared with other work, so its times are
+with ``NUM_CORES=2`` on two cores shared with other jobs, so its times are
 those of a loaded machine. This trial is not counted as a layout attempt. The steps from the
 resizer on ran with ``SKIP_REPORT_METRICS=1``, because the power report of
 the flow's own metrics had not finished after 35 minutes in the resizer
@@ -515,8 +515,9 @@ one of its submodules laid out alone at the default point. A part that is
 itself past 40,000 cells there is laid out at the minimum point. A module
 laid out only through its parts holds nothing but instances, connections
 and assertions, with the simulation-only registers that time some of the
-assertions. The parts are listed below with their size at synthesis
-(section 5.1).
+assertions. The parts are listed below with their size at synthesis,
+from the unit runs of section 5.1 or from the synthesis step of their
+layouts (section 5.4.1).
 
 .. list-table:: Units laid out in parts
    :header-rows: 1
@@ -528,7 +529,7 @@ assertions. The parts are listed below with their size at synthesis
    * - ``inv_tcam_path``
      - ``inv_tcam_slice`` (one of 32 identical slices)
      - default
-     - 9,567
+     - 9,046
    * -
      - ``inv_tcam_match``
      - min
@@ -1156,7 +1157,7 @@ by ``make -C syn synth-one RUN=run`` after the pipelined kick search and
 before the ternary slice and action RAM fixes and the ID change, one at a
 time with ``NUM_CORES=4`` beside two layouts. Each took between 38 seconds
 and 5 minutes, and none had a peak resident size above 0.5 GB
-(``/usr/bin/time -v``). ``inv_ctrl`` and ``inv_excp`` had 38,583 and 40,408
+(GNU time (``time -v``)). ``inv_ctrl`` and ``inv_excp`` had 38,583 and 40,408
 cells in the unit synthesis above, on older RTL. The ``inv_tcam_slice``
 row was taken the same way on the RTL with its enable fix (section 5.2).
 
@@ -1312,16 +1313,13 @@ Yosys taking 25 minutes and 1.0 GB on the loaded machine of section 5.4.
 ``inv_fce_nic`` gave 500,270 cells, 402 macros and +516.2 ps, with Yosys
 taking 40 minutes and 2.4 GB.
 
-Both variants were also synthesized whole at the default point, one at a
-time. ``inv_fce_lookup`` was run by ``make -C syn synth
-SYNTH_RUNS=inv_fce_lookup:inv_fce_lookup.f:default`` with two cores,
-beside layouts and test runs. Yosys took 42 minutes and 3.2 GB, and the
-run 46 minutes. ``inv_fce_nic`` was run by ``make -C syn synth
-SYNTH_RUNS=inv_fce_nic:inv_fce_nic.f:default NUM_CORES=4``, beside three
-layouts of less than 10,000 cells and the test runs of other branches.
-Yosys took 56 minutes and 4.3 GB, of which about 40 minutes were the
-ABC mapping, and the run took 62 minutes with a peak of 5.2 GB in the timing
-report. The results are given below.
+Both variants were synthesized whole at the default point on the release
+RTL by ``make synth``, which runs ``make -C syn synth`` with both default
+runs side by side, each Yosys on one core, while the regression and one
+layout in placement shared the machine. The run took 37 minutes in all.
+Yosys took 34.5 minutes and 4.6 GB for ``inv_fce_nic`` and 27 minutes and
+3.5 GB for ``inv_fce_lookup``, and the largest resident size of any step
+was 5.5 GB. The results are given below. Both meet 450 MHz.
 
 .. list-table:: Synthesis of the variants at the default point, slow corner
    :header-rows: 1
@@ -1334,25 +1332,29 @@ report. The results are given below.
      - Worst setup slack (ps)
    * - ``inv_fce_lookup``
      - default
-     - 863,072
-     - 981
-     - 1,515,649.3
-     - +709.5
+     - 931,521
+     - 977
+     - 1,515,334.6
+     - +764.3
    * - ``inv_fce_nic``
      - default
-     - 1,113,401
-     - 1,124
-     - 1,541,053.9
-     - +437.3
+     - 1,185,007
+     - 1,120
+     - 1,540,739.3
+     - +464.1
 
-Synthesis keeps 981 of the 986 macros of ``inv_fce_lookup`` and 1,124 of
-the 1,132 of ``inv_fce_nic`` that the tilers place (section 3), for the
-reason given above. The worst path of ``inv_fce_nic`` runs from a write
-pointer bit of an output FIFO of the editor back to itself, through one
-inverter with a fanout of 39 that synthesis does not buffer (1.2 ns at a
-2.6 ns slew). Two earlier
-attempts at ``inv_fce_nic`` were stopped by the kernel for lack of memory
-in technology mapping, at 3.7 GB, while larger layouts shared the machine.
+Synthesis keeps 977 and 1,120 of the macros that the tilers place
+(section 3), for the reason given above. The worst path of
+``inv_fce_nic`` runs from a read pointer bit of the start FIFO of the
+editor of port 0 to the count of its result FIFO, through one inverter
+with a fanout of 17 that synthesis does not buffer (413 ps at an 884 ps
+slew). On earlier RTL, before the shared bucket functions of the cuckoo
+package, the ternary slice enables, the grouped action RAM write data and
+the ID change, the same runs gave 1,113,401 cells and +437.3 ps for
+``inv_fce_nic`` and 863,072 cells and +709.5 ps for ``inv_fce_lookup``,
+the lookup run also before the pipelined kick search. Two earlier attempts
+at ``inv_fce_nic`` were stopped by the kernel for lack of memory in
+technology mapping, at 3.7 GB, while larger layouts shared the machine.
 
 Neither variant is synthesized whole at the maximum point. The maximum
 point has four times the exact and ternary entries of the default point
@@ -1375,7 +1377,7 @@ router's final report. A run that has negative slack at either corner, an
 unrouted net, a violation or no router report fails ``pnr-one``, and with
 it ``make pnr``. The run time is the sum of the step times in the run's
 logs, from synthesis to the final report. The peak memory is the largest
-resident size of any step, as reported by ``/usr/bin/time -v``.
+resident size of any step, as reported by GNU time (``time -v``).
 
 5.4.1 Runs with the port references
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1383,7 +1385,7 @@ resident size of any step, as reported by ``/usr/bin/time -v``.
 The runs below use the port model of section 2.2, with every port delay
 referred to the unit's earliest and latest clock pins at each corner. They
 were run with ``NUM_CORES=3``, two at a time, each pinned to three of the
-eight cores, beside a two-core CI run and the simulations of other work
+eight cores, beside a two-core CI run and other simulations
 (and for the first two a whole ``make regress``), so their run times are
 those of a loaded machine. ``inv_resolve`` and ``inv_tcam_upd`` were
 continued from the clock tree databases of their second attempts, with the
@@ -2239,7 +2241,8 @@ a fault of the flow scripts counts as an attempt, as in section 5.4.2.
        (larger sink clusters, shorter buffer distance, balanced levels)
        left a BC skew of 242.0 ps to 326.9 ps. Taken again from the
        floorplan with its macros counted at the target, as in its earlier
-       attempts, and signed off (table above)
+       attempts, and signed off on the RTL before the grouped write data.
+       Attempt 6 replaced it in the table above
    * - ``inv_lookup_action``
      - min
      - 5
@@ -2269,7 +2272,7 @@ path less. They are kept for comparison until each is laid out again.
 The rows with a peak memory were run with ``NUM_CORES=2`` on the current
 RTL, pinned to six of the eight cores and two to four at a time, beside
 the whole syntheses of section 5.3, the gate-level runs of section 6 and
-the simulations and proofs of other work. The load average was about 20,
+other simulations and proofs. The load average was about 20,
 so their run times are those of a loaded machine. The other rows were taken earlier
 with ``NUM_CORES=4``, two at a time, and their peak memory was not
 recorded. The rows of ``inv_edit_ofifo``, ``inv_tcam_match``,
@@ -2830,11 +2833,11 @@ The run was made on the RTL before the two fixes below, with the machine
 free of layouts for its first 23 minutes. The synthesis and timing report
 of ``inv_tcam_match`` then ran on for another hour beside two layouts, and
 ``inv_tcam_prio`` for 7 minutes. Unit simulations and single-part
-syntheses of other work ran on two of the eight cores throughout. The run
+other syntheses ran on two of the eight cores throughout. The run
 time is the wall time from the start of the run to each part's timing
 report. The peak memory is the largest resident size of the part's Yosys
 steps in the flow's logs, which do not measure the timing report.
-``/usr/bin/time -v`` over the whole run gave 2.8 GB as the largest
+GNU time (``time -v``) over the whole run gave 2.8 GB as the largest
 resident size of any process and 82.7 minutes in all. The results are given
 below.
 
@@ -3098,9 +3101,9 @@ Verilator. The results are given below.
 The ``inv_ingress`` row was measured by ``make -C syn gls
 GLS_RUNS=inv_ingress:inv_fce_nic.f:default`` on its layout with the port
 references, taken again from synthesis on the current RTL by ``make -C syn
-pnr-one``. That layout gave the figures of its row in section 5.4.1 again
-(11,337 cells, no hold buffer, WC setup +922.0 ps, BC hold +39.2 ps, 47
-minutes, 5.0 GB peak). The same testbench had passed on its earlier
+pnr-one``. That layout gave the cell count and slacks of its row in
+section 5.4.1 again (11,337 cells, no hold buffer, WC setup +922.0 ps, BC
+hold +39.2 ps), in 47 minutes with a peak of 5.0 GB. The same testbench had passed on its earlier
 layout with the port delays from the ideal clock edge (section 5.4.2) and
 on its synthesized netlist. ``GLS_NETLIST=1_2_yosys.v`` runs the
 synthesized netlist instead, which is how the synthesized ``inv_stats`` row

@@ -92,12 +92,12 @@ fully measured. Measured figures name the make target that measured them.
        the cuckoo package, the ternary slice enables, the grouped action
        RAM write data and the ID change. At the maximum point every part
        whose logic grows with the table sizes meets 450 MHz (``make -C syn
-       synth-max``, doc/implementation.rst section 5.5), after the action
+       synth-max``, implementation document, section 5.5), after the action
        RAM write data and the ternary slice enables were fixed in the RTL
        (-6,813.8 ps to +1,210.7 ps and -1,085.5 ps to +453.6 ps, ``make -C
        syn synth-one``). The full flags of the kick search keep +122.3 ps
        there, the smallest slack. Slack after layout is known only for the
-       runs in the next rows. doc/implementation.rst holds the tables. The
+       runs in the next rows. The implementation document holds the tables. The
        target is met at synthesis. A release may carry the older figures of
        the four larger units, because each of their parts was synthesized
        again alone after them, at the maximum point or for its layout, and
@@ -112,8 +112,7 @@ fully measured. Measured figures name the make target that measured them.
        repeated on the current RTL. The two fixed parts meet 450 MHz alone
        with their port budgets at the default and maximum points (``make -C
        syn synth-one``), and a whole variant adds no path that its parts,
-       timed with their port budgets, do not have (doc/implementation.rst
-       section 5.3). A release must still synthesize both variants on its
+       timed with their port budgets, do not have (implementation document, section 5.3). A release must still synthesize both variants on its
        own RTL, because the requirements ask for the full-size design to be
        synthesized and timed. Neither variant is synthesized whole at the
        maximum point, which would need about three hours and more than
@@ -122,7 +121,7 @@ fully measured. Measured figures name the make target that measured them.
    * - ``make pnr`` sign-off of every run
      - The port delays are referred to each unit's own clock pins, the
        earliest or the latest at each corner, whichever makes the check at
-       hand harder (doc/implementation.rst section 2.2), so every run was
+       hand harder (implementation document, section 2.2), so every run was
        laid out again. Signed off with the port references on the current
        RTL (every net routed, no DRC violation, no negative slack at WC or
        BC, ``make -C syn pnr-one``, routed databases timed again by ``make
@@ -157,7 +156,7 @@ fully measured. Measured figures name the make target that measured them.
        shows that timing is not what stops it. The next floorplan should keep its pins off
        M6, where the power straps end at the die edge. ``make pnr`` reports
        this run as failing. The core of a unit with macros is sized from
-       its cells and macro rows (doc/implementation.rst section 2.4).
+       its cells and macro rows (implementation document, section 2.4).
    * - ``make pnr`` gate-level step
      - ``make pnr`` runs ``gls-top`` once, then the testbenches of
        ``inv_ingress`` and ``inv_stats`` on their routed netlists. ``make
@@ -181,16 +180,15 @@ fully measured. Measured figures name the make target that measured them.
        reset. A release may carry this, because the only timing exception
        is the arc from ``rst_ni`` into those two flops, and every unit
        times its own reset input with the port delays of the flop output
-       that drives it (doc/implementation.rst section 2.3). ``inv_age``,
+       that drives it (implementation document, section 2.3). ``inv_age``,
        ``inv_stats``, ``inv_exact``, ``inv_tcam_prio``, ``inv_tcam_match``,
        ``inv_lookup_action`` and ``inv_cuckoo_fill``, which grow with the
        table sizes, are laid out at the minimum point only
-       (doc/implementation.rst section 4.1). ``inv_age`` was tried at the
+       (implementation document, section 4.1). ``inv_age`` was tried at the
        default point first, and both attempts there failed in detailed
        routing. The requirements allow a design past 40,000 cells to be
        laid out at reduced sizes, and every one of these parts meets
-       450 MHz at synthesis at the maximum point (doc/implementation.rst
-       section 5.5), so a release may carry this as well.
+       450 MHz at synthesis at the maximum point (implementation document, section 5.5), so a release may carry this as well.
    * - Relocation proof
      - Bounded, depth 30 from reset at two banks of 16 entries (task
        ``reset``), depth 27 from an insert waiting for the kick search over
