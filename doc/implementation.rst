@@ -464,30 +464,22 @@ exception FIFOs, and its totals are in the last row.
      - 27,004
      - 460,629
      - 1,761,229
-   * - ``u_lookup.u_exact.u_cuckoo.u_search.u_level4``
-     - flops / 64x25 / 64x25
-     - 0
-     - 4
-     - 4
-     - 0
-     - 315
-     - 315
    * - Total, ``inv_fce_nic``
      - 
      - 403
-     - 1,132
-     - 3,970
+     - 1,128
+     - 3,966
      - 136,619
-     - 1,543,943
-     - 5,991,757
+     - 1,543,628
+     - 5,991,442
    * - Total, ``inv_fce_lookup``
      - 
      - 257
-     - 986
-     - 3,824
+     - 982
+     - 3,820
      - 108,836
-     - 1,516,160
-     - 5,963,974
+     - 1,515,845
+     - 5,963,659
 
 The placed area of the macros, with channels and halos, is 284,037 um2,
 2,330,041 um2 and 8,927,231 um2 for ``inv_fce_nic`` at the three points.
@@ -1343,8 +1335,9 @@ was 5.5 GB. The results are given below. Both meet 450 MHz.
      - 1,540,739.3
      - +464.1
 
-Synthesis keeps 977 and 1,120 of the macros that the tilers place
-(section 3), for the reason given above. The worst path of
+Synthesis keeps 977 of the 982 macros of ``inv_fce_lookup`` and 1,120 of
+the 1,128 of ``inv_fce_nic`` that the tilers place (section 3), for the
+reason given above. The worst path of
 ``inv_fce_nic`` runs from a read pointer bit of the start FIFO of the
 editor of port 0 to the count of its result FIFO, through one inverter
 with a fanout of 17 that synthesis does not buffer (413 ps at an 884 ps
@@ -1358,7 +1351,7 @@ technology mapping, at 3.7 GB, while larger layouts shared the machine.
 
 Neither variant is synthesized whole at the maximum point. The maximum
 point has four times the exact and ternary entries of the default point
-and 3,970 macros (section 3). Scaled from the default point, each variant
+and 3,966 macros (section 3). Scaled from the default point, each variant
 would need about three hours and more than 10 GB, and it would add no path
 that its parts, timed with their port budgets, do not have. The parts
 whose logic grows with the table sizes are synthesized at the maximum point
