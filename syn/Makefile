@@ -249,7 +249,7 @@ gls-top-smoke:
 	  || { echo "gls-top inv_fce_nic min smoke: flattening failed"; exit 1; }; \
 	verilator --cc --exe --main --timing --assert -O2 --x-assign unique --x-initial unique \
 	  --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT \
-	  --top-module tb_fce_nic -Mdir $$out/obj -o tb_fce_nic $(MIN_PARAMS) \
+	  --top-module tb_fce_nic -Mdir $$out/obj -o tb_fce_nic $(MIN_PARAMS) +define+INV_GATE_NETLIST \
 	  -F gls/fce_nic_gate.f $$out/inv_fce_nic_gate.v > $$out/smoke.build.log 2>&1 \
 	  && $(MAKE) --no-print-directory -C $$out/obj -f Vtb_fce_nic.mk -j $(GLS_SMOKE_JOBS) \
 	       OPT_FAST=$(GLS_SMOKE_OPT) OPT_SLOW=$(GLS_SMOKE_OPT) OPT_GLOBAL=$(GLS_SMOKE_OPT) \

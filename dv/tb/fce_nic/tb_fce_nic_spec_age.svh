@@ -1086,10 +1086,14 @@ localparam int unsigned WRAP_FRAMES = 5;
 task automatic preload_counters(input int unsigned rule_id, input logic [63:0] packets[2],
                                 input logic [63:0] bytes[2]);
   logic [128:0] row;
+`ifndef INV_GATE_NETLIST
   row = u_dut.u_stats.g_lane[0].u_ram.g_flops.mem_q[rule_id];
   u_dut.u_stats.g_lane[0].u_ram.g_flops.mem_q[rule_id] = {packets[0], bytes[0], row[0]};
   row = u_dut.u_stats.g_lane[1].u_ram.g_flops.mem_q[rule_id];
   u_dut.u_stats.g_lane[1].u_ram.g_flops.mem_q[rule_id] = {packets[1], bytes[1], row[0]};
+`else
+  fail("counter preload needs the RTL hierarchy");
+`endif
   model.counter_of(rule_id).preset(packets[0] + packets[1], bytes[0] + bytes[1]);
 endtask
 

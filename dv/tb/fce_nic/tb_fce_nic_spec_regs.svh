@@ -688,7 +688,11 @@ localparam int unsigned HOLD_SPAN = 1500;
 
 task automatic preload_counter(input int unsigned port, input int unsigned index,
                                input logic [31:0] value);
+`ifndef INV_GATE_NETLIST
   u_dut.u_ctrl.u_counters.count_q[port][index] = value;
+`else
+  fail("port counter preload needs the RTL hierarchy");
+`endif
 endtask
 
 // Preload counter index of port with 2^32 - headroom, so it wraps after
@@ -844,7 +848,11 @@ task automatic test_spec_counter_wrap();
 
   // DB_REFUSED across the wrap, preloaded by hierarchical name
   @(negedge clk);
+`ifndef INV_GATE_NETLIST
   u_dut.u_ctrl.u_regs.db_refused_q = 32'hFFFF_FFFE;
+`else
+  fail("DB_REFUSED preload needs the RTL hierarchy");
+`endif
   for (int idx = 0; idx < 3; idx++) begin
     logic [31:0] want;
     want = 32'hFFFF_FFFF + 32'(idx);
@@ -1471,7 +1479,11 @@ task automatic test_spec_error_clear();
   // The count is preloaded by hierarchical name at 0xFFFFFFFE. The first
   // pass queues 16 events and refuses one, and each later pass one more.
   @(negedge clk);
+`ifndef INV_GATE_NETLIST
   u_dut.u_ctrl.u_regs.evt_drops_q = 32'hFFFF_FFFE;
+`else
+  fail("EVT_DROPS preload needs the RTL hierarchy");
+`endif
   u_host.reg_write(REG_AGE_TICK, 32'(tick));
   tick_set = cycle;
   next_refusal(32'hFFFF_FFFE, cycle + tick + age_pass_bound(), drops, refusal[0]);
