@@ -1260,13 +1260,14 @@ failing endpoint in ``synth_failing_paths.txt``.
 5.3 Synthesis of the tops
 -------------------------
 
-Both variants were synthesized whole at the minimum point by
-``make -C syn synth SYNTH_RUNS="inv_fce_nic:inv_fce_nic.f:min
-inv_fce_lookup:inv_fce_lookup.f:min"`` with two cores each, side by side
-and with layouts sharing the machine. The results are given below. Both
-meet 450 MHz. The first synthesis of the tops, before the CRC was
-rewritten (section 5.2), gave -1,723.9 ps and -1,643.0 ps, with the 200
-worst endpoints of both behind ``crc32c_128``.
+Both variants were synthesized whole at the minimum point on the release
+RTL by ``make -C syn gls-top``, which runs ``make -C syn synth
+SYNTH_RUNS="inv_fce_nic:inv_fce_nic.f:min inv_fce_lookup:inv_fce_lookup.f:min"``
+before its gate-level runs (section 6), with one core each and the
+regression and one layout sharing the machine. Yosys took 19 minutes and
+2.4 GB for ``inv_fce_nic`` and 12 minutes and 1.0 GB for
+``inv_fce_lookup``, most of it in technology mapping. The results are
+given below. Both meet 450 MHz.
 
 .. list-table:: Synthesis of the tops at the minimum point, slow corner
    :header-rows: 1
@@ -1279,31 +1280,31 @@ worst endpoints of both behind ``crc32c_128``.
      - Worst setup slack (ps)
    * - ``inv_fce_lookup``
      - min
-     - 251,957
+     - 242,767
      - 252
      - 108,325.3
-     - +731.8
+     - +713.1
    * - ``inv_fce_nic``
      - min
-     - 511,495
+     - 502,663
      - 402
      - 136,258.0
-     - +504.1
+     - +184.5
 
-The rows were measured by ``make -C syn gls-top``, which synthesizes both
-tops in this way before its gate-level runs (section 6). Yosys took 26
-minutes and 2.3 GB for ``inv_fce_nic`` and 14 minutes and 1.0 GB for
-``inv_fce_lookup``, most of it in technology mapping. Synthesis keeps 402
-and 252 macros of the 403 and 257 that the tilers place (section 3),
-because it removes tiles whose outputs are never read (part of the lookup
-request delay line).
-
-The logic of both tops has since moved into ``inv_nic_route`` and
-``inv_pipe_port``. On that RTL, ``make -C syn gls-top`` gave 241,388 cells,
-252 macros and +742.2 ps for ``inv_fce_lookup`` at the minimum point, with
-Yosys taking 25 minutes and 1.0 GB on the loaded machine of section 5.4.
-``inv_fce_nic`` gave 500,270 cells, 402 macros and +516.2 ps, with Yosys
-taking 40 minutes and 2.4 GB.
+Synthesis keeps 402 and 252 macros of the 403 and 257 that the tilers
+place (section 3), because it removes tiles whose outputs are never read
+(part of the lookup request delay line). The worst path of
+``inv_fce_nic`` runs from a write pointer bit of the output FIFO of the
+editor of port 0 to its commit flags, through one inverter with a fanout
+of 40 that synthesis does not buffer (1,188 ps at a 2.6 ns slew). The
+resizer of the layout flow repairs such nets, and the layout of
+``inv_edit_ofifo`` signs off (section 5.4.1). On the RTL before the shared bucket functions of the cuckoo
+package, the ternary slice enables, the grouped action RAM write data and
+the ID change, the same target gave 500,270 cells and +516.2 ps for
+``inv_fce_nic`` and 241,388 cells and +742.2 ps for ``inv_fce_lookup``. The
+first synthesis of the tops, before the CRC was rewritten (section 5.2),
+gave -1,723.9 ps and -1,643.0 ps, with the 200 worst endpoints of both
+behind ``crc32c_128``.
 
 Both variants were synthesized whole at the default point on the release
 RTL by ``make synth``, which runs ``make -C syn synth`` with both default

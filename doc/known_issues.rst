@@ -86,38 +86,31 @@ fully measured. Measured figures name the make target that measured them.
        RAM fixes. The parts of the pipelined kick engine,
        ``inv_cuckoo_seq``, ``inv_cuckoo_search`` and ``inv_cuckoo_slots``,
        meet 450 MHz alone at the default point (+534.6 ps, +822.3 ps and
-       +600.9 ps, ``make -C syn synth-one``). ``make -C syn gls-top``
-       synthesized both tops at the minimum point with +516.2 ps (nic) and
-       +742.2 ps (lookup), on the RTL before the shared bucket functions of
-       the cuckoo package, the ternary slice enables, the grouped action
-       RAM write data and the ID change. At the maximum point every part
+       +600.9 ps, ``make -C syn synth-one``). On the release RTL both
+       variants meet 450 MHz whole, at the default point (nic +464.1 ps,
+       lookup +764.3 ps, ``make synth``) and at the minimum point (nic
+       +184.5 ps, lookup +713.1 ps, ``make -C syn gls-top``). At the maximum point every part
        whose logic grows with the table sizes meets 450 MHz (``make -C syn
        synth-max``, implementation document, section 5.5), after the action
        RAM write data and the ternary slice enables were fixed in the RTL
        (-6,813.8 ps to +1,210.7 ps and -1,085.5 ps to +453.6 ps, ``make -C
        syn synth-one``). The full flags of the kick search keep +122.3 ps
        there, the smallest slack. Slack after layout is known only for the
-       runs in the next rows. The implementation document holds the tables. The
-       target is met at synthesis. A release may carry the older figures of
+       runs in the next rows. The implementation document holds the
+       tables. The target is met at synthesis. A release may carry the older figures of
        the four larger units, because each of their parts was synthesized
        again alone after them, at the maximum point or for its layout, and
        meets 450 MHz.
    * - Full-size synthesis (``make synth``)
-     - Both variants meet 450 MHz at the default point: nic 1,113,401
-       cells, 1,124 macros, +437.3 ps (62 minutes, 5.2 GB peak), and lookup
-       863,072 cells, 981 macros, +709.5 ps. Both runs predate the shared
-       bucket functions of the cuckoo package, the ternary slice enables,
-       the grouped action RAM write data and the ID change, and the lookup
-       run also predates the pipelined kick search. Neither has been
-       repeated on the current RTL. The two fixed parts meet 450 MHz alone
-       with their port budgets at the default and maximum points (``make -C
-       syn synth-one``), and a whole variant adds no path that its parts,
-       timed with their port budgets, do not have (implementation document, section 5.3). A release must still synthesize both variants on its
-       own RTL, because the requirements ask for the full-size design to be
-       synthesized and timed. Neither variant is synthesized whole at the
-       maximum point, which would need about three hours and more than
-       10 GB each. Its parts are synthesized there instead (row above), and
-       a release may carry this for the same reason.
+     - Met at the default point. ``make synth`` synthesized both variants
+       on the release RTL and both meet 450 MHz: nic 1,185,007 cells,
+       1,120 macros, +464.1 ps, and lookup 931,521 cells, 977 macros,
+       +764.3 ps (37 minutes, 5.5 GB peak, implementation document,
+       section 5.3). Neither variant is synthesized whole at the maximum
+       point, which would need about three hours and more than 10 GB
+       each, and it would add no path that the parts, timed with their
+       port budgets, do not have. Its parts are synthesized there instead
+       (row above), so a release may carry this.
    * - ``make pnr`` sign-off of every run
      - The port delays are referred to each unit's own clock pins, the
        earliest or the latest at each corner, whichever makes the check at
