@@ -5,10 +5,11 @@ Known issues
 This list holds every test that fails, every target not yet met or not
 yet measured, every feature not yet built and every weakness found by a
 probe, a review or by reasoning. A failing test, a feature not yet built, a
-known data corruption and a hang each block a release. A release must pass
-``make pnr``, except for a layout run that missed sign-off in two attempts
-and is named with its reason in the release section of the README. Every
-other item below states whether a release may carry it and why.
+known data corruption and a hang each block a release. The requirements
+ask that a release pass ``make pnr``. A layout run that missed sign-off in
+two attempts may stay as an accepted deviation from that, named with its
+reason in the release section of the README. Every other item below states
+whether a release may carry it and why.
 
 No feature of the requirements is missing. Both variants are built and
 tested at the minimum, default and maximum points and with 4-bit slices
