@@ -3001,8 +3001,12 @@ layouts. It synthesizes both tops and then runs two targets:
   functions of its cells with Yosys (``syn/gls/gate_sim.tcl``), keeps the
   macros as black boxes filled by ``syn/models/``, and runs the top-level
   ``smoke`` test in Verilator. The file list ``syn/gls/fce_nic_gate.f``
-  takes the testbench of ``dv/tb/fce_nic`` unchanged, and the shell
+  takes the testbench of ``dv/tb/fce_nic``, and the shell
   ``syn/gls/inv_fce_nic.sv`` stands in for the RTL top under its own name.
+  The build defines ``INV_GATE_NETLIST``, which leaves out the counter
+  preloads by hierarchical name of the wrap tests, because a netlist has
+  no RTL hierarchy. A wrap test run on the netlist therefore fails, and
+  ``smoke`` uses no preload.
 
 The results are given below.
 
@@ -3020,36 +3024,32 @@ The results are given below.
      - passed, 217 checks
    * - ``inv_fce_nic`` synthesized, flattened
      - top-level ``smoke`` test (Verilator)
-     - passed, 1,520 checks
+     - passed, 1,772 checks
 
-The table gives the latest runs, made by ``make -C syn gls-top`` on the
-netlists of section 5.3. Their RTL predates the shared bucket functions of
-the cuckoo package, the ternary slice enables and grouped action RAM write
-data of section 5.2 and the ID change, and the target has not been run on
-the current RTL. The first start of these runs was stopped in synthesis to
-leave memory to the layouts. In the second, both tops were synthesized and
-the ``inv_fce_lookup`` netlist passed its reset run, while the kernel
-stopped the Icarus compile of the ``inv_fce_nic`` netlist at 4.0 GB and the
-Yosys flattening of its smoke run at 4.5 GB, for lack of memory beside the
-layouts. That start took 52 minutes. ``gls-top-reset`` was run again on the
-same netlists and passed for both tops. The smoke run of the second start
-then failed to build, because its file list lacked the solver package that
-the nic testbench now imports. After that fix its Verilator steps were run
-by hand on the flattened netlist already made, and the test passed with
-1,520 checks, the count of the same test on the RTL (Verilator conversion
-10 minutes, C++ at -O0 5 minutes, simulation under half a minute). Before
-the logic of the tops moved into ``inv_nic_route`` and ``inv_pipe_port``
-the same runs had passed with 217, 217 and 1,513 checks. In an earlier run
-of the same steps the reset runs took 5 min 17 s for ``inv_fce_nic`` and
-2 min 10 s for ``inv_fce_lookup``, and the smoke run 27 minutes: 6 minutes
-to flatten the netlist (6.4 GB), 9 minutes for Verilator to convert it
-(5.9 GB), 9 minutes to compile the C++ at -O0 and 40 s to simulate
-6,521 cycles. Its frame counts, cycle stamps and checks are those of the
-same test on the RTL. The RTL assertions are not part of a netlist, so only
-the testbench's own checks apply. The reset check was shown to fail on a
-copy of the lookup netlist whose ``irq_o`` flop had lost its reset and held
-its own output (213 errors). It cannot catch a control flop without reset
-whose input is known one cycle after reset starts.
+The table gives the runs on the release RTL and its netlists of section
+5.3, which read the ID value 0x494E5610 of release 1.0. The first start of
+``make -C syn gls-top`` synthesized both tops and passed both reset runs
+in 27 minutes, and its smoke run failed to build, because the counter
+preloads by hierarchical name, added to the nic testbench for the wrap
+tests, have no target in a netlist. With those preloads left out of the
+gate-level build (above), the target was run again and passed in 19
+minutes, with its synthesis already up to date, at a peak of 6.2 GB. The
+smoke test on the netlist gave 1,772 checks, the count of the same test on
+the RTL at the minimum point, and simulated 13 us in 22 s. On the RTL before the shared
+bucket functions of the cuckoo package, the ternary slice enables, the
+grouped action RAM write data and the ID change the same runs passed with
+217, 217 and 1,520 checks, and before the logic of the tops moved into
+``inv_nic_route`` and ``inv_pipe_port`` with 217, 217 and 1,513 checks. In
+an earlier run of the same steps the reset runs took 5 min 17 s for
+``inv_fce_nic`` and 2 min 10 s for ``inv_fce_lookup``, and the smoke run
+27 minutes: 6 minutes to flatten the netlist (6.4 GB), 9 minutes for
+Verilator to convert it (5.9 GB), 9 minutes to compile the C++ at -O0 and
+40 s to simulate. Its frame counts, cycle stamps and checks are those of
+the same test on the RTL. The RTL assertions are not part of a netlist, so
+only the testbench's own checks apply. The reset check was shown to fail
+on a copy of the lookup netlist whose ``irq_o`` flop had lost its reset and
+held its own output (213 errors). It cannot catch a control flop without
+reset whose input is known one cycle after reset starts.
 
 ``gls-top-reset`` and ``gls-top-smoke`` run one after the other, because
 each takes about 6 GB on the nic netlist. Verilator runs without

@@ -153,21 +153,20 @@ fully measured. Measured figures name the make target that measured them.
        its cells and macro rows (implementation document, section 2.4).
    * - ``make pnr`` gate-level step
      - ``make pnr`` runs ``gls-top`` once, then the testbenches of
-       ``inv_ingress`` and ``inv_stats`` on their routed netlists. ``make
-       -C syn gls-top`` was last run on the RTL before the shared bucket
-       functions of the cuckoo package, the ternary slice enables, the
-       grouped action RAM write data and the ID change. On that RTL both
-       tops left reset from X with every control output known (217 checks
-       each), and the flattened nic netlist passed the smoke test (1,520
-       checks). It has not been run on the current RTL. The routed
+       ``inv_ingress`` and ``inv_stats`` on their routed netlists. On the
+       release RTL ``make -C syn gls-top`` passed: both tops leave reset
+       from X with every control output known and read the ID value of
+       release 1.0 (217 checks each), and the flattened nic netlist passes
+       the smoke test (1,772 checks, as on the RTL). The routed
        ``inv_stats`` netlist of its signed-off layout passes its testbench
-       (72 checks, ``make -C syn gls-one``). The routed ``inv_ingress``
-       netlist of its layout with the port references, taken again on the
-       current RTL, passes its testbench (43 checks, ``make -C syn gls``).
-       ``make pnr`` has not been run as one command. Its 28 runs were each
-       taken by ``make -C syn pnr-one``, and it would report
-       ``inv_cuckoo_slots`` as failing. A release must run ``gls-top`` on
-       its own RTL, because the tops' reset check reads the ID register.
+       (72 checks, ``make -C syn gls-one``), and so does the routed
+       ``inv_ingress`` netlist of its layout with the port references
+       (43 checks, ``make -C syn gls``). ``make pnr`` has not been run as
+       one command, which is 28 layouts in a row. Its runs were each taken
+       by ``make -C syn pnr-one`` and its gate-level steps by their own
+       targets, and it would report ``inv_cuckoo_slots`` as failing (row
+       above). A release may carry this, because every step of the target
+       was run on the release RTL.
    * - Logic outside the layout runs
      - The reset synchronizer of each top (two flops) is in no layout run,
        because every unit laid out alone receives an already synchronized

@@ -159,21 +159,14 @@ the maximum point at full length.
 `tb/test/point`, not anchored, so `fce_nic/smoke/min` runs one test at one
 point. The test names are in dv/tb/*/tests.txt.
 
-make regress was run whole once, with `JOBS=3` on three CPUs of a machine
-that was running layouts beside it, before the reset and register map
-tests of both tops, the probe-seed tests and the specification trace tests
-were added, and before every later RTL change. It has not been run whole
-on the current RTL. It took 142 minutes 57 seconds (36 builds, 321 tests,
-13,720 s of test CPU time) and closed with 320 passed and 1 failed. The
-failure was a fault of the list, not of the design. dv/regress.txt gave
-`exact_path/insert_load/max` none of the plusargs of its tests.txt line,
-so the default watchdog of 2,000,000 cycles stopped the fill. The line now
-carries `+cycles=20000000`. The same binary with that setting passed
-(3,767,284 cycles) when the test was run again alone, and it has not been
-repeated inside a whole make regress. The longest tests, in wall time,
-were `fce_lookup/reserve_updates/max` (7,029 s),
-`fce_lookup/table_fill_all_banks/max` (2,747 s) and
-`fce_lookup/insert_load/max` (2,159 s).
+`make regress JOBS=4` was run whole on the release code, on four CPUs
+while a layout in placement and global routing, the gate-level runs of the tops and a two-CPU CI run
+shared the machine. It passed all 440 tests (36 builds) in 47 minutes 53
+seconds, with 2,873 s of scheduled time on its four slots, 7,777 s of test
+wall time and a largest resident size of 3.0 GB. The longest tests were
+`fce_lookup/reserve_updates/max` (2,158 s),
+`fce_lookup/spec_age_collision/max` (613 s) and
+`fce_nic/event_overflow/max` (563 s).
 
 ## Release
 
