@@ -290,29 +290,18 @@ shorter stimulus than at the other points, to bound the run time.
 
 ``make regress`` runs the maximum-point tests that left ``make test`` at
 full length, among them the timed aging pass of
-``fce_lookup/reserve_updates`` (7,029 s of wall time and about 4,800 s of
-CPU time in the whole ``make regress`` below, on a loaded machine), the
+``fce_lookup/reserve_updates`` (2,158 s of wall time in the whole ``make
+regress`` below), the
 insert load over all banks of ``fce_lookup/insert_load``, the 40% fill of
 ``fce_nic/hitless_update`` and the whole pass of
 ``fce_nic/stats_under_load``. A release may carry the shorter runs of
 ``make test``, because ``make regress`` runs the same tests at full
 length.
 
-``make regress`` was run whole once (README, Build and test), with one
-failure, a fault of the list now mended. That run preceded the
-mid-traffic reset tests of both tops, the register map and first-cycle
-doorbell tests, the tests kept from the seed probe, the specification
-trace tests and every RTL change since, so ``make regress`` has not been
-run whole on the current RTL. The tests added after it have run alone but
-not inside a whole ``make regress``. The specification trace tests run at
-the minimum and default points in ``make test``, and their 19
-maximum-point runs are in ``make regress`` only (``make regress
-TESTS='/spec_.*/max'`` runs them alone). The 18 that existed then passed
-in one run of their own, on the code before the shared test dispatch and
-the expiry-ordering checks of the top testbenches.
-``fce_lookup/spec_age_collision/max``, added after that run, passed alone
-on the current code (``make regress
-TESTS='fce_lookup/spec_age_collision/max'``, 3,339,708 checks).
+``make regress`` was run whole on the release code (README, Build and
+test) and passed all 440 tests, among them the 21 maximum-point runs of
+the specification trace tests, which are in ``make regress`` only (``make
+regress TESTS='/spec_.*/max'`` runs them alone).
 
 4. Weaknesses
 =============
