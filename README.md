@@ -127,7 +127,7 @@ because each testbench build keeps only its binary and each mutant only
 its logs). A build, test, mutant or proof that fails on a runner error or
 runs past its time limit fails the run.
 
-Both variants are far past 40,000 cells (1,113,401 for the nic and 863,072
+Both variants are far past 40,000 cells (1,185,007 for the nic and 931,521
 for the lookup variant at the default point), so make pnr lays them out
 unit by unit, each unit or part from its variant's file list with one
 configuration (syn/config.mk) and one constraint file (syn/constraint.sdc).
@@ -214,11 +214,11 @@ the specification.
 | proofs at small sizes | cuckoo relocation never drops an installed key, counter forwarding never loses an increment, a ternary update is atomic (requirements) | every task of `make formal` passes, all bounded. Counters at depth 24, ternary update at depths 38 and 36, installed key at depth 30 from reset, 27 from a kick search and 15 to 24 from each later move of a chain, with the steps of doc/verification.rst section 4.1 argued, not proved. The kick search also reports only valid paths (depth 40), and a failed search has walked every pair (unbounded) | `make formal` |
 | mutants | 30 one-line RTL faults, each caught, at most two waived (requirements) | 31 rows, because M05 left the table when its line was removed and a later draw added M31 and M32. M06 is proved equivalent by eqy, M20 and M29 survive and are waived with their reasons (dv/mutants_waived.txt), and every other row is killed by its tests | `make mutants` |
 | unit synthesis at the slow corner, default point | 2,222 ps period, 450 MHz (requirements) | positive setup slack for every unit, among them inv_lookup (808,813 cells) +697.8 ps, inv_exact_path +817.0 ps, inv_tcam_path +1,194.4 ps and inv_cuckoo (79,970 cells) +618.1 ps, all four before the pipelined kick search and the two RTL fixes below. The parts of the pipelined kick engine meet it alone (inv_cuckoo_seq +534.6 ps, inv_cuckoo_search +822.3 ps, inv_cuckoo_slots +600.9 ps) | `make synth SYNTH_RUNS=...`, `make -C syn synth-one` (implementation document, section 5.1) |
-| synthesis of both tops at the slow corner, minimum point | 2,222 ps period (requirements) | nic 500,270 cells, +516.2 ps, and lookup 241,388 cells, +742.2 ps, on the RTL before the shared bucket functions of the cuckoo package, the ternary slice enables, the grouped action RAM write data and the ID change | `make -C syn gls-top` (implementation document, section 5.3) |
-| synthesis of the whole variants at the slow corner, default point | 2,222 ps period (requirements) | nic 1,113,401 cells, 1,124 macros, +437.3 ps (62 minutes, 5.2 GB peak), and lookup 863,072 cells, 981 macros, +709.5 ps. Both runs predate the shared bucket functions of the cuckoo package, the ternary slice enables, the grouped action RAM write data and the ID change, and the lookup run also predates the pipelined kick search. Neither has been repeated on the current RTL | `make synth SYNTH_RUNS=...` (implementation document, section 5.3) |
+| synthesis of both tops at the slow corner, minimum point | 2,222 ps period (requirements) | on the release RTL, nic 502,663 cells, 402 macros, +184.5 ps, and lookup 242,767 cells, 252 macros, +713.1 ps | `make -C syn gls-top` (implementation document, section 5.3) |
+| synthesis of the whole variants at the slow corner, default point | 2,222 ps period (requirements) | on the release RTL, nic 1,185,007 cells, 1,120 macros, +464.1 ps, and lookup 931,521 cells, 977 macros, +764.3 ps, in 37 minutes side by side with a peak of 5.5 GB | `make synth` (implementation document, section 5.3) |
 | synthesis of the parts at the slow corner, maximum point | 2,222 ps period (requirements) | every part whose logic grows with the table sizes (exact path, command sequencer, kick search and its full flags, slot pipeline, ternary slices, match, priority tree and updater, resolver, action unit, statistics, aging and control) meets it, the smallest slack +122.3 ps in the full flags and the largest part inv_tcam_match with 497,703 cells (+258.5 ps), after two fixes in the RTL, the action RAM write data (-6,813.8 ps, now +1,210.7 ps) and the ternary slice enables (-1,085.5 ps, now +453.6 ps). The whole variants are not synthesized at the maximum point | `make -C syn synth-max`, `make -C syn synth-one` for the two fixed parts (implementation document, sections 5.2 and 5.5) |
 | layout at 450 MHz, WC and BC, port delays referred to the unit's own clock pins | every net routed, no DRC, no negative slack (requirements) | signed off on the current RTL: 27 of the 28 runs (inv_nic_route, inv_exact_issue, inv_resolve, inv_tcam_upd, inv_key_arb, inv_ingress, inv_pipe_port, inv_lookup_cmd, inv_profile, inv_edit_disp, inv_edit_line, inv_ctrl, inv_tcam_slice, inv_edit_excq, inv_edit_rewrite, inv_cuckoo_seq, inv_edit_ofifo, inv_cuckoo_search, inv_edit_shift, inv_excp, and inv_tcam_prio, inv_age, inv_cuckoo_fill, inv_tcam_match, inv_exact, inv_stats and inv_lookup_action at the minimum point), every routed database timed again with the reference pin of each check; inv_lookup_action signed off in its sixth attempt, on its grouped write data, with 854 hold buffers, WC setup +793.7 ps and BC hold +12.3 ps, where the earlier port model missed hold by 64.0 ps at 14,180; inv_ctrl in its third, on the release 1.0 ID value (WC setup +55.4 ps, BC hold +10.6 ps); inv_excp in its first (WC setup +446.0 ps, BC hold +14.4 ps); inv_edit_ofifo in its second with 198 hold buffers against 10,755 under the earlier port model; not signed off: inv_cuckoo_slots, a listed miss after two attempts, the second stopped for time with 9 router violations left after nine passes and no negative slack on its global routes (implementation document, section 5.4, and known issues, section 2) | `make -C syn pnr-one RUN=...`, `make -C syn report-one STAGE=final`, `make -C syn report-one STAGE=grt` |
-| gate-level tops, minimum point | reset from X with known control outputs, one top-level test (requirements) | both tops leave reset known (217 checks each), and the flattened nic netlist passes the smoke test (1,520 checks, the same as the RTL run), on the RTL before the shared bucket functions of the cuckoo package, the ternary slice enables, the grouped action RAM write data and the ID change. Not yet run on the current RTL | `make -C syn gls-top` |
+| gate-level tops, minimum point | reset from X with known control outputs, one top-level test (requirements) | on the release RTL both tops leave reset known and read the ID value of release 1.0 (217 checks each), and the flattened nic netlist passes the smoke test (1,772 checks, the same as the RTL run) | `make -C syn gls-top` |
 | CI run time | about ten minutes for `make lint elab test` and half an hour in all (requirements) | on eight CPUs of a machine of 24 GB, on a clean clone with an empty HOME, the latest run passed in 1,631 s (27.2 minutes) in all, so the half-hour aim was met, with 1,054 s for `make lint elab test` (370 tests), so the ten-minute aim was not; 316 s for `make mutants` and 1,621 s for `make formal` beside them, on the last commit that changed code or tests. On two CPUs beside two detailed routes, 4,940 s (82.3 minutes) with 2,950 s for `make lint elab test` (361 tests), on the code before the ID change; the fastest two-CPU run took 3,823 s (63.7 minutes) (known issues, section 2) | `.ci/run` on a clean clone, on all CPUs and under `taskset -c 0,1` |
 
 The targets not yet met and the known weaknesses are listed in
