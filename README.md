@@ -201,14 +201,14 @@ the specification.
 | exact bank occupancy at the first FULL | at least 90% (requirements) | 97.4% to 99.3% in the unit, 97.7% to 98.3% at the top (default point); 97.4% to 97.8% in all eight banks at the top at the maximum point | `make test` (exact_path/table_fill, fce_lookup/table_fill), `make regress` (fce_lookup/table_fill_all_banks) |
 | exact insert at 85% fill, keys on two cycles of three, one insert every 500 cycles | within 500 cycles of the doorbell response, at most two commands queued or executing (specification, section 9.4) | mean 61 and worst 87 cycles from doorbell to completion read at the default point, and the same at the maximum point over all eight banks; no other command outstanding at any doorbell, none refused | `make test` (fce_lookup/insert_load), `make regress` at the maximum point |
 | exact insert into a full bank, keys on two cycles of three | FULL within 500 cycles (specification, section 9.4) | in the unit, mean 276.0 to 277.2 and worst 277 to 280 cycles at the minimum, default and maximum points; under random keys mean 273.7 to 274.5, worst 339 to 344 | `make test` (exact_path/full_time) |
-| exact insert that needs a kick path or the stash, in the unit | OK within 500 cycles (specification, section 9.4) | every such insert of every exact_path test within the bound; worst 311, 326 and 326 cycles in full_time at the minimum, default and maximum points with keys on two cycles of three, 330 in insert_load above 85% fill, 374 over all tests (insert_load_random at the minimum point, random keys); every full flag of the kick search equal to the table in every cycle | `make test` (exact_path tests, fill_flag_check) |
+| exact insert that needs a kick path or the stash, in the unit | OK within 500 cycles (specification, section 9.4) | every such insert of every exact_path test within the bound; worst 311, 326 and 326 cycles in full_time at the minimum, default and maximum points with keys on two cycles of three, 330 in insert_load (fill to 85% and the timed inserts after it), 374 over all tests (insert_load_random at the minimum point, random keys); every full flag of the kick search equal to the table in every cycle | `make test` (exact_path tests, fill_flag_check) |
 | exact insert into a full bank, one every 500 cycles, nic at line rate and lookup at two keys in three cycles | every insert FULL within 500 cycles of its doorbell response, at most two commands queued or executing, no refused doorbell (specification, sections 9.4 and 10.2) | every insert FULL, posted 261 cycles worst (nic) and 286 (lookup) at the minimum, default and maximum points, at most one command outstanding, none refused, table unchanged | `make test` (fce_nic/full_insert, fce_lookup/full_insert), `make regress` at the maximum point |
 | header rewrite | output byte for byte as expected, no checksum error reported by tshark (requirements) | every scapy case delivered exactly as scapy expects it, and no bad IPv4, TCP or UDP checksum in the delivered frames | `make test` (edit/scapy), `make rewrite` |
 | per-port accounting | rule hits plus misses plus drops equal packets in, per port, after every run (requirements) | holds after every fce_nic test at every point, with the drops checked by reason against the model | `make test` (every fce_nic test, among them fce_nic/accounting and fce_nic/accounting_paced) |
 | worked example of the reference documents, five rules and two packets | packet one resolves to rule three and packet two to rule five (requirements) | both as required, in inv_lookup at the minimum and default points and in the lookup variant at the minimum, default and maximum points | `make test` (lookup/worked_example, fce_lookup/worked_example) |
 | STATS_READ result | within the read window with a counting lag of 64 cycles (specification, section 11.1) | every read of the fce_nic and fce_lookup tests within its window, longest counting lag 19 cycles at RESERVE = 0 (9 at the default point); in the nic every read answered exactly 64 cycles after a frame completion returned that frame, the earliest store-and-forward frame included, and a read answered in the cycle of a lone frame's completion returned its hit | `make test` (fce_lookup/credit_window, fce_nic/stats_edge and the counter tests) |
-| aging pass under full load | 11 x RULE_IDS cycles (specification, section 11.2) | nic at line rate on both ports: 10,720, 187,700 and 754,569 cycles at the minimum, default and maximum points (5.1, 5.6 and 5.7 x RULE_IDS); lookup under keys: 12,661, 199,757 and 798,797 cycles (6.0 x RULE_IDS); the age unit under the worst frame load of the counter unit 10.0 x RULE_IDS at the maximum point | `make test`, `make regress` at the maximum point (fce_nic/stats_under_load, fce_lookup/reserve_updates, age/pass_load) |
-| STATS_READ, doorbell response to completion | within 96 cycles (specification, section 11.1) | 35 cycles worst under load at the minimum, default and maximum points, measured before the maximum-point runs moved to `make regress`, and every timed read of these tests is checked against the bound | `make test` (fce_nic/stats_under_load, fce_lookup/accept_rate) |
+| aging pass under full load | 11 x RULE_IDS cycles (specification, section 11.2) | nic at line rate on both ports: 10,720, 187,700 and 754,673 cycles at the minimum, default and maximum points (5.1, 5.6 and 5.7 x RULE_IDS); lookup under keys: 12,661, 199,757 and 798,797 cycles (6.0 x RULE_IDS); the age unit under the worst frame load of the counter unit 10.0 x RULE_IDS at the maximum point | `make test`, `make regress` at the maximum point (fce_nic/stats_under_load, fce_lookup/reserve_updates, age/pass_load) |
+| STATS_READ, doorbell response to completion | within 96 cycles (specification, section 11.1) | 35 cycles worst under load at the minimum, default and maximum points (3,502 reads at line rate at the maximum point), and every timed read of these tests is checked against the bound | `make test` (fce_nic/stats_under_load, fce_lookup/accept_rate), `make regress` at the maximum point |
 | lookup keys accepted at RESERVE = 3, one hot rule, STATS_READ and aging running | two in every three cycles (specification, section 14.1) | exactly two in three | `make test` (fce_lookup/accept_rate) |
 | line and branch coverage of rtl/ | 90% (requirements) | 99.4% of 2,820 lines and 98.5% of 1,094 branches, every cover point of the test plan hit; an excluded line counts as reached only when a test reaches it after its first reset | `make coverage` (after `make test`) |
 | proofs at small sizes | cuckoo relocation never drops an installed key, counter forwarding never loses an increment, a ternary update is atomic (requirements) | every task of `make formal` passes, all bounded. Counters at depth 24, ternary update at depths 38 and 36, installed key at depth 30 from reset, 27 from a kick search and 15 to 24 from each later move of a chain, with the steps of doc/verification.rst section 4.1 argued, not proved. The kick search also reports only valid paths (depth 40), and a failed search has walked every pair (unbounded) | `make formal` |
