@@ -20,6 +20,8 @@ with their key. One lookup is issued per cycle at 450 MHz.
 
 ## Variants
 
+The block ships as two tops, listed below.
+
 | top | use |
 |---|---|
 | `inv_fce_nic` | two 512-bit AXI4-Stream receive ports, two transmit ports with backpressure, an exception stream and AXI4-Lite control |
@@ -77,6 +79,8 @@ assertions. Another memory library replaces the bodies of `inv_ram_sp` and
 
 ## Layout
 
+The repository is laid out as below.
+
 | folder | contents |
 |---|---|
 | rtl/ | the RTL, with one .f file list per build (rtl/inv_fce_nic.f, rtl/inv_fce_lookup.f) |
@@ -100,6 +104,8 @@ is
 ```
 make lint elab test
 ```
+
+The make targets are listed below.
 
 | target | what it does |
 |---|---|
