@@ -70,7 +70,8 @@ if {[info exists ::env(INV_MACROS_AT_TARGET)] && $::env(INV_MACROS_AT_TARGET)} {
 }
 
 # Pins that would leave the cells at less than a quarter of the target go on
-# every track of INV_PIN_TRACK_LAYERS instead, and the core is sized for that
+# the tracks of INV_PIN_TRACK_LAYERS instead, each pin on the first track at
+# least INV_PIN_MIN_DISTANCE from the last, and the core is sized for that
 # pitch. Each layer serves the two edges across its direction. The mark on
 # the block tells pin_tracks.tcl to place them so.
 if {$pin_side > 2.0 * $area_side} {
@@ -78,11 +79,13 @@ if {$pin_side > 2.0 * $area_side} {
   set pins_per_micron 0.0
   foreach layer $::env(INV_PIN_TRACK_LAYERS) {
     set pitch [expr {double([[$tech findLayer $layer] getPitch]) / $dbu}]
-    set pins_per_micron [expr {$pins_per_micron + 0.5 / $pitch}]
+    set tracks [expr {ceil($::env(INV_PIN_MIN_DISTANCE) / $pitch - 1e-6)}]
+    set pins_per_micron [expr {$pins_per_micron + 0.5 / ($pitch * $tracks)}]
   }
   set pin_side [expr {1.1 * $pins / $pins_per_micron / 4.0 - 2.0 * $::env(CORE_MARGIN)}]
   odb::dbIntProperty_create $block inv_pin_tracks 1
-  puts "floorplan_size.tcl: $pins pins on every track of $::env(INV_PIN_TRACK_LAYERS)"
+  puts "floorplan_size.tcl: $pins pins on the tracks of $::env(INV_PIN_TRACK_LAYERS),\
+    $::env(INV_PIN_MIN_DISTANCE) um apart at least"
 }
 
 set side [expr {max($area_side, $pin_side, $grid_side)}]
