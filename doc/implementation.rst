@@ -174,11 +174,16 @@ inserted 10,415 buffers, so the channel was kept at 10 um.
 
 A unit whose pins at that pitch would need a core side more than twice the
 side from the utilization target, so that its cells would fill less than a
-quarter of the target, has its pins placed on every track of M4, M5, M6 and
-M7 (``INV_PIN_TRACK_LAYERS`` in ``syn/config.mk``) instead of every second
+quarter of the target, has its pins placed on M4, M5, M6 and M7
+(``INV_PIN_TRACK_LAYERS`` in ``syn/config.mk``) instead of every second
+track of M4 and M5 alone, each pin at least ``INV_PIN_MIN_DISTANCE``
+(64 nm) from the next. That is every track of M6 and M7 and every other
 track of M4 and M5. M4 and M6 take the left and right edges and M5 and M7
-the top and bottom, so the die edge holds about 36 pins per micron against
-10, and the core is sized for that pitch with the same 10% to spare.
+the top and bottom, so the die edge holds about 26 pins per micron against
+10, and the core is sized for that pitch with the same 10% to spare. With
+pins on every 48 nm track of M4 and M5 as well (36 pins per micron),
+detailed routing could not reach neighbouring pins at the die edge
+without shorts and spacing violations.
 ``syn/floorplan_size.tcl`` marks such a block in the database, and
 ``syn/pin_tracks.tcl`` sets the layers and the pitch of the pin placement
 when it finds the mark. A block without the mark gets the default pin
@@ -199,9 +204,10 @@ violation. Global routing removed its initial overflow in its extra
 iterations and ended with none, at 46.2% of the routing resources. The
 hold repair after global routing was stopped unfinished for time, so the
 timing on the global routes of this trial is not known. The figures of
-the trial are given below. Detailed routing with pins on M6, where the
-power straps also end at the die edge, was first run in the second
-attempt, with the same pin rule, and left 9 violations (section 5.4.1).
+the trial are given below. Detailed routing with pins on every track was
+first run in the second attempt, with the same pin rule, and left 9
+violations at the die edge. The third attempt, with the pins 64 nm apart
+in a core of 137 um, signed off (section 5.4.1).
 
 .. list-table:: ``inv_cuckoo_slots`` with the pins on every track
    :header-rows: 1
@@ -1878,6 +1884,32 @@ below.
      - 119
      - 13.6
 
+   * - ``inv_cuckoo_slots``
+     - default
+     - 30,527
+     - 0
+     - 1
+     - 209.5
+     - 279.2
+     - 124.6
+     - 180.2
+     - +317.7
+     - +60.3
+     - +611.2
+     - +23.0
+     - 0
+     - 0
+     - 148
+     - 15.4
+
+``inv_cuckoo_slots`` was laid out in its third attempt with its pins at
+least 64 nm apart (section 2.4), with ``NUM_CORES=4`` beside the release
+regression and gate-level runs. Its global and detailed routing were held
+stopped for 17 minutes in all while whole-variant syntheses and the
+gate-level smoke run used the memory, which the run time includes.
+Detailed routing took six passes (8,389, 1,554, 899, 23, 1 and 0
+violations) in 38 minutes.
+
 ``inv_tcam_slice``, ``inv_edit_excq``, ``inv_edit_rewrite`` and
 ``inv_cuckoo_seq`` were laid out with ``NUM_CORES=3``, two at a time on
 three cores each, with the 25 ps margin on global routes. The first three
@@ -2200,8 +2232,15 @@ a fault of the flow scripts counts as an attempt, as in section 5.4.2.
        2,518, 1,943, 72, 23, 14, 10, 9 and 9 violations after its first
        nine passes, at a peak of 11.7 GB, and was stopped for time in the
        tenth. It is listed with that figure (section 7). The violations
-       that stay are not located yet, and the next floorplan should keep
-       the pins off M6, where the power straps also end at the die edge
+       that stay were at the die edge, between neighbouring pins on M4
+       and M5 (shorts and spacing), in the report of its fifth pass
+   * - ``inv_cuckoo_slots``
+     - default
+     - 3
+     - laid out from synthesis with its pins at least 64 nm apart, every
+       track of M6 and M7 and every other track of M4 and M5, in a core
+       of 137 um square at 13.7% (section 2.4), and signed off (table
+       above)
    * - ``inv_excp``
      - default
      - trial

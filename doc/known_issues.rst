@@ -61,6 +61,18 @@ destination /24, the fields that bank 1 of the standard profiles keeps.
   miss and did not wrap, so the wrap check failed. The step now adds random
   keys that the model says miss until at least 16 of the offered keys miss.
 
+A second soak ran every seeded test of both tops at the default point on
+seeds 2001 to 2015 (1,005 runs, on the code before the release). No run
+reached its cycle watchdog and no design result differed from the model.
+One test failed on one seed, a fault of the testbench of the same kind as
+above: ``fce_lookup/register_map`` at seed 2013 draws the key of its idle
+rule at random, and in that run the masked key was already in its bank,
+so the insert completed EXISTS, as the model expects, and the test's
+expiry checks that follow it failed. The test passes on its CI seed at
+every point. It is not fixed yet and is not added as a named seed test.
+A release may carry it, because it is a fault of the test's stimulus
+and the design's result equals the model's.
+
 Each fixed test logs how many draws it rejected. It passes at the minimum
 and default points on its CI seed and on every seed above, and at the
 minimum point on seeds 2001 to 2030. On a seed without a rejected draw its
@@ -119,7 +131,7 @@ fully measured. Measured figures name the make target that measured them.
        laid out again. Signed off with the port references on the current
        RTL (every net routed, no DRC violation, no negative slack at WC or
        BC, ``make -C syn pnr-one``, routed databases timed again by ``make
-       -C syn report-one STAGE=final``): 27 of the 28 runs. Among them
+       -C syn report-one STAGE=final``): all 28 runs. Among them
        ``inv_edit_ofifo`` in its second attempt (198 hold buffers against
        10,755 under the earlier port model), ``inv_stats`` at the minimum
        point in its third, with its tiles in mirrored pairs (997 hold
@@ -138,19 +150,13 @@ fully measured. Measured figures name the make target that measured them.
        references of each check, no signed-off run changed a hold figure
        and none lost its sign-off.
 
-       ``inv_cuckoo_slots`` is not signed off, and it is the one run that
-       a release may carry as a listed miss, because it missed in both its
-       attempts. In the first, global placement did not converge on a core
-       of 1.9% set by its 13,367 ports. In the second, with its pins on
-       every track of M4 to M7 in a core of 96.7 um, detailed routing left
-       9 violations after nine passes and was stopped for time, while its
-       global routes had no negative slack (WC setup +346.6 ps, BC hold
-       +21.4 ps, 1 hold buffer). Its logic meets 450 MHz at synthesis at
-       the default and maximum points, and its slack on the global routes
-       shows that timing is not what stops it. The next floorplan should keep its pins off
-       M6, where the power straps end at the die edge. ``make pnr`` reports
-       this run as failing. The core of a unit with macros is sized from
-       its cells and macro rows (implementation document, section 2.4).
+       ``inv_cuckoo_slots`` signed off in its third attempt, with its
+       13,367 pins at least 64 nm apart in a core of 137 um (30,527
+       cells, WC setup +317.7 ps, BC hold +23.0 ps). In its second, with
+       its pins on every track of M4 to M7, detailed routing had left 9
+       violations between neighbouring pins at the die edge. The core of
+       a unit with macros is sized from its cells and macro rows
+       (implementation document, section 2.4).
    * - ``make pnr`` gate-level step
      - ``make pnr`` runs ``gls-top`` once, then the testbenches of
        ``inv_ingress`` and ``inv_stats`` on their routed netlists. On the
@@ -164,9 +170,8 @@ fully measured. Measured figures name the make target that measured them.
        (43 checks, ``make -C syn gls``). ``make pnr`` has not been run as
        one command, which is 28 layouts in a row. Its runs were each taken
        by ``make -C syn pnr-one`` and its gate-level steps by their own
-       targets, and it would report ``inv_cuckoo_slots`` as failing (row
-       above). A release may carry this, because every step of the target
-       was run on the release RTL.
+       targets. A release may carry this, because every step of the target
+       was run on the release RTL and passed.
    * - Logic outside the layout runs
      - The reset synchronizer of each top (two flops) is in no layout run,
        because every unit laid out alone receives an already synchronized
@@ -237,40 +242,20 @@ fully measured. Measured figures name the make target that measured them.
        run in CI.
    * - CI run time
      - The requirements aim at ten minutes for ``make lint elab test`` and
-       at half an hour for the whole CI run. On all eight CPUs of a machine
-       of 24 GB, on a clean clone with an empty HOME and with one layout on
-       four of the CPUs for its first 14 minutes, the latest .ci/run took
-       1,631 s (27.2 minutes) in all and passed, so the half-hour aim was
-       met there. ``make lint elab test`` took 1,054 s (370 tests), so the
-       ten-minute aim was not. ``make rewrite`` took 2 s, ``make regs``
-       under 1 s, ``make mutants`` 316 s (31 rows) and ``make coverage``
-       10 s (99.4% of 2,820 lines, 98.5% of 1,094 branches), while ``make
-       formal`` (4 jobs, 1,621 s) ran beside them. That run was made on the
-       last commit that changed code or tests. Later commits change
-       documents only. The earlier runs below used the same machine with
-       layouts on the other CPUs. A .ci/run on two CPUs
-       (``taskset -c 0,1``, clean clone, empty HOME) beside two detailed
-       routes on five of the other CPUs, took 4,940 s (82.3 minutes) and
-       passed, with 2,950 s for ``make lint elab test`` (361 tests), 724 s
-       for ``make mutants``, 1,254 s for ``make formal`` and 10 s for
-       ``make coverage`` (99.4% of 2,820 lines, 98.5% of 1,094 branches).
-       It ran on the code before the ID change, before the lookup
-       delete-ordering tests shared their STATUS snapshots and before
-       ``make regs`` joined CI. The fastest two-CPU run took 3,823 s (63.7 minutes) and
-       passed, with 2,343 s for ``make lint elab test`` (356 tests), 3 s
-       for ``make rewrite``, 565 s for ``make mutants``, 865 s for ``make
-       formal`` on its own after the mutants and 10 s for ``make
-       coverage``, on the code before the shared test dispatch and the
-       expiry-ordering checks of the top testbenches. A two-CPU run on the
-       code before the age collision tests took 5,966 s (99.4 minutes),
-       because the machine swapped beside two or three detailed routes of
-       10 to 18 GB. On six CPUs (``taskset -c 2-7``, clean clone), beside
-       one layout and on the code before the shared test dispatch, .ci/run
-       took 2,703 s in all, with 1,899 s for ``make lint elab test`` (356
-       tests) and 509 s for ``make mutants``, while ``make formal``
-       (2,598 s) ran beside them. A release may carry this miss, because
-       the run time is an aim for the CI of the project, not a property of
-       the block.
+       at half an hour for the whole CI run, and CI must finish within 120
+       minutes on two cores. The .ci/run on the release code, on a clean
+       clone with an empty HOME and two CPUs (``taskset``), beside the
+       regression, a layout and the gate-level runs for its first hour,
+       passed in 4,907 s (81.8 minutes): ``make lint elab test`` 3,737 s
+       (370 tests, 34 builds), ``make rewrite`` 1 s, ``make regs`` under
+       1 s, ``make mutants`` 487 s (31 rows), ``make formal`` 675 s (4
+       jobs) and ``make coverage`` 7 s (99.4% of 2,820 lines, 98.5% of
+       1,094 branches). The two-core limit was met. The earlier run on all
+       eight CPUs took 1,631 s, which met the half-hour aim, with 1,054 s
+       for ``make lint elab test``, so the ten-minute aim was not met on
+       either. Most of that time is the Verilator builds (5,537 s of build
+       wall time on two slots in the release run). A release may carry
+       this, because the aims are aims and the two-core limit holds.
 
 3. Reduced checks at the maximum point
 ======================================

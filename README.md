@@ -176,22 +176,41 @@ wall time and a largest resident size of 3.0 GB. The longest tests were
 
 ## Release
 
-The RTL carries release number 1.0 in its ID register (0x494E5610,
-specification section 8.3), and every feature above is built in both
-variants. `.ci/run` passed on the last commit that changed code or tests
-(370 tests, 1,631 s on eight CPUs). Of the 28 layout runs of `make pnr`,
-27 are signed off on the current RTL, and the routed netlists of
-`inv_ingress` and `inv_stats` pass their gate-level testbenches. The
-release will carry one listed miss, `inv_cuckoo_slots`, which missed
-sign-off in two attempts (9 router violations left after nine passes of
-detailed routing, no negative slack on its global routes), so `make pnr`
-reports that run as failing.
+This is release 1.0. The ID register reads 0x494E5610 (block "INV",
+major 1, minor 0, specification section 8.3), and sw/inv_fce_regs.h gives
+the same version. Every feature above is built. The parser, header
+rewrite, ingress checks and exception records are in the nic variant, and
+the tables, commands, counters, aging and control in both.
 
-The release is not marked yet, because some of its runs have not been
-made on one release commit. `make regress`, `make synth` of both variants
-at the default point and `make -C syn gls-top` last ran on earlier RTL,
-and `.ci/run` must be repeated on that commit. doc/known_issues.rst gives
-the reason for each check that is not met.
+The release runs are listed below. The RTL is the same in every one of
+them. `make regress` and `.ci/run` ran on the test code before the
+gate-level guards of the nic testbench, which leave the preprocessed
+source of every RTL test build unchanged (compared with `verilator -E`).
+Later changes touch only documents and the pin placement of the one
+layout run that needed it.
+
+| run | make target | result |
+|---|---|---|
+| regression | `make regress JOBS=4` | 440 of 440 tests passed, 47 minutes 53 seconds on four CPUs |
+| CI | `.ci/run`, clean clone, empty HOME, two CPUs | passed in 4,907 s: `make lint elab test` 3,737 s (370 tests), mutants 487 s (31 rows), formal 675 s (4 jobs), coverage 99.4% of lines and 98.5% of branches |
+| synthesis of both variants, default point | `make synth` | nic 1,185,007 cells, +464.1 ps, lookup 931,521 cells, +764.3 ps, at 450 MHz, slow corner |
+| gate-level tops, minimum point | `make -C syn gls-top` | both tops reset from X (217 checks each, ID 0x494E5610), nic netlist smoke test passed (1,772 checks) |
+| layout, 28 runs | `make -C syn pnr-one RUN=...` for each run of `make pnr` | all 28 signed off at WC and BC, `inv_cuckoo_slots` in its third attempt with its pins 64 nm apart |
+| routed-netlist testbenches | `make -C syn gls`, `make -C syn gls-one` | inv_ingress 43 checks, inv_stats 72 checks |
+
+The checks below are not met, each with its reason in doc/known_issues.rst.
+
+- The CI aim of ten minutes for `make lint elab test` is missed (1,054 s
+  on eight CPUs), while the two-core run stays within its 120 minutes.
+- `make pnr` has not been run as one command. Each of its steps was run
+  on the release RTL by its own target.
+- The whole variants are not synthesized at the maximum point. Every part
+  whose logic grows with the table sizes is, and meets 450 MHz.
+- Eight statements of the specification traces are checked in part and
+  one in the nic only through the lookup variant.
+- A seed soak at the default point found one testbench fault,
+  `fce_lookup/register_map` at seed 2013, not yet fixed. The design's
+  result equals the model's there.
 
 ## Measured results
 
@@ -223,9 +242,9 @@ the specification.
 | synthesis of both tops at the slow corner, minimum point | 2,222 ps period (requirements) | on the release RTL, nic 502,663 cells, 402 macros, +184.5 ps, and lookup 242,767 cells, 252 macros, +713.1 ps | `make -C syn gls-top` (implementation document, section 5.3) |
 | synthesis of the whole variants at the slow corner, default point | 2,222 ps period (requirements) | on the release RTL, nic 1,185,007 cells, 1,120 macros, +464.1 ps, and lookup 931,521 cells, 977 macros, +764.3 ps, in 37 minutes side by side with a peak of 5.5 GB | `make synth` (implementation document, section 5.3) |
 | synthesis of the parts at the slow corner, maximum point | 2,222 ps period (requirements) | every part whose logic grows with the table sizes (exact path, command sequencer, kick search and its full flags, slot pipeline, ternary slices, match, priority tree and updater, resolver, action unit, statistics, aging and control) meets it, the smallest slack +122.3 ps in the full flags and the largest part inv_tcam_match with 497,703 cells (+258.5 ps), after two fixes in the RTL, the action RAM write data (-6,813.8 ps, now +1,210.7 ps) and the ternary slice enables (-1,085.5 ps, now +453.6 ps). The whole variants are not synthesized at the maximum point | `make -C syn synth-max`, `make -C syn synth-one` for the two fixed parts (implementation document, sections 5.2 and 5.5) |
-| layout at 450 MHz, WC and BC, port delays referred to the unit's own clock pins | every net routed, no DRC, no negative slack (requirements) | signed off on the current RTL: 27 of the 28 runs (inv_nic_route, inv_exact_issue, inv_resolve, inv_tcam_upd, inv_key_arb, inv_ingress, inv_pipe_port, inv_lookup_cmd, inv_profile, inv_edit_disp, inv_edit_line, inv_ctrl, inv_tcam_slice, inv_edit_excq, inv_edit_rewrite, inv_cuckoo_seq, inv_edit_ofifo, inv_cuckoo_search, inv_edit_shift, inv_excp, and inv_tcam_prio, inv_age, inv_cuckoo_fill, inv_tcam_match, inv_exact, inv_stats and inv_lookup_action at the minimum point), every routed database timed again with the reference pin of each check; inv_lookup_action signed off in its sixth attempt, on its grouped write data, with 854 hold buffers, WC setup +793.7 ps and BC hold +12.3 ps, where the earlier port model missed hold by 64.0 ps at 14,180; inv_ctrl in its third, on the release 1.0 ID value (WC setup +55.4 ps, BC hold +10.6 ps); inv_excp in its first (WC setup +446.0 ps, BC hold +14.4 ps); inv_edit_ofifo in its second with 198 hold buffers against 10,755 under the earlier port model; not signed off: inv_cuckoo_slots, a listed miss after two attempts, the second stopped for time with 9 router violations left after nine passes and no negative slack on its global routes (implementation document, section 5.4, and known issues, section 2) | `make -C syn pnr-one RUN=...`, `make -C syn report-one STAGE=final`, `make -C syn report-one STAGE=grt` |
+| layout at 450 MHz, WC and BC, port delays referred to the unit's own clock pins | every net routed, no DRC, no negative slack (requirements) | all 28 runs signed off on the release RTL, every routed database timed again with the reference pin of each check. inv_cuckoo_slots signed off in its third attempt with its pins 64 nm apart (30,527 cells, WC setup +317.7 ps, BC hold +23.0 ps), inv_lookup_action in its sixth (854 hold buffers, WC setup +793.7 ps, BC hold +12.3 ps), inv_ctrl in its third on the release ID value (WC setup +55.4 ps, BC hold +10.6 ps) and inv_excp in its first (WC setup +446.0 ps, BC hold +14.4 ps) (implementation document, section 5.4) | `make -C syn pnr-one RUN=...`, `make -C syn report-one STAGE=final` |
 | gate-level tops, minimum point | reset from X with known control outputs, one top-level test (requirements) | on the release RTL both tops leave reset known and read the ID value of release 1.0 (217 checks each), and the flattened nic netlist passes the smoke test (1,772 checks, the same as the RTL run) | `make -C syn gls-top` |
-| CI run time | about ten minutes for `make lint elab test` and half an hour in all (requirements) | on eight CPUs of a machine of 24 GB, on a clean clone with an empty HOME, the latest run passed in 1,631 s (27.2 minutes) in all, so the half-hour aim was met, with 1,054 s for `make lint elab test` (370 tests), so the ten-minute aim was not; 316 s for `make mutants` and 1,621 s for `make formal` beside them, on the last commit that changed code or tests. On two CPUs beside two detailed routes, 4,940 s (82.3 minutes) with 2,950 s for `make lint elab test` (361 tests), on the code before the ID change; the fastest two-CPU run took 3,823 s (63.7 minutes) (known issues, section 2) | `.ci/run` on a clean clone, on all CPUs and under `taskset -c 0,1` |
+| CI run time | about ten minutes for `make lint elab test` and half an hour in all, within 120 minutes on two cores (requirements) | on the release code, two CPUs, clean clone and empty HOME: 4,907 s (81.8 minutes) with 3,737 s for `make lint elab test` (370 tests), so the two-core limit was met. On all eight CPUs the earlier run took 1,631 s with 1,054 s for `make lint elab test`, so the half-hour aim was met and the ten-minute aim was not (known issues, section 2) | `.ci/run` on a clean clone, on all CPUs and under `taskset -c 0,1` |
 
 The targets not yet met and the known weaknesses are listed in
 doc/known_issues.rst.
