@@ -756,8 +756,7 @@ instantiates them. The packages hold no logic of their own.
    * - ``inv_cuckoo_slots``
      - both
      - ``inv_cuckoo_slots:inv_fce_nic.f:default``
-     - not signed off after two attempts. With its pins on every track of
-       M4 to M7, detailed routing stopped for time with 9 violations left
+     - signed off in its third attempt, with its pins 64 nm apart
        (section 5.4.1)
    * - ``inv_tcam_path``
      - both
