@@ -2231,8 +2231,9 @@ a fault of the flow scripts counts as an attempt, as in section 5.4.2.
        2,518, 1,943, 72, 23, 14, 10, 9 and 9 violations after its first
        nine passes, at a peak of 11.7 GB, and was stopped for time in the
        tenth. It is listed with that figure (section 7). The violations
-       that stay were at the die edge, between neighbouring pins on M4
-       and M5 (shorts and spacing), in the report of its fifth pass
+       left after its sixth pass were mostly at the die edge, between
+       neighbouring pins on M4 and M5 (shorts and spacing), with two on M1
+       at a flop, in the report written after that pass
    * - ``inv_cuckoo_slots``
      - default
      - 3

@@ -242,16 +242,17 @@ fully measured. Measured figures name the make target that measured them.
        run in CI.
    * - CI run time
      - The requirements aim at ten minutes for ``make lint elab test`` and
-       at half an hour for the whole CI run, and CI must finish within 120
-       minutes on two cores. The .ci/run on the release code, on a clean
+       at half an hour for the whole CI run, and the project keeps the run
+       within 120 minutes on two cores. The .ci/run on the release code, on a clean
        clone with an empty HOME and two CPUs (``taskset``), beside the
        regression, a layout and the gate-level runs for its first hour,
        passed in 4,907 s (81.8 minutes): ``make lint elab test`` 3,737 s
        (370 tests, 34 builds), ``make rewrite`` 1 s, ``make regs`` under
        1 s, ``make mutants`` 487 s (31 rows), ``make formal`` 675 s (4
        jobs) and ``make coverage`` 7 s (99.4% of 2,820 lines, 98.5% of
-       1,094 branches). The two-core limit was met. The earlier run on all
-       eight CPUs took 1,631 s, which met the half-hour aim, with 1,054 s
+       1,094 branches). The two-core limit was met. The last run on all
+       eight CPUs, on earlier test code, took 1,631 s, which met the
+       half-hour aim, with 1,054 s
        for ``make lint elab test``, so the ten-minute aim was not met on
        either. Most of that time is the Verilator builds (5,537 s of build
        wall time on two slots in the release run). A release may carry

@@ -111,8 +111,8 @@ export PRE_GLOBAL_ROUTE_TCL   = $(SYN_DIR)/route_margin.tcl
 
 # Recovery and removal checks are off until the reset tree is buffered.
 # The floorplan hook also enlarges the core of a unit that is mostly RAM,
-# and puts the pins of a unit with very wide ports on every track of
-# INV_PIN_TRACK_LAYERS, no closer than INV_PIN_MIN_DISTANCE (um): one
+# and puts the pins of a unit with very wide ports on the tracks of
+# INV_PIN_TRACK_LAYERS, no closer than INV_PIN_MIN_DISTANCE (um): every
 # track of M6 and M7, every other track of M4 and M5.
 export INV_PIN_TRACK_LAYERS        ?= M4 M5 M6 M7
 export INV_PIN_MIN_DISTANCE        ?= 0.064

@@ -201,7 +201,8 @@ layout run that needed it.
 The checks below are not met, each with its reason in doc/known_issues.rst.
 
 - The CI aim of ten minutes for `make lint elab test` is missed (1,054 s
-  on eight CPUs), while the two-core run stays within its 120 minutes.
+  on eight CPUs, on earlier test code), while the two-core run stays
+  within the project's own limit of 120 minutes.
 - `make pnr` has not been run as one command. Each of its steps was run
   on the release RTL by its own target.
 - The whole variants are not synthesized at the maximum point. Every part
@@ -244,7 +245,7 @@ the specification.
 | synthesis of the parts at the slow corner, maximum point | 2,222 ps period (requirements) | every part whose logic grows with the table sizes (exact path, command sequencer, kick search and its full flags, slot pipeline, ternary slices, match, priority tree and updater, resolver, action unit, statistics, aging and control) meets it, the smallest slack +122.3 ps in the full flags and the largest part inv_tcam_match with 497,703 cells (+258.5 ps), after two fixes in the RTL, the action RAM write data (-6,813.8 ps, now +1,210.7 ps) and the ternary slice enables (-1,085.5 ps, now +453.6 ps). The whole variants are not synthesized at the maximum point | `make -C syn synth-max`, `make -C syn synth-one` for the two fixed parts (implementation document, sections 5.2 and 5.5) |
 | layout at 450 MHz, WC and BC, port delays referred to the unit's own clock pins | every net routed, no DRC, no negative slack (requirements) | all 28 runs signed off on the release RTL, every routed database timed again with the reference pin of each check. inv_cuckoo_slots signed off in its third attempt with its pins 64 nm apart (30,527 cells, WC setup +317.7 ps, BC hold +23.0 ps), inv_lookup_action in its sixth (854 hold buffers, WC setup +793.7 ps, BC hold +12.3 ps), inv_ctrl in its third on the release ID value (WC setup +55.4 ps, BC hold +10.6 ps) and inv_excp in its first (WC setup +446.0 ps, BC hold +14.4 ps) (implementation document, section 5.4) | `make -C syn pnr-one RUN=...`, `make -C syn report-one STAGE=final` |
 | gate-level tops, minimum point | reset from X with known control outputs, one top-level test (requirements) | on the release RTL both tops leave reset known and read the ID value of release 1.0 (217 checks each), and the flattened nic netlist passes the smoke test (1,772 checks, the same as the RTL run) | `make -C syn gls-top` |
-| CI run time | about ten minutes for `make lint elab test` and half an hour in all, within 120 minutes on two cores (requirements) | on the release code, two CPUs, clean clone and empty HOME: 4,907 s (81.8 minutes) with 3,737 s for `make lint elab test` (370 tests), so the two-core limit was met. On all eight CPUs the earlier run took 1,631 s with 1,054 s for `make lint elab test`, so the half-hour aim was met and the ten-minute aim was not (known issues, section 2) | `.ci/run` on a clean clone, on all CPUs and under `taskset -c 0,1` |
+| CI run time | about ten minutes for `make lint elab test` and half an hour in all (requirements) | on the release code, two CPUs, clean clone and empty HOME: 4,907 s (81.8 minutes) with 3,737 s for `make lint elab test` (370 tests), within the project's own limit of 120 minutes on two cores. On all eight CPUs the last run, on earlier test code, took 1,631 s with 1,054 s for `make lint elab test`, so the half-hour aim was met and the ten-minute aim was not (known issues, section 2) | `.ci/run` on a clean clone, on all CPUs and under `taskset -c 0,1` |
 
 The targets not yet met and the known weaknesses are listed in
 doc/known_issues.rst.
