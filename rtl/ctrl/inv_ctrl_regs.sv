@@ -209,7 +209,7 @@ module inv_ctrl_regs
   // reserved bits are never stored
   localparam logic [31:0] CTRL_MASK = 32'hFFFF_00FF;
   localparam logic [31:0] SLOT_MASK = 32'h87FF_07FF;
-  localparam logic [31:0] PROF_MASK = 32'h3F3F_1FFF;
+  localparam logic [31:0] PROF_MASK = 32'hFFFF_7FFF;
   localparam logic [31:0] MISS_MASK = 32'h01FF_01FF;
   localparam logic [31:0] ACT7_MASK = 32'h0000_03FF;
 
@@ -326,9 +326,9 @@ module inv_ctrl_regs
     cmd_o.slot               = cmd_slot_q[10:0];
     cmd_o.retire_slot        = cmd_slot_q[26:16];
     cmd_o.retire_en          = cmd_slot_q[31];
-    cmd_o.profile.field_en   = cmd_prof_q[12:0];
-    cmd_o.profile.src_prefix = cmd_prof_q[21:16];
-    cmd_o.profile.dst_prefix = cmd_prof_q[29:24];
+    cmd_o.profile.field_en   = cmd_prof_q[14:0];
+    cmd_o.profile.src_prefix = cmd_prof_q[23:16];
+    cmd_o.profile.dst_prefix = cmd_prof_q[31:24];
     cmd_o.profile.seed       = cmd_seed_q;
     cmd_o.key                = inv_key_t'(cmd_key_q);
     cmd_o.mask               = KEY_W'(cmd_mask_q);
@@ -432,7 +432,7 @@ module inv_ctrl_regs
   // Assertions
   // ===========================================================================
 
-  `INV_ASSERT_INIT(regs_key_words, (KEY_WORDS == 8) && (ACT_WORDS == 8))
+  `INV_ASSERT_INIT(regs_key_words, (KEY_WORDS == 16) && (ACT_WORDS == 8))
   `INV_ASSERT_INIT(regs_action_fits, ACTION_W <= ACT_WORDS * 32)
   `INV_ASSERT_INIT(regs_cnt_layout,
                    (CNT_BLOCK_WDS == (1 << CNT_INDEX_W)) && ((32'(CNT_FIRST) % CNT_BLOCK_WDS) == 0))

@@ -169,7 +169,7 @@ module inv_cuckoo_search
   logic [        1:0]                  hash1_row_valid_q;
   logic [        1:0][WAYS-1:0]        hash1_entry_valid_q;
   logic [        1:0][WAYS-1:0][ 31:0] hash1_crc_q;
-  logic [        1:0][WAYS-1:0][127:0] hash1_key_lo_q;
+  logic [        1:0][WAYS-1:0][ 31:0] hash1_crc_lo_q;
 
   logic                                hash2_valid_q;
   logic [LEVEL_W-1:0]                  hash2_level_q;
@@ -205,8 +205,8 @@ module inv_cuckoo_search
     for (int unsigned half = 0; half < 2; half++) begin
       for (int unsigned way = 0; way < WAYS; way++) begin
         hash1_entry_valid_q[half][way] <= cap_row_i[half][way].valid;
-        hash1_crc_q[half][way] <= crc32c_128_tree(seed_i, cap_row_i[half][way].key[KEY_W-1:128]);
-        hash1_key_lo_q[half][way] <= cap_row_i[half][way].key[127:0];
+        hash1_crc_q[half][way]    <= crc32c_key_upper(seed_i, cap_row_i[half][way].key[KEY_W-1:CRC_LOW_W]);
+        hash1_crc_lo_q[half][way] <= crc32c_key_lower(cap_row_i[half][way].key[CRC_LOW_W-1:0]);
       end
     end
     hash2_level_q       <= hash1_level_q;
@@ -215,8 +215,7 @@ module inv_cuckoo_search
     hash2_entry_valid_q <= hash1_entry_valid_q;
     for (int unsigned half = 0; half < 2; half++) begin
       for (int unsigned way = 0; way < WAYS; way++) begin
-        hash2_crc_q[half][way] <=
-            crc32c_128_tree(hash1_crc_q[half][way], hash1_key_lo_q[half][way]);
+        hash2_crc_q[half][way] <= hash1_crc_q[half][way] ^ hash1_crc_lo_q[half][way];
       end
     end
   end

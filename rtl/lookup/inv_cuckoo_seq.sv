@@ -324,7 +324,8 @@ module inv_cuckoo_seq
 
   assign cmd_bank_ok = 32'(cmd_i.bank) < NUM_BANKS;
   assign cmd_rule_ok = 32'(cmd_i.rule_id) < RULE_IDS;
-  assign cmd_prefix_ok = (cmd_i.profile.src_prefix <= 6'd32) && (cmd_i.profile.dst_prefix <= 6'd32);
+  assign cmd_prefix_ok = (32'(cmd_i.profile.src_prefix) <= MAX_PREFIX) &&
+                         (32'(cmd_i.profile.dst_prefix) <= MAX_PREFIX);
   assign pipe_idle = !req_q && !slots_busy_i;
 
   always_comb begin

@@ -94,6 +94,7 @@ module inv_exact
   logic            lookup_s3_q;
   logic            probe_s3_q;
   logic     [31:0] crc_hi_s2_q;
+  logic     [31:0] crc_lo_s2_q;
   logic     [31:0] hash_s3_q;
   inv_key_t        key_s2_q;
   inv_key_t        key_s3_q;
@@ -113,9 +114,10 @@ module inv_exact
   end
 
   always_ff @(posedge clk_i) begin
-    crc_hi_s2_q <= crc32c_128_tree(seed_i, masked_key_i[KEY_W-1:128]);
+    crc_hi_s2_q <= crc32c_key_upper(seed_i, masked_key_i[KEY_W-1:CRC_LOW_W]);
+    crc_lo_s2_q <= crc32c_key_lower(masked_key_i[CRC_LOW_W-1:0]);
     key_s2_q    <= masked_key_i;
-    hash_s3_q   <= crc32c_128_tree(crc_hi_s2_q, key_s2_q[127:0]);
+    hash_s3_q   <= crc_hi_s2_q ^ crc_lo_s2_q;
     key_s3_q    <= key_s2_q;
   end
 

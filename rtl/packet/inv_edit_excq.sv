@@ -177,13 +177,13 @@ module inv_edit_excq
   end
 
   assign exc_hdr_valid_o   = send_hdr;
-  assign exc_hdr_o.reason  = rec_head.reason;
-  assign exc_hdr_o.port    = PORT;
-  assign exc_hdr_o.seq     = rec_head.seq;
-  assign exc_hdr_o.hit     = rec_head.hit;
-  assign exc_hdr_o.rule_id = rec_head.rule_id;
-  assign exc_hdr_o.length  = length_q[rec_rd_q];
-  assign exc_hdr_o.key     = rec_head.key;
+  assign exc_hdr_o.meta.reason  = rec_head.reason;
+  assign exc_hdr_o.meta.port    = PORT;
+  assign exc_hdr_o.meta.seq     = rec_head.seq;
+  assign exc_hdr_o.meta.hit     = rec_head.hit;
+  assign exc_hdr_o.meta.rule_id = rec_head.rule_id;
+  assign exc_hdr_o.meta.length  = length_q[rec_rd_q];
+  assign exc_hdr_o.key          = rec_head.key;
 
   assign exc_beat_valid_o  = beat_go && (head_state == REC_SEND);
   assign exc_beat_data_o   = beat_head.data;

@@ -406,8 +406,8 @@ module inv_parser #(
     key_d.key.flags.header_malformed = malformed;
 
     if (ip_valid) begin
-      key_d.key.ip_src            = s2_ip_src_q;
-      key_d.key.ip_dst            = s2_ip_dst_q;
+      key_d.key.ip_src            = {IPV4_MAPPED_PREFIX, s2_ip_src_q};
+      key_d.key.ip_dst            = {IPV4_MAPPED_PREFIX, s2_ip_dst_q};
       key_d.key.ip_proto          = s2_proto_q;
       key_d.key.ip_tos            = s2_dscp_q;
       key_d.key.flags.ip_fragment = s2_fragment_q;

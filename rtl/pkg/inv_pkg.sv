@@ -24,7 +24,7 @@ package inv_pkg;
   localparam int unsigned STASH_ENTRIES = 8;
   localparam int unsigned NUM_PORTS     = 2;
 
-  localparam int unsigned KEY_W       = 256;
+  localparam int unsigned KEY_W       = 512;
   localparam int unsigned RULE_ID_W   = 18;
   localparam int unsigned PRIO_W      = 16;
   localparam int unsigned BANK_W      = 3;
@@ -76,28 +76,41 @@ package inv_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    logic vlan_tagged;
-    logic ip_fragment;
-    logic header_malformed;
+    logic [2:0] user;
+    logic       parse_incomplete;
+    logic       tunnel;
+    logic       vlan_tagged;
+    logic       ip_fragment;
+    logic       header_malformed;
   } inv_key_flags_t;
 
+  // IPv4 addresses are carried in IPv4-mapped form (::ffff:a.b.c.d)
   typedef struct packed {
     logic [15:0]    in_port;
+    logic [23:0]    tun_vni;
     logic [47:0]    eth_src;
     logic [47:0]    eth_dst;
     logic [15:0]    eth_type;
     logic [11:0]    vlan_id;
     logic [2:0]     vlan_pcp;
-    logic [31:0]    ip_src;
-    logic [31:0]    ip_dst;
+    logic [127:0]   ip_src;
+    logic [127:0]   ip_dst;
     logic [7:0]     ip_proto;
     logic [5:0]     ip_tos;
+    logic [19:0]    ip_label;
     logic [15:0]    l4_src;
     logic [15:0]    l4_dst;
     inv_key_flags_t flags;
+    logic [14:0]    reserved;
   } inv_key_t;
 
-  // field numbers, as used by the profile field-enable bitmap
+  localparam int unsigned IP_ADDR_W = 128;
+
+  // IPv4-mapped IPv6 address of an IPv4 address
+  localparam logic [95:0] IPV4_MAPPED_PREFIX = 96'h0000_0000_0000_0000_0000_FFFF;
+
+  // field numbers, as used by the profile field-enable bitmap; the numbers
+  // of the twelve OpenFlow fields and the flags are those of release 1.0
   typedef enum logic [3:0] {
     FLD_IN_PORT  = 4'd0,
     FLD_ETH_SRC  = 4'd1,
@@ -111,10 +124,12 @@ package inv_pkg;
     FLD_IP_TOS   = 4'd9,
     FLD_L4_SRC   = 4'd10,
     FLD_L4_DST   = 4'd11,
-    FLD_FLAGS    = 4'd12
+    FLD_FLAGS    = 4'd12,
+    FLD_TUN_VNI  = 4'd13,
+    FLD_IP_LABEL = 4'd14
   } inv_field_e;
 
-  localparam int unsigned NUM_FIELDS = 13;
+  localparam int unsigned NUM_FIELDS = 15;
 
   // ===========================================================================
   // Mask profile
@@ -122,8 +137,8 @@ package inv_pkg;
 
   typedef struct packed {
     logic [NUM_FIELDS-1:0] field_en;
-    logic [5:0]            src_prefix;
-    logic [5:0]            dst_prefix;
+    logic [7:0]            src_prefix;
+    logic [7:0]            dst_prefix;
     logic [31:0]           seed;
   } inv_profile_t;
 
@@ -167,6 +182,9 @@ package inv_pkg;
   } inv_action_t;
 
   localparam int unsigned ACTION_W = $bits(inv_action_t);
+
+  // longest prefix of ip_src and ip_dst in a profile
+  localparam int unsigned MAX_PREFIX = IP_ADDR_W;
 
   // ===========================================================================
   // Lookup request and result
@@ -351,7 +369,8 @@ package inv_pkg;
     EXC_TTL     = 2'd3
   } inv_exc_reason_e;
 
-  // header of an exception record, followed by up to two frame beats
+  // header of an exception record: a key beat, then a metadata beat, then
+  // up to two frame beats
   typedef struct packed {
     inv_exc_reason_e      reason;
     logic [SRC_W-1:0]     port;
@@ -359,8 +378,14 @@ package inv_pkg;
     logic                 hit;
     logic [RULE_ID_W-1:0] rule_id;
     logic [LEN_W-1:0]     length;
-    inv_key_t             key;
+  } inv_exc_meta_t;
+
+  typedef struct packed {
+    inv_exc_meta_t meta;
+    inv_key_t      key;
   } inv_exc_hdr_t;
+
+  localparam int unsigned EXC_HDR_BEATS = 2;
 
   // per-port counter increments, one-cycle pulses
   typedef struct packed {
@@ -446,29 +471,33 @@ package inv_pkg;
     return (crc >> 1) ^ (feedback ? CRC32C_POLY : 32'h0);
   endfunction
 
-  function automatic logic [31:0] crc32c_128(input logic [31:0]  crc,
-                                             input logic [127:0] data);
+  // bit-serial reference over the whole key, as the specification gives it
+  function automatic logic [31:0] crc32c_key(input logic [31:0] seed,
+                                             input inv_key_t    key);
     logic [31:0] acc;
-    acc = crc;
-    for (int bit_idx = 127; bit_idx >= 0; bit_idx--) begin
-      acc = crc32c_step(acc, data[bit_idx]);
+    acc = seed;
+    for (int bit_idx = KEY_W - 1; bit_idx >= 0; bit_idx--) begin
+      acc = crc32c_step(acc, key[bit_idx]);
     end
     return acc;
   endfunction
 
-  // The same CRC as a linear map over {crc, data}. Each result bit is the
+  // The same CRC as a linear map over {seed, key}. Each result bit is the
   // XOR of the input bits its mask selects, which synthesis builds as a
-  // balanced tree rather than the 128-step chain of the loop above. The
-  // masks follow each state bit symbolically through the 128 steps.
-  typedef logic [159:0] crc_mask_t;
+  // balanced tree rather than the 512-step chain of the loop above. The
+  // masks follow each state bit symbolically through the 512 steps.
+  localparam int unsigned CRC_IN_W  = 32 + KEY_W;
+  localparam int unsigned CRC_LOW_W = KEY_W / 2;
 
-  function automatic crc_mask_t [31:0] crc32c_128_masks();
+  typedef logic [CRC_IN_W-1:0] crc_mask_t;
+
+  function automatic crc_mask_t [31:0] crc32c_key_masks();
     crc_mask_t [31:0] state;
     crc_mask_t        feedback;
     for (int unsigned bit_idx = 0; bit_idx < 32; bit_idx++) begin
-      state[bit_idx] = crc_mask_t'(1) << (128 + bit_idx);
+      state[bit_idx] = crc_mask_t'(1) << (KEY_W + bit_idx);
     end
-    for (int bit_idx = 127; bit_idx >= 0; bit_idx--) begin
+    for (int bit_idx = KEY_W - 1; bit_idx >= 0; bit_idx--) begin
       feedback = state[0] ^ (crc_mask_t'(1) << bit_idx);
       for (int unsigned out_idx = 0; out_idx < 31; out_idx++) begin
         state[out_idx] = state[out_idx+1] ^ (CRC32C_POLY[out_idx] ? feedback : '0);
@@ -478,20 +507,27 @@ package inv_pkg;
     return state;
   endfunction
 
-  localparam crc_mask_t [31:0] CRC32C_128_MASKS = crc32c_128_masks();
+  localparam crc_mask_t [31:0] CRC32C_KEY_MASKS = crc32c_key_masks();
 
-  function automatic logic [31:0] crc32c_128_tree(input logic [31:0]  crc,
-                                                  input logic [127:0] data);
+  // By linearity the CRC is the XOR of an upper part over the seed and key
+  // bits 511:256 and a lower part over key bits 255:0, so a pipeline can
+  // build the two parts in one cycle and combine them in the next.
+  function automatic logic [31:0] crc32c_key_upper(input logic [31:0]              seed,
+                                                   input logic [KEY_W-1:CRC_LOW_W] key_upper);
     logic [31:0] result;
     for (int unsigned out_idx = 0; out_idx < 32; out_idx++) begin
-      result[out_idx] = ^({crc, data} & CRC32C_128_MASKS[out_idx]);
+      result[out_idx] = ^({seed, key_upper} &
+                          CRC32C_KEY_MASKS[out_idx][CRC_IN_W-1:CRC_LOW_W]);
     end
     return result;
   endfunction
 
-  function automatic logic [31:0] crc32c_key(input logic [31:0] seed,
-                                             input inv_key_t    key);
-    return crc32c_128(crc32c_128(seed, key[KEY_W-1:128]), key[127:0]);
+  function automatic logic [31:0] crc32c_key_lower(input logic [CRC_LOW_W-1:0] key_lower);
+    logic [31:0] result;
+    for (int unsigned out_idx = 0; out_idx < 32; out_idx++) begin
+      result[out_idx] = ^(key_lower & CRC32C_KEY_MASKS[out_idx][CRC_LOW_W-1:0]);
+    end
+    return result;
   endfunction
 
   // bucket index of half A and half B from the hash
@@ -509,31 +545,34 @@ package inv_pkg;
     return hash[16+:ROW_W] & mask;
   endfunction
 
-  // ones in the top len bits of a 32-bit field
-  function automatic logic [31:0] prefix_mask(input logic [5:0] len);
-    logic [31:0] mask;
-    for (int bit_idx = 0; bit_idx < 32; bit_idx++) begin
-      mask[31-bit_idx] = (bit_idx < int'(len));
+  // ones in the top len bits of a 128-bit address, len above 128 as 128
+  function automatic logic [IP_ADDR_W-1:0] prefix_mask(input logic [7:0] len);
+    logic [IP_ADDR_W-1:0] mask;
+    for (int unsigned bit_idx = 0; bit_idx < IP_ADDR_W; bit_idx++) begin
+      mask[IP_ADDR_W-1-bit_idx] = (bit_idx < 32'(len));
     end
     return mask;
   endfunction
 
-  // 256-bit key mask of a profile
+  // 512-bit key mask of a profile; the reserved bits are always masked off
   function automatic inv_key_t profile_mask(input inv_profile_t profile);
     inv_key_t mask;
+    mask          = '0;
     mask.in_port  = {16{profile.field_en[FLD_IN_PORT]}};
+    mask.tun_vni  = {24{profile.field_en[FLD_TUN_VNI]}};
     mask.eth_src  = {48{profile.field_en[FLD_ETH_SRC]}};
     mask.eth_dst  = {48{profile.field_en[FLD_ETH_DST]}};
     mask.eth_type = {16{profile.field_en[FLD_ETH_TYPE]}};
     mask.vlan_id  = {12{profile.field_en[FLD_VLAN_ID]}};
     mask.vlan_pcp = {3{profile.field_en[FLD_VLAN_PCP]}};
-    mask.ip_src   = {32{profile.field_en[FLD_IP_SRC]}} & prefix_mask(profile.src_prefix);
-    mask.ip_dst   = {32{profile.field_en[FLD_IP_DST]}} & prefix_mask(profile.dst_prefix);
+    mask.ip_src   = {IP_ADDR_W{profile.field_en[FLD_IP_SRC]}} & prefix_mask(profile.src_prefix);
+    mask.ip_dst   = {IP_ADDR_W{profile.field_en[FLD_IP_DST]}} & prefix_mask(profile.dst_prefix);
     mask.ip_proto = {8{profile.field_en[FLD_IP_PROTO]}};
     mask.ip_tos   = {6{profile.field_en[FLD_IP_TOS]}};
+    mask.ip_label = {20{profile.field_en[FLD_IP_LABEL]}};
     mask.l4_src   = {16{profile.field_en[FLD_L4_SRC]}};
     mask.l4_dst   = {16{profile.field_en[FLD_L4_DST]}};
-    mask.flags    = {3{profile.field_en[FLD_FLAGS]}};
+    mask.flags    = {8{profile.field_en[FLD_FLAGS]}};
     return mask;
   endfunction
 

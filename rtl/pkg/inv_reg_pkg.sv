@@ -40,11 +40,11 @@ package inv_reg_pkg;
   localparam logic [ADDR_W-1:0] REG_CMD_PROF    = 12'h050;
   localparam logic [ADDR_W-1:0] REG_CMD_SEED    = 12'h054;
   localparam logic [ADDR_W-1:0] REG_DOORBELL    = 12'h058;
-  localparam logic [ADDR_W-1:0] REG_CMD_KEY0    = 12'h060;
-  localparam logic [ADDR_W-1:0] REG_CMD_MASK0   = 12'h080;
   localparam logic [ADDR_W-1:0] REG_CMD_ACT0    = 12'h0A0;
+  localparam logic [ADDR_W-1:0] REG_CMD_KEY0    = 12'h200;
+  localparam logic [ADDR_W-1:0] REG_CMD_MASK0   = 12'h240;
 
-  localparam int unsigned KEY_WORDS = 8;
+  localparam int unsigned KEY_WORDS = 16;
   localparam int unsigned ACT_WORDS = 8;
 
   // ===========================================================================
