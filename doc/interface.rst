@@ -107,7 +107,7 @@ Port               Dir  Width  Description
 =================  ===  =====  ===============================================
 key_valid_i        in   1      key offered
 key_ready_o        out  1      key accepted when both are high
-key_i              in   256    key, layout of section 3.1
+key_i              in   512    key, layout of section 3.1
 key_meta_i         in   32     user metadata, returned with the result
 key_len_i          in   14     byte count added to the rule's byte counter
 res_valid_o        out  1      result valid, no backpressure
@@ -166,38 +166,55 @@ on every cycle, is legal. Section 6 gives its outcome.
 3.1 Key layout
 --------------
 
-Every frame is classified by a 256-bit key built from the OpenFlow 1.0
-field list. The fields are packed from bit 255 down in the order below.
+Every frame is classified by a 512-bit key. It holds the OpenFlow 1.0
+field list with 128-bit addresses, the IPv6 flow label and the VNI of a
+tunnel. The fields are packed from bit 511 down in the order below.
 Multi-byte fields are in network byte order, the first byte on the wire
 being the most significant.
 
 =======  ================  =======  ==============================================
 Number   Field             Bits     Content
 =======  ================  =======  ==============================================
-0        in_port           255:240  receive port, 0 or 1
-1        eth_src           239:192  source MAC address (bytes 6 to 11)
-2        eth_dst           191:144  destination MAC address (bytes 0 to 5)
-3        eth_type          143:128  EtherType after all VLAN tags
-4        vlan_id           127:116  VID of the outer tag, 0 when untagged
-5        vlan_pcp          115:113  PCP of the outer tag, 0 when untagged
-6        ip_src            112:81   IPv4 source address
-7        ip_dst            80:49    IPv4 destination address
-8        ip_proto          48:41    IPv4 protocol
-9        ip_tos            40:35    DSCP, the upper 6 bits of the TOS byte
-10       l4_src            34:19    TCP or UDP source port, ICMP type
-11       l4_dst            18:3     TCP or UDP destination port, ICMP code
-12       flags             2:0      [2] vlan_tagged, [1] ip_fragment,
-                                    [0] header_malformed
+0        in_port           511:496  receive port, 0 or 1
+13       tun_vni           495:472  VNI of the innermost tunnel header, 0 when none
+1        eth_src           471:424  source MAC address (bytes 6 to 11)
+2        eth_dst           423:376  destination MAC address (bytes 0 to 5)
+3        eth_type          375:360  EtherType after all VLAN tags
+4        vlan_id           359:348  VID of the outer tag, 0 when untagged
+5        vlan_pcp          347:345  PCP of the outer tag, 0 when untagged
+6        ip_src            344:217  IPv6 source address, or the IPv4 source
+                                    address in IPv4-mapped form
+7        ip_dst            216:89   IPv6 destination address, or the IPv4
+                                    destination address in IPv4-mapped form
+8        ip_proto          88:81    IPv4 protocol or IPv6 upper-layer protocol
+9        ip_tos            80:75    DSCP, the upper 6 bits of the TOS or traffic
+                                    class byte
+14       ip_label          74:55    IPv6 flow label, 0 for IPv4
+10       l4_src            54:39    TCP or UDP source port, ICMP type
+11       l4_dst            38:23    TCP or UDP destination port, ICMP code
+12       flags             22:15    [22:20] user, [19] parse_incomplete,
+                                    [18] tunnel, [17] vlan_tagged,
+                                    [16] ip_fragment, [15] header_malformed
+none     reserved          14:0     zero
 =======  ================  =======  ==============================================
 
 The field number is the bit of the field-enable map of a profile (section
-4.1). All 3 flag bits are enabled together by field 12.
+4.1). The twelve OpenFlow fields and the flags keep the numbers they had in
+the 256-bit key of release 1.0. All 8 flag bits are enabled together by
+field 12. The reserved bits are never part of a profile mask.
+
+An IPv4 address a.b.c.d is carried as the IPv4-mapped IPv6 address
+::ffff:a.b.c.d, that is 80 zero bits, 16 one bits and the 32-bit address.
+No IPv4 key can therefore equal an IPv6 key in an address field, and an
+IPv4 prefix of n bits is an address prefix of 96 + n bits.
 
 3.2 Parser
 ----------
 
 The nic builds the key of every frame from its first 128 bytes. In the
 rules below ``L`` is the frame length and ``byte(n)`` the frame's byte n.
+The parser sets tun_vni, ip_label, tunnel, parse_incomplete and the user
+flags to zero.
 
 Ethernet and VLAN. eth_dst is bytes 0 to 5, eth_src bytes 6 to 11, and the
 first EtherType is bytes 12 and 13. An EtherType of 0x8100 or 0x88A8 is a
@@ -218,8 +235,8 @@ Field          Source
 =============  ===============================================================
 ip_tos         byte(o+1)[7:2]
 ip_proto       byte(o+9)
-ip_src         bytes o+12 to o+15
-ip_dst         bytes o+16 to o+19
+ip_src         bytes o+12 to o+15, in IPv4-mapped form (section 3.1)
+ip_dst         bytes o+16 to o+19, in IPv4-mapped form
 ip_fragment    1 when MF (byte(o+6) bit 5) is set or the fragment offset
                {byte(o+6)[4:0], byte(o+7)} is not zero
 =============  ===============================================================
@@ -272,9 +289,9 @@ cycle. The result is the matching rule of highest priority, or a miss.
 4.1 Profiles and exact banks
 ----------------------------
 
-Bank b has profile b. A profile holds a 13-bit field-enable map (bit n
+Bank b has profile b. A profile holds a 15-bit field-enable map (bit n
 enables field number n of section 3.1), a source and a destination prefix
-length (0 to 32) and a 32-bit hash seed. Its mask is ``profile_mask`` of
+length (0 to 128) and a 32-bit hash seed. Its mask is ``profile_mask`` of
 the shared package: every bit of an enabled field is 1 and every bit of a
 disabled field is 0, except that ip_src and ip_dst keep only their leading
 ``src_prefix`` or ``dst_prefix`` bits (a prefix of 0 masks the whole
@@ -288,30 +305,34 @@ unmasked in commands, and the bank masks them with its profile.
 
 The bucket of a masked key M is chosen by a CRC-32C hash with the bank's
 seed. The hash is computed bit by bit, starting from the seed, with the
-reflected polynomial 0x82F63B78, feeding key bit 255 first down to bit 0,
+reflected polynomial 0x82F63B78, feeding key bit 511 first down to bit 0,
 and without final inversion::
 
   crc = seed
-  for i = 255 downto 0:
+  for i = 511 downto 0:
       feedback = crc[0] xor M[i]
       crc = (crc >> 1) xor (feedback ? 0x82F63B78 : 0)
 
 With R = log2(BANK_ENTRIES / 8) row bits, the entry lives in bucket
 ``crc[R-1:0]`` of half A, in bucket ``crc[16+R-1:16]`` of half B, or in the
 stash. These are ``crc32c_key``, ``bucket_a`` and ``bucket_b`` of the shared
-package. As a check value, seed 0x12345678 and the key
-0x0001000000000000000000000000080000001400000214000004220026900280
-(in_port 1, eth_type 0x0800, ip_src 10.0.0.1, ip_dst 10.0.0.2, UDP, ports
-1234 and 80, every other field 0) give crc = 0x56CF8293, bucket 0x293 of
-half A and 0x2CF of half B at the default size. The placement of entries is visible only through FULL completions
+package. As a check value, seed 0x12345678 and the key below (in_port 1,
+eth_type 0x0800, ip_src ::ffff:10.0.0.1, ip_dst ::ffff:10.0.0.2, UDP, ports
+1234 and 80, every other field 0) give crc = 0x3D148B04, bucket 0x304 of
+half A and 0x114 of half B at the default size::
+
+  0x0001000000000000000000000000080000000000000000000000000001fffe14
+    00000200000000000000000001fffe140000042200000002690028000000
+
+The placement of entries is visible only through FULL completions
 (section 9). With random keys each bank reaches at least 90% occupancy
 before its first FULL.
 
 4.2 Ternary entries
 -------------------
 
-The ternary table has TCAM_ENTRIES slots. A valid slot s holds a 256-bit
-value, a 256-bit mask, a priority and a rule ID. It matches key K when
+The ternary table has TCAM_ENTRIES slots. A valid slot s holds a 512-bit
+value, a 512-bit mask, a priority and a rule ID. It matches key K when
 ``((K xor value) & mask) == 0``, so a mask bit of 1 means the bit must
 match. Invalid slots never match.
 
@@ -614,24 +635,26 @@ frame.
 7.1 Record format
 -----------------
 
-An exception record is a header beat followed by the first min(L, 128)
+An exception record is two header beats followed by the first min(L, 128)
 bytes of the frame as received (before edits), in one or two beats, with
-tlast on the last beat. The header beat has ``tkeep`` all ones and carries
-``inv_exc_hdr_t`` in ``tdata[299:0]``, with zeros above. The frame beats
-use ``tkeep`` as on rx. A record is offered when its frame's fate is known
-(section 6.6), so a frame dropped at ingress, including a long frame that
-ends with a MAC error, never raises one.
+tlast on the last beat. A record is therefore 3 or 4 beats. The first
+header beat carries the frame's key as parsed, unmasked, in ``tdata[511:0]``
+(``inv_exc_hdr_t.key``). The second carries the metadata below
+(``inv_exc_meta_t``) in ``tdata[43:0]``, with zeros above. Both header beats
+have ``tkeep`` all ones. The frame beats use ``tkeep`` as on rx. A record is
+offered when its frame's fate is known (section 6.6), so a frame dropped at
+ingress, including a long frame that ends with a MAC error, never raises
+one.
 
 =========  ========  ============================================================
 Field      Bits      Content
 =========  ========  ============================================================
-reason     299:298   1 MISS, 2 TO_HOST, 3 TTL
-port       297       receive port
-seq        296:289   internal frame sequence number (informative only)
-hit        288       1 for TO_HOST and TTL, 0 for MISS
-rule_id    287:270   rule ID, 0 for MISS
-length     269:256   received frame length in bytes
-key        255:0     the frame's key as parsed, unmasked
+reason     43:42     1 MISS, 2 TO_HOST, 3 TTL
+port       41        receive port
+seq        40:33     internal frame sequence number (informative only)
+hit        32        1 for TO_HOST and TTL, 0 for MISS
+rule_id    31:14     rule ID, 0 for MISS
+length     13:0      received frame length in bytes
 =========  ========  ============================================================
 
 7.2 Rate limit and merge
@@ -651,7 +674,7 @@ accepted, takes one of its tokens, so at most token_burst records are
 accepted between a write and the next token gain.
 
 Each port's record FIFO holds 8 whole records, the largest burst, so while
-the exc sink is ready and each port's token_period is at least 6 cycles,
+the exc sink is ready and each port's token_period is at least 8 cycles,
 no record that has a token is refused for room. A record without a token or
 without room is not sent. It is counted in EXC_REFUSED and the frame is not
 affected. An accepted record is counted in EXC_SENT.
@@ -706,8 +729,6 @@ Offset          Name         Access  Reset        Description
 0x050           CMD_PROF     RW      0x0          profile field enables and prefixes
 0x054           CMD_SEED     RW      0x0          profile hash seed
 0x058           DOORBELL     WO      n/a          queue the staged command
-0x060 - 0x07C   CMD_KEY0-7   RW      0x0          key or ternary value, word n
-0x080 - 0x09C   CMD_MASK0-7  RW      0x0          ternary mask, word n
 0x0A0 - 0x0BC   CMD_ACT0-7   RW      0x0          action, word n
 0x0C0           CPL_HEAD     RO      0x0          oldest completion
 0x0C4           CPL_DATA0_L  RO      0x0          its data0, bits 31:0
@@ -721,10 +742,12 @@ Offset          Name         Access  Reset        Description
 0x0EC           EVT_POP      WO      n/a          remove the oldest event
 0x100 - 0x138   CNT port 0   RO      0x0          counters of port 0 (lookup: of keys)
 0x140 - 0x178   CNT port 1   RO      0x0          counters of port 1 (nic only)
+0x200 - 0x23C   CMD_KEY0-15  RW      0x0          key or ternary value, word n
+0x240 - 0x27C   CMD_MASK0-15 RW      0x0          ternary mask, word n
 ==============  ===========  ======  ===========  =======================================
 
-Every other offset is unmapped, including 0x034 to 0x03C, 0x05C, 0x0D8,
-0x0DC, 0x0F0 to 0x0FC, 0x13C, 0x17C and 0x180 upward. In the lookup variant
+Every other offset is unmapped, including 0x034 to 0x03C, 0x05C to 0x09C,
+0x0D8, 0x0DC, 0x0F0 to 0x0FC, 0x13C, 0x17C to 0x1FC and 0x280 upward. In the lookup variant
 0x140 to 0x17C is unmapped as well.
 
 8.3 Global registers
@@ -836,9 +859,9 @@ CMD_PRIO   31:16   timeout       idle timeout in ticks, 0 = never
 CMD_SLOT   10:0    slot          ternary slot
 CMD_SLOT   26:16   retire_slot   ternary slot to retire
 CMD_SLOT   31      retire_en     retire retire_slot with this write
-CMD_PROF   12:0    field_en      bit n enables field number n (section 3.1)
-CMD_PROF   21:16   src_prefix    ip_src prefix length, 0 to 32
-CMD_PROF   29:24   dst_prefix    ip_dst prefix length, 0 to 32
+CMD_PROF   14:0    field_en      bit n enables field number n (section 3.1)
+CMD_PROF   23:16   src_prefix    ip_src prefix length, 0 to 128
+CMD_PROF   31:24   dst_prefix    ip_dst prefix length, 0 to 128
 CMD_SEED   31:0    seed          hash seed
 CMD_KEYn   31:0    key           key bits 32n+31 to 32n
 CMD_MASKn  31:0    mask          ternary mask bits 32n+31 to 32n
@@ -968,7 +991,7 @@ BUSY       TCAM_WRITE to a valid slot, PROFILE_SET of a bank holding an entry
 BAD_ARG    bank >= NUM_BANKS (exact commands and PROFILE_SET), rule_id >=
            RULE_IDS (EXACT_INSERT, TCAM_WRITE, STATS_READ), slot or
            retire_slot (with retire_en) >= TCAM_ENTRIES, retire_en with
-           retire_slot = slot, a prefix length above 32 (PROFILE_SET), an
+           retire_slot = slot, a prefix length above 128 (PROFILE_SET), an
            action of kind 3 (EXACT_INSERT, EXACT_MODIFY, TCAM_WRITE,
            TCAM_MODIFY), NOP and opcodes 9 to 15
 =========  ===================================================================
