@@ -20,18 +20,28 @@ all: ci
 ci: lint test elab
 
 # -----------------------------------------------------------------------------
-# Lint: Verilator -Wall and slang on each shipped build
+# Lint: Verilator -Wall and slang on each shipped build at every point
 # -----------------------------------------------------------------------------
+#                  NUM_BANKS  BANK_ENTRIES  TCAM_ENTRIES  TCAM_SLICE_BITS
+LINT_min      := 2          1024          64            8
+LINT_default  := 4          8192          512           8
+LINT_max      := 8          16384         2048          8
+LINT_slice4   := 4          8192          512           4
+
+lint_params = -GNUM_BANKS=$(word 1,$(LINT_$(1))) -GBANK_ENTRIES=$(word 2,$(LINT_$(1))) \
+              -GTCAM_ENTRIES=$(word 3,$(LINT_$(1))) -GTCAM_SLICE_BITS=$(word 4,$(LINT_$(1)))
+
 lint:
 	@set -e; for build in $(BUILDS); do \
-	  echo "lint verilator $$build"; \
-	  verilator --lint-only -Wall --top-module $$build \
+	  $(foreach point,$(POINTS), \
+	  echo "lint verilator $$build $(point)"; \
+	  verilator --lint-only -Wall --top-module $$build $(call lint_params,$(point)) \
 	    lint/verilator.vlt -F rtl/$$build.f; \
-	  echo "lint slang $$build"; \
-	  out=$$(slang --top $$build -F rtl/$$build.f -Weverything \
+	  echo "lint slang $$build $(point)"; \
+	  out=$$(slang --top $$build $(call lint_params,$(point)) -F rtl/$$build.f -Weverything \
 	    $$(grep -v '^#' lint/slang.waivers | cut -d' ' -f1) 2>&1) || { echo "$$out"; exit 1; }; \
 	  echo "$$out" | tail -1; \
-	  if echo "$$out" | grep -q "warning:"; then echo "$$out"; exit 1; fi; \
+	  if echo "$$out" | grep -q "warning:"; then echo "$$out"; exit 1; fi;) \
 	done
 
 # -----------------------------------------------------------------------------

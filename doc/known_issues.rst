@@ -393,16 +393,6 @@ by a failing test. Each says why a release may carry it.
   present in reads answered in the cycle of its completion. Both results
   lie inside the read window (specification, section 11.1), and the
   longest lag measured uses less than a third of the bound.
-- ``make lint`` runs on both builds at the default point only. At the
-  maximum point Verilator stops on one WIDTHCONCAT warning, the reset of
-  the 32,768 full flags of ``inv_cuckoo_fill`` (``full_q <= '0``, past its
-  replication limit of 8,192 bits), and slang gives 8 useless-cast
-  warnings in ``inv_lookup_action``, ``inv_stats`` and ``inv_age``, where
-  a cast to the rule ID width is needed at the smaller points and is the
-  identity at 18 bits. Both are harmless, and the maximum-point builds of
-  the tests and of synthesis accept the code. A release may carry this,
-  but an integrator who lints a maximum-size build needs these two
-  waivers.
 - The register header gives the ID block field as a mask and shift but
   not its value (0x494E56 is ``INV_FCE_ID_VALUE`` shifted right by 8), no
   mask for the 10 valid bits of CMD_ACT7, and no width macro for the key

@@ -143,7 +143,10 @@ module inv_age
   logic [FIFO_CNT_W-1:0] hit_fifo_count;
 
   assign scan_valid_o = pass_active_q && (32'(scan_outstanding_q) < SCAN_DEPTH);
-  assign scan_rule_o  = RULE_ID_W'(scan_addr_q);
+  always_comb begin
+    scan_rule_o             = '0;
+    scan_rule_o[ADDR_W-1:0] = scan_addr_q;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -202,7 +205,7 @@ module inv_age
     issue_op = '0;
     if (op_valid_i) begin
       issue_op.kind    = op_i.kind;
-      issue_op.rule    = ADDR_W'(op_i.rule_id);
+      issue_op.rule    = op_i.rule_id[ADDR_W-1:0];
       issue_op.timeout = op_i.timeout;
     end else begin
       issue_op.scan = 1'b1;
@@ -350,10 +353,9 @@ module inv_age
   assign evt_valid_o = p3_valid_q && p3_expire_q;
 
   always_comb begin
-    evt_o         = '0;
-    evt_o.kind    = EVT_EXPIRY;
-    evt_o.rule_id = RULE_ID_W'(p3_rule_q);
-    evt_o.info    = '0;
+    evt_o                     = '0;
+    evt_o.kind                = EVT_EXPIRY;
+    evt_o.rule_id[ADDR_W-1:0] = p3_rule_q;
   end
 
   // ===========================================================================

@@ -190,11 +190,11 @@ module inv_stats
     side_op   = '0;
     side_scan = 1'b0;
     if (host_valid_i) begin
-      side_op.rule        = ADDR_W'(host_i.rule_id);
+      side_op.rule        = host_i.rule_id[ADDR_W-1:0];
       side_op.clear_count = (host_i.kind == HOP_READ_CLEAR) || (host_i.kind == HOP_CLEAR);
       side_op.clear_hit   = (host_i.kind == HOP_CLEAR);
     end else begin
-      side_op.rule      = ADDR_W'(scan_rule_i);
+      side_op.rule      = scan_rule_i[ADDR_W-1:0];
       side_scan         = 1'b1;
       side_op.clear_hit = 1'b1;
     end
@@ -227,7 +227,7 @@ module inv_stats
     for (int unsigned src = 0; src < NUM_SRCS; src++) begin
       if (fop_head_hit[src]) begin
         frame_want[fop_head_lane[src]]  = 1'b1;
-        frame_rule[fop_head_lane[src]]  = ADDR_W'(fop_head[src].rule_id);
+        frame_rule[fop_head_lane[src]]  = fop_head[src].rule_id[ADDR_W-1:0];
         frame_bytes[fop_head_lane[src]] = fop_head[src].bytes;
       end
     end

@@ -40,7 +40,9 @@ module inv_cuckoo_fill
   // ===========================================================================
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      full_q <= '0;
+      for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+        full_q[bank] <= '0;
+      end
     end else begin
       for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
         if (write_a_i[bank]) begin

@@ -160,9 +160,9 @@ module inv_lookup_action
       ram_req_q <= win_q[ACTION_STAGE-1].hit || last_write;
       ram_we_q  <= last_write;
       if (last_write) begin
-        ram_addr_q <= ACT_ADDR_W'(last_slot.rule);
+        ram_addr_q <= last_slot.rule[ACT_ADDR_W-1:0];
       end else begin
-        ram_addr_q <= ACT_ADDR_W'(win_q[ACTION_STAGE-1].rule_id);
+        ram_addr_q <= win_q[ACTION_STAGE-1].rule_id[ACT_ADDR_W-1:0];
       end
     end
   end

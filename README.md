@@ -109,7 +109,7 @@ The make targets are listed below.
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator -Wall and slang -Weverything on both builds; waivers with reasons in lint/ |
+| `make lint` | Verilator -Wall and slang -Weverything on both builds at the minimum, default, maximum and 4-bit slice points; waivers with reasons in lint/ |
 | `make elab` | Yosys reads both builds and fails on a latch, a combinational loop or a driver fault |
 | `make test` | every testbench in dv/tb at the minimum and default points, and the maximum-point and 4-bit slice tests of what only those builds have, assertions on, with coverage data |
 | `make regress` | every test at every point, the long maximum-point runs at full length (dv/regress.txt lists the tests that only it runs); outside CI |
