@@ -15,7 +15,10 @@ overload and counter lane sharing. DR-21 and DR-22 come from the review of
 two later changes, the pipelined kick search and the grouped action write
 data with the early ternary slice request. That review found no fault, so
 their rows give the cases worked through, the reason no fix is needed and
-the tests that cover the changes. A test is named as ``testbench/test``.
+the tests that cover the changes. DR-23 to DR-27 come from the review of
+release 2.0, the 512-bit key and the programmable parser. The parser is not
+built yet, so the rows of its faults give the fix that it must carry and
+say which cover is still to come. A test is named as ``testbench/test``.
 The known-issues list says which named tests do not pass.
 
 .. list-table:: Review findings
@@ -262,3 +265,71 @@ The known-issues list says which named tests do not pass.
        ``lookup/modify_mix``, ``tcam_path/atomic_update``,
        ``tcam_path/update_worst``, ``tcam_path/reset_mid``, and
        ``make formal`` (formal/tcam)
+   * - DR-23
+     - With one tag, IPv6 and a 72-byte hop-by-hop header, UDP sits at
+       byte 130, so the step that decides on VXLAN cannot run before beat 2
+       is usable at t + 6. Ten steps from t + 1 and a cycle of extraction
+       put the key at t + 15 and PASS_LATENCY at 51, and a result taken
+       after t + 35 overruns the 32-entry delay line.
+     - high
+     - A fixed pipeline of ten parse stages (t + 1 to t + 10), each running
+       its step only when the step's bytes are usable, two cycles of
+       extraction and the key by t + 12. A frame not finished by the last
+       stage gets parse_incomplete. The delay line is sized from the new
+       result time. Planned for the programmable parser, not built yet.
+     - Not covered yet. The parser's top-level test of every listed frame
+       kind, paced and back to back, at constant latency, comes with the
+       parser.
+   * - DR-24
+     - The step's loop (lookahead select at a variable offset, 64 ternary
+       compares, first-match select, next state and offset) was estimated
+       at 2.5 to 3.5 ns against 2,222 ps. At two cycles a step the
+       eight-step frame ends at t + 17.
+     - high
+     - One step is synthesized alone at the slow corner before the parser
+       is built, and the stage and table sizes and the folding of the next
+       state's configuration into the transition entry follow from its
+       slack.
+     - ``make -C syn synth-one RUN=inv_parse_step:inv_fce_nic.f:default``
+       (implementation document, section 5.6)
+   * - DR-25
+     - With port 1 idle, a graph commit that waits for each port's next
+       frame never completes. Under traffic, ports switch while a frame
+       started under the old graph is still in its later steps, and a host
+       write to the freed copy changes what those steps read. TPID values
+       outside the graph change mid-frame the same way.
+     - high
+     - Each port switches at its first cycle between frames, idle cycles
+       included. The commit completes when the last frame started under the
+       old graph has left the last stage, shadow writes before that get
+       SLVERR, and the TPID values are part of the graph. Planned for the
+       programmable parser, not built yet.
+     - Not covered yet. Commits under line-rate traffic and with one port
+       idle, and a shadow write during a pending commit, come with the
+       parser.
+   * - DR-26
+     - With IPv6 and VXLAN in the reset graph, a frame to UDP port 4789
+       gets its inner headers in the key, so a release 1.0 rule on its
+       outer fields never hits again. With IPv4 in bits 127:96 of the
+       address, a ternary rule on 38.0.0.0/8 without eth_type also matches
+       IPv6 2600::/8.
+     - medium
+     - IPv4 addresses are carried in IPv4-mapped form (specification,
+       section 3.1), built in the 512-bit key. Both graph copies will reset
+       to the release 1.0 graph, with the IPv6 and VXLAN graph given in the
+       specification for the driver to commit.
+     - ``fce_lookup/family_split``, ``fce_nic/family_split_nic``, and every
+       release 1.0 test on the 512-bit key. The reset graph is covered with
+       the parser.
+   * - DR-27
+     - A VXLAN frame with inner TCP port 80 matches "l4_dst 80, set l4_dst
+       8080", and the editor rewrites the outer UDP port 4789, so the
+       frame is no longer VXLAN and the inner port is unchanged. A TTL
+       decrement drops a tunneled frame on its outer hop limit.
+     - medium
+     - On a tunneled frame the L2 edits act on the outer Ethernet header,
+       and an action with an L3 or L4 edit sends the frame to the host
+       with its key and its own exception reason. Planned for the editor
+       on parser offsets, not built yet.
+     - Not covered yet. The scapy cases of tunneled frames with each edit
+       kind come with the editor change.
