@@ -706,49 +706,49 @@ The registers below exist in both variants unless noted. Access is RO
 (read-only), RW, W1C (write one to clear) or WO (write-only, the write
 itself acts).
 
-==============  ===========  ======  ===========  =======================================
-Offset          Name         Access  Reset        Description
-==============  ===========  ======  ===========  =======================================
-0x000           ID           RO      0x494E5610   block identifier and release
-0x004           CONFIG       RO      build        parameters of the build
-0x008           STATUS       RO      see 8.3      ready and queue levels
-0x00C           IRQ_STATUS   RO      0x0          interrupt causes
-0x010           IRQ_ENABLE   RW      0x0          interrupt cause enables
-0x014           ERROR        W1C     0x0          error flags
-0x018           DB_REFUSED   RO      0x0          refused doorbells, wrapping
-0x01C           AGE_TICK     RW      0x0          cycles per aging tick, 0 = off
-0x020           RESERVE      RW      0x3          lookup key reservation
-0x024           MISS_CFG     RW      0x01000100   per-port miss policy
-0x028           TOKEN_CFG0   RW      0x00080010   port 0 token bucket
-0x02C           TOKEN_CFG1   RW      0x00080010   port 1 token bucket
-0x030           EVT_DROPS    RO      0x0          events refused by a full queue, wrapping
-0x040           CMD_CTRL     RW      0x0          opcode, bank, clear, tag
-0x044           CMD_RULE     RW      0x0          rule ID
-0x048           CMD_PRIO     RW      0x0          priority and idle timeout
-0x04C           CMD_SLOT     RW      0x0          ternary slot and retire slot
-0x050           CMD_PROF     RW      0x0          profile field enables and prefixes
-0x054           CMD_SEED     RW      0x0          profile hash seed
-0x058           DOORBELL     WO      n/a          queue the staged command
-0x0A0 - 0x0BC   CMD_ACT0-7   RW      0x0          action, word n
-0x0C0           CPL_HEAD     RO      0x0          oldest completion
-0x0C4           CPL_DATA0_L  RO      0x0          its data0, bits 31:0
-0x0C8           CPL_DATA0_H  RO      0x0          its data0, bits 63:32
-0x0CC           CPL_DATA1_L  RO      0x0          its data1, bits 31:0
-0x0D0           CPL_DATA1_H  RO      0x0          its data1, bits 63:32
-0x0D4           CPL_POP      WO      n/a          remove the oldest completion
-0x0E0           EVT_HEAD     RO      0x0          oldest event
-0x0E4           EVT_RULE     RO      0x0          its rule ID
-0x0E8           EVT_INFO     RO      0x0          its information word
-0x0EC           EVT_POP      WO      n/a          remove the oldest event
-0x100 - 0x138   CNT port 0   RO      0x0          counters of port 0 (lookup: of keys)
-0x140 - 0x178   CNT port 1   RO      0x0          counters of port 1 (nic only)
-0x200 - 0x23C   CMD_KEY0-15  RW      0x0          key or ternary value, word n
-0x240 - 0x27C   CMD_MASK0-15 RW      0x0          ternary mask, word n
-==============  ===========  ======  ===========  =======================================
+==============  ============  ======  ===========  =======================================
+Offset          Name          Access  Reset        Description
+==============  ============  ======  ===========  =======================================
+0x000           ID            RO      0x494E5610   block identifier and release
+0x004           CONFIG        RO      build        parameters of the build
+0x008           STATUS        RO      see 8.3      ready and queue levels
+0x00C           IRQ_STATUS    RO      0x0          interrupt causes
+0x010           IRQ_ENABLE    RW      0x0          interrupt cause enables
+0x014           ERROR         W1C     0x0          error flags
+0x018           DB_REFUSED    RO      0x0          refused doorbells, wrapping
+0x01C           AGE_TICK      RW      0x0          cycles per aging tick, 0 = off
+0x020           RESERVE       RW      0x3          lookup key reservation
+0x024           MISS_CFG      RW      0x01000100   per-port miss policy
+0x028           TOKEN_CFG0    RW      0x00080010   port 0 token bucket
+0x02C           TOKEN_CFG1    RW      0x00080010   port 1 token bucket
+0x030           EVT_DROPS     RO      0x0          events refused by a full queue, wrapping
+0x040           CMD_CTRL      RW      0x0          opcode, bank, clear, tag
+0x044           CMD_RULE      RW      0x0          rule ID
+0x048           CMD_PRIO      RW      0x0          priority and idle timeout
+0x04C           CMD_SLOT      RW      0x0          ternary slot and retire slot
+0x050           CMD_PROF      RW      0x0          profile field enables and prefixes
+0x054           CMD_SEED      RW      0x0          profile hash seed
+0x058           DOORBELL      WO      n/a          queue the staged command
+0x0A0 - 0x0BC   CMD_ACT0-7    RW      0x0          action, word n
+0x0C0           CPL_HEAD      RO      0x0          oldest completion
+0x0C4           CPL_DATA0_L   RO      0x0          its data0, bits 31:0
+0x0C8           CPL_DATA0_H   RO      0x0          its data0, bits 63:32
+0x0CC           CPL_DATA1_L   RO      0x0          its data1, bits 31:0
+0x0D0           CPL_DATA1_H   RO      0x0          its data1, bits 63:32
+0x0D4           CPL_POP       WO      n/a          remove the oldest completion
+0x0E0           EVT_HEAD      RO      0x0          oldest event
+0x0E4           EVT_RULE      RO      0x0          its rule ID
+0x0E8           EVT_INFO      RO      0x0          its information word
+0x0EC           EVT_POP       WO      n/a          remove the oldest event
+0x100 - 0x138   CNT port 0    RO      0x0          counters of port 0 (lookup: of keys)
+0x140 - 0x178   CNT port 1    RO      0x0          counters of port 1 (nic only)
+0x200 - 0x23C   CMD_KEY0-15   RW      0x0          key or ternary value, word n
+0x240 - 0x27C   CMD_MASK0-15  RW      0x0          ternary mask, word n
+==============  ============  ======  ===========  =======================================
 
 Every other offset is unmapped, including 0x034 to 0x03C, 0x05C to 0x09C,
-0x0D8, 0x0DC, 0x0F0 to 0x0FC, 0x13C, 0x17C to 0x1FC and 0x280 upward. In the lookup variant
-0x140 to 0x17C is unmapped as well.
+0x0D8, 0x0DC, 0x0F0 to 0x0FC, 0x13C, 0x17C to 0x1FC and 0x280 upward. In
+the lookup variant 0x140 to 0x17C is unmapped as well.
 
 8.3 Global registers
 --------------------
