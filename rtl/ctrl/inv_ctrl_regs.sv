@@ -54,6 +54,8 @@ module inv_ctrl_regs
 );
 
   localparam int unsigned WORD_W = ADDR_W - 2;
+  localparam int unsigned KEY_INDEX_W = $clog2(KEY_WORDS);
+  localparam int unsigned ACT_INDEX_W = $clog2(ACT_WORDS);
 
   typedef logic [WORD_W-1:0] word_t;
 
@@ -124,11 +126,24 @@ module inv_ctrl_regs
   // Decode
   // ===========================================================================
 
-  word_t wr_word;
-  word_t rd_word;
+  word_t                   wr_word;
+  word_t                   rd_word;
+  logic  [KEY_INDEX_W-1:0] wr_key_index;
+  logic  [ACT_INDEX_W-1:0] wr_act_index;
+  logic  [KEY_INDEX_W-1:0] rd_key_index;
+  logic  [ACT_INDEX_W-1:0] rd_act_index;
 
   assign wr_word = word(wr_addr_i);
   assign rd_word = word(rd_addr_i);
+
+  // word n of a staging family, as each family starts on a multiple of its size
+  localparam bit STAGING_ALIGNED = ((32'(W_CMD_KEY0) % KEY_WORDS) == 0)
+      && ((32'(W_CMD_MASK0) % KEY_WORDS) == 0) && ((32'(W_CMD_ACT0) % ACT_WORDS) == 0);
+
+  assign wr_key_index = wr_word[KEY_INDEX_W-1:0];
+  assign wr_act_index = wr_word[ACT_INDEX_W-1:0];
+  assign rd_key_index = rd_word[KEY_INDEX_W-1:0];
+  assign rd_act_index = rd_word[ACT_INDEX_W-1:0];
 
   function automatic logic in_range(input word_t value, input word_t first,
                                     input int unsigned count);
@@ -283,18 +298,15 @@ module inv_ctrl_regs
           W_CMD_PROF:   cmd_prof_q <= wr_data_i & PROF_MASK;
           W_CMD_SEED:   cmd_seed_q <= wr_data_i;
           default: begin
-            for (int unsigned idx = 0; idx < KEY_WORDS; idx++) begin
-              if (wr_word == W_CMD_KEY0 + WORD_W'(idx)) begin
-                cmd_key_q[idx] <= wr_data_i;
-              end
-              if (wr_word == W_CMD_MASK0 + WORD_W'(idx)) begin
-                cmd_mask_q[idx] <= wr_data_i;
-              end
+            if (in_range(wr_word, W_CMD_KEY0, KEY_WORDS)) begin
+              cmd_key_q[wr_key_index] <= wr_data_i;
             end
-            for (int unsigned idx = 0; idx < ACT_WORDS; idx++) begin
-              if (wr_word == W_CMD_ACT0 + WORD_W'(idx)) begin
-                cmd_act_q[idx] <= (idx == ACT_WORDS - 1) ? (wr_data_i & ACT7_MASK) : wr_data_i;
-              end
+            if (in_range(wr_word, W_CMD_MASK0, KEY_WORDS)) begin
+              cmd_mask_q[wr_key_index] <= wr_data_i;
+            end
+            if (in_range(wr_word, W_CMD_ACT0, ACT_WORDS)) begin
+              cmd_act_q[wr_act_index] <= (32'(wr_act_index) == ACT_WORDS - 1) ?
+                  (wr_data_i & ACT7_MASK) : wr_data_i;
             end
           end
         endcase
@@ -414,11 +426,11 @@ module inv_ctrl_regs
       W_EVT_POP:     rd_data_o = '0;
       default: begin
         if (in_range(rd_word, W_CMD_KEY0, KEY_WORDS)) begin
-          rd_data_o = cmd_key_q[rd_word[2:0]];
+          rd_data_o = cmd_key_q[rd_key_index];
         end else if (in_range(rd_word, W_CMD_MASK0, KEY_WORDS)) begin
-          rd_data_o = cmd_mask_q[rd_word[2:0]];
+          rd_data_o = cmd_mask_q[rd_key_index];
         end else if (in_range(rd_word, W_CMD_ACT0, ACT_WORDS)) begin
-          rd_data_o = cmd_act_q[rd_word[2:0]];
+          rd_data_o = cmd_act_q[rd_act_index];
         end else if (is_counter(rd_word)) begin
           rd_data_o = cnt_data_i;
         end else begin
@@ -434,6 +446,7 @@ module inv_ctrl_regs
 
   `INV_ASSERT_INIT(regs_key_words, (KEY_WORDS == 16) && (ACT_WORDS == 8))
   `INV_ASSERT_INIT(regs_action_fits, ACTION_W <= ACT_WORDS * 32)
+  `INV_ASSERT_INIT(regs_staging_aligned, STAGING_ALIGNED)
   `INV_ASSERT_INIT(regs_cnt_layout,
                    (CNT_BLOCK_WDS == (1 << CNT_INDEX_W)) && ((32'(CNT_FIRST) % CNT_BLOCK_WDS) == 0))
   `INV_ASSERT_NEVER(regs_doorbell_full, doorbell_o && cmd_full_i)
