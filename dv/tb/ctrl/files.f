@@ -2,5 +2,4 @@
 -F ../../../rtl/ctrl/ctrl.f
 +incdir+../common
 ../common/inv_tb_pkg.sv
-../../model/inv_model_pkg.sv
 tb_ctrl.sv

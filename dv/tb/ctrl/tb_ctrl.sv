@@ -8,7 +8,6 @@ module tb_ctrl
   import inv_pkg::*;
   import inv_tb_pkg::*;
   import inv_reg_pkg::*;
-  import inv_model_pkg::ID_READ;
 #(
     parameter int unsigned NUM_BANKS       = 4,
     parameter int unsigned BANK_ENTRIES    = 8192,
@@ -618,6 +617,40 @@ module tb_ctrl
     };
   endfunction
 
+  // ID of release 1.0: block "INV", major 1, minor 0
+  localparam logic [31:0] ID_READ = {24'h494E56, 4'd1, 4'd0};
+
+  // staging families: 16 key words, 16 mask words, 8 action words
+  localparam int unsigned STAGE_KEY_WORDS = 16;
+  localparam int unsigned STAGE_ACT_WORDS = 8;
+
+  // mapped offsets of the summary table, first and last register
+  typedef struct packed {
+    logic [11:0] first;
+    logic [11:0] last;
+    logic        nic_only;
+  } map_range_t;
+
+  localparam map_range_t MAP[8] = '{
+      '{first: 12'h000, last: 12'h030, nic_only: 1'b0},
+      '{first: 12'h040, last: 12'h058, nic_only: 1'b0},
+      '{first: 12'h0A0, last: 12'h0D4, nic_only: 1'b0},
+      '{first: 12'h0E0, last: 12'h0EC, nic_only: 1'b0},
+      '{first: 12'h100, last: 12'h138, nic_only: 1'b0},
+      '{first: 12'h140, last: 12'h178, nic_only: 1'b1},
+      '{first: 12'h200, last: 12'h23C, nic_only: 1'b0},
+      '{first: 12'h240, last: 12'h27C, nic_only: 1'b0}
+  };
+
+  function automatic bit mapped(input logic [11:0] addr, input bit lookup);
+    foreach (MAP[idx]) begin
+      if (addr >= MAP[idx].first && addr <= MAP[idx].last && !(lookup && MAP[idx].nic_only)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // staged command built from the field layout of the staging registers
   typedef struct {
     logic [31:0] ctrl;
@@ -626,22 +659,24 @@ module tb_ctrl
     logic [31:0] slot;
     logic [31:0] prof;
     logic [31:0] seed;
-    logic [31:0] key[8];
-    logic [31:0] mask[8];
-    logic [31:0] act[8];
+    logic [31:0] key[STAGE_KEY_WORDS];
+    logic [31:0] mask[STAGE_KEY_WORDS];
+    logic [31:0] act[STAGE_ACT_WORDS];
   } staging_t;
 
   staging_t staging;
 
   function automatic inv_cmd_t cmd_of(input staging_t stage);
-    inv_cmd_t cmd;
-    logic [255:0] key_bits;
-    logic [255:0] mask_bits;
-    logic [255:0] act_bits;
-    for (int idx = 0; idx < 8; idx++) begin
+    inv_cmd_t                          cmd;
+    logic     [32*STAGE_KEY_WORDS-1:0] key_bits;
+    logic     [32*STAGE_KEY_WORDS-1:0] mask_bits;
+    logic     [32*STAGE_ACT_WORDS-1:0] act_bits;
+    for (int idx = 0; idx < STAGE_KEY_WORDS; idx++) begin
       key_bits[32*idx+:32]  = stage.key[idx];
       mask_bits[32*idx+:32] = stage.mask[idx];
-      act_bits[32*idx+:32]  = stage.act[idx];
+    end
+    for (int idx = 0; idx < STAGE_ACT_WORDS; idx++) begin
+      act_bits[32*idx+:32] = stage.act[idx];
     end
     cmd                    = '0;
     cmd.opcode             = inv_opcode_e'(stage.ctrl[3:0]);
@@ -654,9 +689,9 @@ module tb_ctrl
     cmd.slot               = stage.slot[10:0];
     cmd.retire_slot        = stage.slot[26:16];
     cmd.retire_en          = stage.slot[31];
-    cmd.profile.field_en   = stage.prof[12:0];
-    cmd.profile.src_prefix = stage.prof[21:16];
-    cmd.profile.dst_prefix = stage.prof[29:24];
+    cmd.profile.field_en   = stage.prof[14:0];
+    cmd.profile.src_prefix = stage.prof[23:16];
+    cmd.profile.dst_prefix = stage.prof[31:24];
     cmd.profile.seed       = stage.seed;
     cmd.key                = inv_key_t'(key_bits);
     cmd.mask               = mask_bits;
@@ -668,7 +703,7 @@ module tb_ctrl
   localparam logic [31:0] CTRL_FIELDS = 32'hFFFF_00FF;
   localparam logic [31:0] RULE_FIELDS = 32'h0003_FFFF;
   localparam logic [31:0] SLOT_FIELDS = 32'h87FF_07FF;
-  localparam logic [31:0] PROF_FIELDS = 32'h3F3F_1FFF;
+  localparam logic [31:0] PROF_FIELDS = 32'hFFFF_7FFF;
   localparam logic [31:0] ACT7_FIELDS = 32'h0000_03FF;
 
   task automatic wait_ops();
@@ -682,10 +717,12 @@ module tb_ctrl
     staging.slot = $urandom & SLOT_FIELDS;
     staging.prof = $urandom & PROF_FIELDS;
     staging.seed = $urandom;
-    for (int idx = 0; idx < 8; idx++) begin
+    for (int idx = 0; idx < STAGE_KEY_WORDS; idx++) begin
       staging.key[idx]  = $urandom;
       staging.mask[idx] = $urandom;
-      staging.act[idx]  = (idx == 7) ? ($urandom & ACT7_FIELDS) : $urandom;
+    end
+    for (int idx = 0; idx < STAGE_ACT_WORDS; idx++) begin
+      staging.act[idx] = (idx == 7) ? ($urandom & ACT7_FIELDS) : $urandom;
     end
     // a usable action kind (bits 9:8 of ACT7), as the tests that hold
     // commands at the lookup port need; kind 3 is staged on purpose elsewhere
@@ -697,9 +734,11 @@ module tb_ctrl
     q_write(REG_CMD_SLOT, staging.slot | ~SLOT_FIELDS);
     q_write(REG_CMD_PROF, staging.prof | ~PROF_FIELDS);
     q_write(REG_CMD_SEED, staging.seed);
-    for (int idx = 0; idx < 8; idx++) begin
+    for (int idx = 0; idx < STAGE_KEY_WORDS; idx++) begin
       q_write(REG_CMD_KEY0 + 12'(4 * idx), staging.key[idx]);
       q_write(REG_CMD_MASK0 + 12'(4 * idx), staging.mask[idx]);
+    end
+    for (int idx = 0; idx < STAGE_ACT_WORDS; idx++) begin
       q_write(REG_CMD_ACT0 + 12'(4 * idx), staging.act[idx] | ((idx == 7) ? ~ACT7_FIELDS : 0));
     end
   endfunction
@@ -885,11 +924,11 @@ module tb_ctrl
     q_read(REG_CMD_PROF, 32'h0);
     q_read(REG_CMD_SEED, 32'h0);
     q_read(REG_DOORBELL, 32'h0);
-    for (int idx = 0; idx < 8; idx++) begin
+    for (int idx = 0; idx < STAGE_KEY_WORDS; idx++) begin
       q_read(REG_CMD_KEY0 + 12'(4 * idx), 32'h0);
       q_read(REG_CMD_MASK0 + 12'(4 * idx), 32'h0);
-      q_read(REG_CMD_ACT0 + 12'(4 * idx), 32'h0);
     end
+    for (int idx = 0; idx < STAGE_ACT_WORDS; idx++) q_read(REG_CMD_ACT0 + 12'(4 * idx), 32'h0);
     for (int idx = 0; idx < 6; idx++) q_read(REG_CPL_HEAD + 12'(4 * idx), 32'h0);
     for (int idx = 0; idx < 4; idx++) q_read(REG_EVT_HEAD + 12'(4 * idx), 32'h0);
     for (int block = 0; block < (lookup ? 1 : 2); block++) begin
@@ -918,6 +957,10 @@ module tb_ctrl
         12'h038,
         12'h03C,
         12'h05C,
+        12'h060,
+        12'h07C,
+        12'h080,
+        12'h09C,
         12'h0D8,
         12'h0DC,
         12'h0F0,
@@ -927,7 +970,12 @@ module tb_ctrl
         12'h13C,
         12'h17C,
         12'h180,
+        12'h1C0,
         12'h1FC,
+        12'h280,
+        12'h2BC,
+        12'h2C0,
+        12'h3FC,
         12'h400,
         12'hFFC
     };
@@ -942,6 +990,20 @@ module tb_ctrl
     end
   endfunction
 
+  // every offset of the address space: mapped ones answer OKAY, unmapped
+  // ones SLVERR with read data 0, and a write to them is refused
+  function automatic void q_map_sweep(input bit lookup);
+    for (int unsigned addr = 0; addr < 4096; addr += 4) begin
+      if (mapped(12'(addr), lookup)) begin
+        ops.push_back('{write: 1'b0, addr: 12'(addr), data: '0, resp: 2'b00, check_data: 1'b0,
+                      store: 1'b0});
+      end else begin
+        q_read_resp(12'(addr), 32'h0, 2'b10);
+        q_write_resp(12'(addr), $urandom, 2'b10);
+      end
+    end
+  endfunction
+
   task automatic test_reg_reset();
     for (int sel = 0; sel < 2; sel++) begin
       lookup_sel = (sel == 1);
@@ -949,6 +1011,7 @@ module tb_ctrl
       q_reset_values(lookup_sel);
       wait_ops();
       q_unmapped(lookup_sel);
+      q_map_sweep(lookup_sel);
       // an unmapped write changes nothing
       q_reset_values(lookup_sel);
       wait_ops();
@@ -1017,9 +1080,11 @@ module tb_ctrl
     q_read(REG_CMD_SLOT, staging.slot);
     q_read(REG_CMD_PROF, staging.prof);
     q_read(REG_CMD_SEED, staging.seed);
-    for (int idx = 0; idx < 8; idx++) begin
+    for (int idx = 0; idx < STAGE_KEY_WORDS; idx++) begin
       q_read(REG_CMD_KEY0 + 12'(4 * idx), staging.key[idx]);
       q_read(REG_CMD_MASK0 + 12'(4 * idx), staging.mask[idx]);
+    end
+    for (int idx = 0; idx < STAGE_ACT_WORDS; idx++) begin
       q_read(REG_CMD_ACT0 + 12'(4 * idx), staging.act[idx]);
     end
     wait_ops();
@@ -1027,17 +1092,27 @@ module tb_ctrl
 
   // staged commands reach the lookup port field by field; staging survives
   task automatic test_staging_doorbell();
+    logic [7:0] prefixes[8] = '{8'd0, 8'd1, 8'd32, 8'd120, 8'd127, 8'd128, 8'd129, 8'd255};
     tables_ready = 1'b1;
-    for (int round = 0; round < 14; round++) begin
+    for (int round = 0; round < 56; round++) begin
       inv_opcode_e opcode;
       opcode = inv_opcode_e'(1 + (round % 7));
       stage_random(opcode, $urandom_range(RULE_IDS - 1));
+      // prefix lengths at the edges of 0 to 128 and above, which the unit
+      // passes on whole for the lookup side to check
+      if (opcode == CMD_PROFILE_SET) begin
+        staging.prof[23:16] = prefixes[(round / 7) % 8];
+        staging.prof[31:24] = prefixes[(round / 7 + 3) % 8];
+        q_write(REG_CMD_PROF, staging.prof);
+      end
       q_doorbell();
       // the staging registers keep their values after a doorbell
       q_read(REG_CMD_CTRL, staging.ctrl);
       q_read(REG_CMD_PROF, staging.prof);
       q_read(REG_CMD_KEY0 + 12'h1C, staging.key[7]);
+      q_read(REG_CMD_KEY0 + 12'h3C, staging.key[15]);
       q_read(REG_CMD_MASK0, staging.mask[0]);
+      q_read(REG_CMD_MASK0 + 12'h20, staging.mask[8]);
       q_read(REG_CMD_ACT0 + 12'h1C, staging.act[7]);
       // the same staging rung twice queues the same command twice
       if (round % 4 == 0) q_doorbell();
@@ -1122,7 +1197,7 @@ module tb_ctrl
       end
       if ($urandom_range(3) == 0) begin
         int unsigned word_idx;
-        word_idx = $urandom_range(7);
+        word_idx = $urandom_range(STAGE_KEY_WORDS - 1);
         staging.key[word_idx] = $urandom;
         q_write(REG_CMD_KEY0 + 12'(4 * word_idx), staging.key[word_idx]);
       end
