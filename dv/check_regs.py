@@ -42,6 +42,10 @@ CODE_PREFIX = {
     ("exception", "reason"): "EXC",
 }
 
+# numbers the specification writes as words
+ORDINAL = {"first": 0, "second": 1, "third": 2}
+COUNT_WORD = {"one": 1, "two": 2, "three": 3, "four": 4}
+
 # Header values that the specification gives in its text, each pattern
 # matching exactly once
 PROSE = [
@@ -54,6 +58,31 @@ PROSE = [
      "INV_FCE_EVT_QUEUE_DEPTH", int),
     (r"bucket size, 0 refuses every record, above (\d+) acts as \1",
      "INV_FCE_TOKEN_BURST_MAX", int),
+    # prefix lengths
+    (r"a prefix length above (\d+) \(PROFILE_SET\)", "INV_FCE_CMD_PROF_PREFIX_MAX", int),
+    (r"src_prefix ip_src prefix length, 0 to (\d+)", "INV_FCE_CMD_PROF_PREFIX_MAX", int),
+    (r"dst_prefix ip_dst prefix length, 0 to (\d+)", "INV_FCE_CMD_PROF_PREFIX_MAX", int),
+    # IPv4-mapped addresses
+    (r"that is (\d+) zero bits, (\d+) one bits and the (\d+)-bit address",
+     "INV_FCE_KEY_IPV4_MAPPED_MARK", lambda zeros, ones, address: (1 << int(ones)) - 1),
+    (r"that is (\d+) zero bits, (\d+) one bits and the (\d+)-bit address",
+     "INV_FCE_KEY_IPV4_MAPPED_MARK_LSB", lambda zeros, ones, address: int(address)),
+    # exception record beats
+    (r"An exception record is (\w+) header beats", "INV_FCE_EXC_HDR_BEATS",
+     lambda word: COUNT_WORD.get(word, -1)),
+    (r"A record is therefore (\d+) or (\d+) beats", "INV_FCE_EXC_MAX_BEATS",
+     lambda fewest, most: int(most)),
+    (r"followed by the first min\(L, (\d+)\) bytes", "INV_FCE_EXC_FRAME_BYTES", int),
+    (r"The (\w+) header beat carries the frame's key", "INV_FCE_EXC_KEY_BEAT",
+     lambda word: ORDINAL.get(word, -1)),
+    (r"The (\w+) carries the metadata below", "INV_FCE_EXC_META_BEAT",
+     lambda word: ORDINAL.get(word, -1)),
+    (r"carries the frame's key as parsed, unmasked, in ``tdata\[(\d+):(\d+)\]``",
+     "INV_FCE_EXC_KEY_LSB", lambda high, low: int(low)),
+    (r"carries the frame's key as parsed, unmasked, in ``tdata\[(\d+):(\d+)\]``",
+     "INV_FCE_EXC_KEY_WIDTH", lambda high, low: int(high) - int(low) + 1),
+    (r"metadata below \(``inv_exc_meta_t``\) in ``tdata\[(\d+):0\]``, with zeros above",
+     "INV_FCE_EXC_META_BITS", lambda high: int(high) + 1),
 ]
 
 NUMBER = r"(?:0x[0-9A-F]+|\d+)"
@@ -240,7 +269,8 @@ def check_summary(check, table, counters, spec_registers):
             spec_registers[f"reset {name}"] = int(reset, 0)
 
     # depths of the staging register families
-    for stem, macro in (("CMD_KEY", "INV_FCE_KEY_WORDS"), ("CMD_ACT", "INV_FCE_ACT_WORDS")):
+    for stem, macro in (("CMD_KEY", "INV_FCE_KEY_WORDS"), ("CMD_MASK", "INV_FCE_KEY_WORDS"),
+                        ("CMD_ACT", "INV_FCE_ACT_WORDS")):
         if stem not in family_counts:
             check.error(f"section 8.2 has no {stem} registers")
         else:
@@ -255,6 +285,41 @@ def check_summary(check, table, counters, spec_registers):
                      "distance of the counter blocks", "values")
     else:
         check.error("section 8.2 does not give the counter blocks of both ports")
+
+
+def check_unmapped(check, flat, spec_registers):
+    """The offsets that section 8.2 lists as unmapped must be exactly those
+    that no register of its summary holds."""
+    match = re.search(r"Every other offset is unmapped, including (.*?)\. In the lookup variant "
+                      rf"({NUMBER}) to ({NUMBER}) is unmapped as well", flat)
+    if not match:
+        check.error("section 8.2 does not list the unmapped offsets")
+        return
+    listed = set()
+    for item in re.split(r", | and ", match.group(1)):
+        span = re.fullmatch(rf"({NUMBER})(?: to ({NUMBER})| (upward))?", item.strip())
+        if not span:
+            check.error(f"section 8.2: cannot parse unmapped offsets '{item}'")
+            continue
+        first = int(span.group(1), 16)
+        last = 0xFFC if span.group(3) else int(span.group(2) or span.group(1), 16)
+        listed |= set(range(first, last + 1, 4))
+    registers = {offset for name, offset in spec_registers.items()
+                 if not name.startswith(("reset ", "CNT port "))}
+    unmapped = set(range(0, 0x1000, 4)) - registers
+    for offset in sorted(listed & registers):
+        check.error(f"section 8.2 lists 0x{offset:03X} as unmapped, but the summary maps it")
+    for offset in sorted(unmapped - listed):
+        check.error(f"section 8.2 does not list 0x{offset:03X} as unmapped, and no register holds it")
+    check.counts["values"] += 1
+
+    # the lookup variant has no counter block of port 1
+    first, last = int(match.group(2), 16), int(match.group(3), 16)
+    block = {offset for name, offset in spec_registers.items() if name.startswith("CNT1_")}
+    lookup_extra = set(range(first, last + 1, 4)) - listed
+    if block != lookup_extra:
+        check.error(f"section 8.2: the offsets unmapped in the lookup variant, 0x{first:03X} to "
+                    f"0x{last:03X}, are not those of the counter block of port 1")
 
 
 def check_counters(check, table):
@@ -389,6 +454,7 @@ def check_codes(check, prefix, text, line):
 def check_layout(check, table, group, prefix, size_macro=None, number_prefix=None):
     header = table["header"]
     covered = 0
+    numbers = []
     for cells, line in table["rows"]:
         field = cells[header.index("field")]
         bits = parse_bits(cells[header.index("bits")], 511)
@@ -403,26 +469,52 @@ def check_layout(check, table, group, prefix, size_macro=None, number_prefix=Non
         if width == 1:
             expected[f"{stem}_BIT"] = low
         found = [check.expect(name, value, f"{group} {field}") for name, value in expected.items()]
-        flags = re.findall(r"\[(\d+)\] ([a-z_]+)", cells[-1])
+        flags = re.findall(r"\[(\d+(?::\d+)?)\] ([a-z_]+)", cells[-1])
         if any(found):
             check.counts["fields"] += 1
         elif not flags:
             check.unnamed.add((stem, ""))
 
-        # flag bits listed inside one field
-        for flag_bit, flag in flags:
+        # flags listed inside one field by their bit numbers in the layout,
+        # which must fill the field exactly
+        flag_bits = 0
+        for flag_text, flag in flags:
             flag_name = FIELD_NAME.get(flag, flag.upper())
-            if check.expect(f"{prefix}_{flag_name}_BIT", low + int(flag_bit), f"{group} flag {flag}",
-                            "fields"):
+            flag_range = parse_bits(flag_text, low + width - 1)
+            if not flag_range or flag_range[0] < low:
+                check.error(f"section {table['section']}, line {line}: flag {flag} [{flag_text}] "
+                            f"is not inside {field}")
                 continue
-            check.error(f"the header has no {prefix}_{flag_name}_BIT")
+            flag_low, flag_width = flag_range
+            if flag_bits & bit_mask(flag_low, flag_width):
+                check.error(f"section {table['section']}, line {line}: flag {flag} overlaps another")
+            flag_bits |= bit_mask(flag_low, flag_width)
+            if flag_width == 1:
+                expected = {f"{prefix}_{flag_name}_BIT": flag_low}
+            else:
+                expected = {f"{prefix}_{flag_name}_LSB": flag_low,
+                            f"{prefix}_{flag_name}_WIDTH": flag_width}
+            for name, value in expected.items():
+                if not check.expect(name, value, f"{group} flag {flag}"):
+                    check.error(f"the header has no {name}")
+            check.counts["fields"] += 1
+        if flags and flag_bits != bit_mask(low, width):
+            check.error(f"section {table['section']}, line {line}: the flags of {field} do not "
+                        "fill its bits")
 
-        if number_prefix:
+        # fields outside the field-enable map have no number
+        if number_prefix and cells[0] == "none":
+            if check.has(f"{number_prefix}_{field.upper()}"):
+                check.error(f"{number_prefix}_{field.upper()} numbers a field that the "
+                            "specification leaves out of the field-enable map")
+        elif number_prefix:
             if not re.fullmatch(r"\d+", cells[0]):
                 check.error(f"section {table['section']}, line {line}: cannot parse number '{cells[0]}'")
             elif not check.expect(f"{number_prefix}_{field.upper()}", int(cells[0]),
                                   f"number of {field}", "codes"):
                 check.error(f"the header has no {number_prefix}_{field.upper()}")
+            else:
+                numbers.append(int(cells[0]))
         if (group, field) in CODE_PREFIX:
             check_codes(check, CODE_PREFIX[(group, field)], cells[-1], line)
 
@@ -432,7 +524,10 @@ def check_layout(check, table, group, prefix, size_macro=None, number_prefix=Non
     if size_macro:
         check.expect(size_macro, size, f"{group} width", "values")
     if number_prefix:
-        check.expect("INV_FCE_NUM_FIELDS", len(table["rows"]), "number of key fields", "values")
+        if sorted(numbers) != list(range(len(numbers))):
+            check.error(f"section {table['section']}: the field numbers are not 0 to "
+                        f"{len(numbers) - 1}, each once")
+        check.expect("INV_FCE_NUM_FIELDS", len(numbers), "number of key fields", "values")
 
 
 def check_opcodes(check, table):
@@ -509,10 +604,11 @@ def main():
     check_register_fields(check, register_tables, spec_registers)
     check_layout(check, chosen["key"], "key", "INV_FCE_KEY", "INV_FCE_KEY_BITS", "INV_FCE_FLD")
     check_layout(check, chosen["action"], "action", "INV_FCE_ACTION", "INV_FCE_ACTION_BITS")
-    check_layout(check, chosen["exception"], "exception", "INV_FCE_EXC")
+    check_layout(check, chosen["exception"], "exception", "INV_FCE_EXC", "INV_FCE_EXC_META_BITS")
     check_opcodes(check, chosen["opcodes"])
 
     flat = " ".join(spec.split())
+    check_unmapped(check, flat, spec_registers)
     for pattern, macro, convert in PROSE:
         matches = re.findall(pattern, flat)
         if len(matches) != 1:

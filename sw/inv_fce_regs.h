@@ -37,13 +37,13 @@
 #define INV_FCE_REG_CMD_PROF          0x050u
 #define INV_FCE_REG_CMD_SEED          0x054u
 #define INV_FCE_REG_DOORBELL          0x058u
-#define INV_FCE_REG_CMD_KEY0          0x060u
-#define INV_FCE_REG_CMD_MASK0         0x080u
 #define INV_FCE_REG_CMD_ACT0          0x0A0u
-#define INV_FCE_REG_CMD_KEY(word)     (0x060u + 4u * (word))
-#define INV_FCE_REG_CMD_MASK(word)    (0x080u + 4u * (word))
+#define INV_FCE_REG_CMD_KEY0          0x200u
+#define INV_FCE_REG_CMD_MASK0         0x240u
 #define INV_FCE_REG_CMD_ACT(word)     (0x0A0u + 4u * (word))
-#define INV_FCE_KEY_WORDS             8u
+#define INV_FCE_REG_CMD_KEY(word)     (0x200u + 4u * (word))
+#define INV_FCE_REG_CMD_MASK(word)    (0x240u + 4u * (word))
+#define INV_FCE_KEY_WORDS             16u
 #define INV_FCE_ACT_WORDS             8u
 
 // completion queue
@@ -173,11 +173,12 @@
 
 // CMD_PROF, field-enable bit n is field number n
 #define INV_FCE_CMD_PROF_FIELD_EN_SHIFT       0u
-#define INV_FCE_CMD_PROF_FIELD_EN_MASK        0x00001FFFu
+#define INV_FCE_CMD_PROF_FIELD_EN_MASK        0x00007FFFu
 #define INV_FCE_CMD_PROF_SRC_PREFIX_SHIFT     16u
-#define INV_FCE_CMD_PROF_SRC_PREFIX_MASK      0x003F0000u
+#define INV_FCE_CMD_PROF_SRC_PREFIX_MASK      0x00FF0000u
 #define INV_FCE_CMD_PROF_DST_PREFIX_SHIFT     24u
-#define INV_FCE_CMD_PROF_DST_PREFIX_MASK      0x3F000000u
+#define INV_FCE_CMD_PROF_DST_PREFIX_MASK      0xFF000000u
+#define INV_FCE_CMD_PROF_PREFIX_MAX           128u
 
 // CPL_HEAD
 #define INV_FCE_CPL_HEAD_VALID                (1u << 0)
@@ -236,37 +237,57 @@
 #define INV_FCE_FLD_L4_SRC            10u
 #define INV_FCE_FLD_L4_DST            11u
 #define INV_FCE_FLD_FLAGS             12u
-#define INV_FCE_NUM_FIELDS            13u
+#define INV_FCE_FLD_TUN_VNI           13u
+#define INV_FCE_FLD_IP_LABEL          14u
+#define INV_FCE_NUM_FIELDS            15u
 
-#define INV_FCE_KEY_BITS              256u
+#define INV_FCE_KEY_BITS              512u
 
-#define INV_FCE_KEY_IN_PORT_LSB       240u
+#define INV_FCE_KEY_IN_PORT_LSB       496u
 #define INV_FCE_KEY_IN_PORT_WIDTH     16u
-#define INV_FCE_KEY_ETH_SRC_LSB       192u
+#define INV_FCE_KEY_TUN_VNI_LSB       472u
+#define INV_FCE_KEY_TUN_VNI_WIDTH     24u
+#define INV_FCE_KEY_ETH_SRC_LSB       424u
 #define INV_FCE_KEY_ETH_SRC_WIDTH     48u
-#define INV_FCE_KEY_ETH_DST_LSB       144u
+#define INV_FCE_KEY_ETH_DST_LSB       376u
 #define INV_FCE_KEY_ETH_DST_WIDTH     48u
-#define INV_FCE_KEY_ETH_TYPE_LSB      128u
+#define INV_FCE_KEY_ETH_TYPE_LSB      360u
 #define INV_FCE_KEY_ETH_TYPE_WIDTH    16u
-#define INV_FCE_KEY_VLAN_ID_LSB       116u
+#define INV_FCE_KEY_VLAN_ID_LSB       348u
 #define INV_FCE_KEY_VLAN_ID_WIDTH     12u
-#define INV_FCE_KEY_VLAN_PCP_LSB      113u
+#define INV_FCE_KEY_VLAN_PCP_LSB      345u
 #define INV_FCE_KEY_VLAN_PCP_WIDTH    3u
-#define INV_FCE_KEY_IP_SRC_LSB        81u
-#define INV_FCE_KEY_IP_SRC_WIDTH      32u
-#define INV_FCE_KEY_IP_DST_LSB        49u
-#define INV_FCE_KEY_IP_DST_WIDTH      32u
-#define INV_FCE_KEY_IP_PROTO_LSB      41u
+#define INV_FCE_KEY_IP_SRC_LSB        217u
+#define INV_FCE_KEY_IP_SRC_WIDTH      128u
+#define INV_FCE_KEY_IP_DST_LSB        89u
+#define INV_FCE_KEY_IP_DST_WIDTH      128u
+#define INV_FCE_KEY_IP_PROTO_LSB      81u
 #define INV_FCE_KEY_IP_PROTO_WIDTH    8u
-#define INV_FCE_KEY_IP_TOS_LSB        35u
+#define INV_FCE_KEY_IP_TOS_LSB        75u
 #define INV_FCE_KEY_IP_TOS_WIDTH      6u
-#define INV_FCE_KEY_L4_SRC_LSB        19u
+#define INV_FCE_KEY_IP_LABEL_LSB      55u
+#define INV_FCE_KEY_IP_LABEL_WIDTH    20u
+#define INV_FCE_KEY_L4_SRC_LSB        39u
 #define INV_FCE_KEY_L4_SRC_WIDTH      16u
-#define INV_FCE_KEY_L4_DST_LSB        3u
+#define INV_FCE_KEY_L4_DST_LSB        23u
 #define INV_FCE_KEY_L4_DST_WIDTH      16u
-#define INV_FCE_KEY_VLAN_TAGGED_BIT   2u
-#define INV_FCE_KEY_IP_FRAGMENT_BIT   1u
-#define INV_FCE_KEY_MALFORMED_BIT     0u
+#define INV_FCE_KEY_FLAGS_LSB         15u
+#define INV_FCE_KEY_FLAGS_WIDTH       8u
+#define INV_FCE_KEY_RESERVED_LSB      0u
+#define INV_FCE_KEY_RESERVED_WIDTH    15u
+
+// flag bits, key bit numbers
+#define INV_FCE_KEY_USER_LSB              20u
+#define INV_FCE_KEY_USER_WIDTH            3u
+#define INV_FCE_KEY_PARSE_INCOMPLETE_BIT  19u
+#define INV_FCE_KEY_TUNNEL_BIT            18u
+#define INV_FCE_KEY_VLAN_TAGGED_BIT       17u
+#define INV_FCE_KEY_IP_FRAGMENT_BIT       16u
+#define INV_FCE_KEY_MALFORMED_BIT         15u
+
+// IPv4 address a.b.c.d in an address field: ::ffff:a.b.c.d
+#define INV_FCE_KEY_IPV4_MAPPED_MARK      0xFFFFu
+#define INV_FCE_KEY_IPV4_MAPPED_MARK_LSB  32u
 
 // =============================================================================
 // Action layout, least significant bit and width of each field
@@ -315,23 +336,34 @@
 #define INV_FCE_ACTION_DEC_TTL_BIT     0u
 
 // =============================================================================
-// Exception record header beat, bits of tdata
+// Exception record: key beat, metadata beat, then the frame beats
 // =============================================================================
 
 #define INV_FCE_EXC_MISS              1u
 #define INV_FCE_EXC_TO_HOST           2u
 #define INV_FCE_EXC_TTL               3u
 
+#define INV_FCE_EXC_HDR_BEATS         2u
+#define INV_FCE_EXC_MAX_BEATS         4u
+#define INV_FCE_EXC_FRAME_BYTES       128u
+
+// key beat, bits of tdata
+#define INV_FCE_EXC_KEY_BEAT          0u
 #define INV_FCE_EXC_KEY_LSB           0u
-#define INV_FCE_EXC_LENGTH_LSB        256u
+#define INV_FCE_EXC_KEY_WIDTH         512u
+
+// metadata beat, bits of tdata, zeros above
+#define INV_FCE_EXC_META_BEAT         1u
+#define INV_FCE_EXC_META_BITS         44u
+#define INV_FCE_EXC_LENGTH_LSB        0u
 #define INV_FCE_EXC_LENGTH_WIDTH      14u
-#define INV_FCE_EXC_RULE_ID_LSB       270u
+#define INV_FCE_EXC_RULE_ID_LSB       14u
 #define INV_FCE_EXC_RULE_ID_WIDTH     18u
-#define INV_FCE_EXC_HIT_BIT           288u
-#define INV_FCE_EXC_SEQ_LSB           289u
+#define INV_FCE_EXC_HIT_BIT           32u
+#define INV_FCE_EXC_SEQ_LSB           33u
 #define INV_FCE_EXC_SEQ_WIDTH         8u
-#define INV_FCE_EXC_PORT_BIT          297u
-#define INV_FCE_EXC_REASON_LSB        298u
+#define INV_FCE_EXC_PORT_BIT          41u
+#define INV_FCE_EXC_REASON_LSB        42u
 #define INV_FCE_EXC_REASON_WIDTH      2u
 
 #endif
