@@ -50,7 +50,8 @@ module inv_ctrl_seq
 
   localparam int unsigned CMD_W = $bits(inv_cmd_t);
   localparam logic [1:0] ACT_KIND_RESERVED = 2'd3;
-  localparam int unsigned FIFO_W = $clog2(CMD_DEPTH + 3) + 1;
+  localparam int unsigned FIFO_DEPTH = CMD_DEPTH + 1;
+  localparam int unsigned FIFO_W = $clog2(FIFO_DEPTH + 3) + 1;
 
   typedef enum logic [2:0] {
     SEQ_IDLE,
@@ -67,15 +68,19 @@ module inv_ctrl_seq
   logic                     head_valid;
   logic     [    CMD_W-1:0] head_bits;
   inv_cmd_t                 head;
-  logic                     head_pop;
+  logic                     head_take;
+  logic                     head_pop_q;
   logic                     fifo_full;
   logic     [   FIFO_W-1:0] fifo_count;
-  logic     [CMD_CNT_W-1:0] waiting_q;
+  logic     [CMD_CNT_W-1:0] stored_q;
+  logic     [CMD_CNT_W-1:0] waiting;
 
-  // The FIFO counts every command not yet handed to its unit. The command
-  // being executed has left it, so eight more can wait.
+  // A taken command leaves the FIFO one cycle later, from a register. The
+  // pop drives the read enable of every RAM tile, so no input port may
+  // reach it in the same cycle. The extra entry holds the taken command in
+  // that cycle while eight more wait.
   inv_fifo #(
-      .DEPTH(CMD_DEPTH),
+      .DEPTH(FIFO_DEPTH),
       .WIDTH(CMD_W)
   ) u_cmd_fifo (
       .clk_i  (clk_i),
@@ -83,7 +88,7 @@ module inv_ctrl_seq
       .push_i (push_i),
       .wdata_i(CMD_W'(cmd_i)),
       .full_o (fifo_full),
-      .pop_i  (head_pop),
+      .pop_i  (head_pop_q),
       .valid_o(head_valid),
       .rdata_o(head_bits),
       .count_o(fifo_count)
@@ -93,13 +98,17 @@ module inv_ctrl_seq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      waiting_q <= '0;
+      stored_q   <= '0;
+      head_pop_q <= 1'b0;
     end else begin
-      waiting_q <= waiting_q + CMD_CNT_W'(push_i) - CMD_CNT_W'(head_pop);
+      stored_q   <= stored_q + CMD_CNT_W'(push_i) - CMD_CNT_W'(head_pop_q);
+      head_pop_q <= head_take;
     end
   end
 
-  assign cmd_full_o = (32'(waiting_q) == CMD_DEPTH);
+  // commands not yet taken
+  assign waiting = stored_q - CMD_CNT_W'(head_pop_q);
+  assign cmd_full_o = (32'(waiting) == CMD_DEPTH);
 
   // ===========================================================================
   // Sequencer
@@ -138,11 +147,11 @@ module inv_ctrl_seq
   end
 
   // a command starts only with room for its completion
-  assign start = (state_q == SEQ_IDLE) && head_valid && tables_ready_i
+  assign start = (state_q == SEQ_IDLE) && head_valid && !head_pop_q && tables_ready_i
               && (32'(cpl_level_i) < CPL_DEPTH);
 
-  // lookup commands leave the FIFO when inv_lookup takes them
-  assign head_pop = (start && !head_lookup) || ((state_q == SEQ_LOOKUP_REQ) && lk_cmd_ready_i);
+  // lookup commands are taken when inv_lookup accepts them
+  assign head_take = (start && !head_lookup) || ((state_q == SEQ_LOOKUP_REQ) && lk_cmd_ready_i);
 
   assign lk_cmd_valid_o = (state_q == SEQ_LOOKUP_REQ);
   assign lk_cmd_o = head;
@@ -223,7 +232,7 @@ module inv_ctrl_seq
     end
   end
 
-  assign cmd_busy_o = (32'(waiting_q) != 0) || (state_q != SEQ_IDLE);
+  assign cmd_busy_o = (waiting != '0) || (state_q != SEQ_IDLE);
 
   // ===========================================================================
   // Rule-op join: RULE_PREP clears the counters and sets up the age entry,
@@ -302,7 +311,8 @@ module inv_ctrl_seq
 
   `INV_ASSERT_NEVER(seq_push_full, push_i && cmd_full_o)
   `INV_ASSERT_NEVER(seq_fifo_overflow, push_i && fifo_full)
-  `INV_ASSERT(seq_fifo_count, fifo_count == FIFO_W'(waiting_q))
+  `INV_ASSERT(seq_fifo_count, fifo_count == FIFO_W'(stored_q))
+  `INV_ASSERT_NEVER(seq_pop_empty, head_pop_q && !head_valid)
   `INV_ASSERT_NEVER(seq_host_both, seq_stats_valid && rop_stats_valid)
   `INV_ASSERT_NEVER(seq_reserved_action_out, lk_cmd_valid_o && head_act_reserved)
   `INV_ASSERT_NEVER(
