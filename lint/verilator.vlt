@@ -7,6 +7,7 @@
 // Shared packages define limits and types that each build uses only in part.
 lint_off -rule UNUSEDPARAM -file "*/inv_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*/inv_reg_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*/inv_parse_pkg.sv"
 
 // The action's queue field is the customary name; the C++ clash is harmless
 // because Verilator renames it in the generated model.

@@ -1,0 +1,111 @@
+// =============================================================================
+// inv_parse_pkg.sv : parse graph types and sizes
+// =============================================================================
+
+package inv_parse_pkg;
+
+  import inv_pkg::KEEP_W;
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+  localparam int unsigned PARSE_STATES = 32;
+  localparam int unsigned PARSE_TRANSITIONS = 64;
+  localparam int unsigned PARSE_STATE_W = $clog2(PARSE_STATES);
+
+  localparam int unsigned WINDOW_BEATS = 3;
+  localparam int unsigned WINDOW_BYTES = WINDOW_BEATS * KEEP_W;
+  localparam int unsigned WINDOW_WORDS = WINDOW_BYTES / 2;
+  localparam int unsigned BEAT_WORDS = KEEP_W / 2;
+  localparam int unsigned USABLE_W = $clog2(WINDOW_BEATS + 1);
+
+  // Header offsets and lengths count 16-bit words, because every header
+  // length in the graph is even.
+  localparam int unsigned WORD_OFFSET_W = $clog2(WINDOW_WORDS + 1);
+  localparam int unsigned LOOK_AT_W = 5;
+  localparam int unsigned LOOKAHEAD_W = 32;
+  localparam int unsigned LENGTH_AT_W = 4;
+  localparam int unsigned LENGTH_BASE_W = 7;
+  localparam int unsigned HEADER_LEN_W = 11;
+  localparam int unsigned USER_FLAGS = 3;
+
+  // ===========================================================================
+  // Header kinds
+  // ===========================================================================
+  typedef enum logic [2:0] {
+    HDR_SKIP      = 3'd0,
+    HDR_IPV4      = 3'd1,
+    HDR_IPV6      = 3'd2,
+    HDR_IPV6_FRAG = 3'd3,
+    HDR_PORTS     = 3'd4,
+    HDR_ICMP      = 3'd5,
+    HDR_TUNNEL    = 3'd6
+  } inv_header_kind_e;
+
+  // ===========================================================================
+  // Graph tables
+  // ===========================================================================
+
+  // Header length in words is
+  // ((byte length_at of the header & length_mask) << (length_by_8 ? 2 : 1))
+  // + length_base, so a zero mask gives a constant length.
+  typedef struct packed {
+    inv_header_kind_e         kind;
+    logic [LOOK_AT_W-1:0]     look_a;
+    logic [LOOK_AT_W-1:0]     look_b;
+    logic [LENGTH_AT_W-1:0]   length_at;
+    logic [7:0]               length_mask;
+    logic                     length_by_8;
+    logic [LENGTH_BASE_W-1:0] length_base;
+  } inv_parse_state_t;
+
+  // lookahead is {word at look_a, word at look_b}
+  typedef struct packed {
+    logic [PARSE_STATE_W-1:0] state;
+    logic [LOOKAHEAD_W-1:0]   lookahead;
+  } inv_parse_match_t;
+
+  // A transition carries the entry of the state it selects, so that a step
+  // never reads the state table after its match.
+  typedef struct packed {
+    logic                     last;
+    logic                     malformed;
+    logic [USER_FLAGS-1:0]    user;
+    logic [PARSE_STATE_W-1:0] next_state;
+    inv_parse_state_t         next;
+  } inv_parse_action_t;
+
+  typedef struct packed {
+    logic              valid;
+    inv_parse_match_t  value;
+    inv_parse_match_t  mask;
+    inv_parse_action_t action;
+  } inv_parse_trans_t;
+
+  typedef inv_parse_trans_t [PARSE_TRANSITIONS-1:0] inv_parse_trans_table_t;
+
+  // ===========================================================================
+  // Step interface
+  // ===========================================================================
+
+  // where a frame's parse stands between two steps
+  typedef struct packed {
+    logic                     live;
+    logic [PARSE_STATE_W-1:0] state;
+    inv_parse_state_t         entry;
+    logic [WORD_OFFSET_W-1:0] offset;
+  } inv_parse_cursor_t;
+
+  // what one step found
+  typedef struct packed {
+    logic                     stepped;
+    logic                     recorded;
+    inv_header_kind_e         kind;
+    logic [WORD_OFFSET_W-1:0] offset;
+    logic [USER_FLAGS-1:0]    user;
+    logic                     malformed;
+    logic                     past_frame;
+    logic                     past_window;
+  } inv_parse_result_t;
+
+endpackage
