@@ -153,18 +153,24 @@ module inv_edit_excq
   // ===========================================================================
   // Sequencer
   // ===========================================================================
-  // The header of a record may leave in the same cycle as its first beat.
-  // A cancelled record drains its beats without sending them.
+  // The header leaves with the first beat, and only once every captured beat
+  // of the record is in the FIFO, so a second beat follows in the next cycle.
+  // inv_excp relies on that to stream a record without a gap. A cancelled
+  // record drains its beats without sending them.
   record_state_e head_state;
   logic          hdr_sent_q;
+  logic          beats_ready;
   logic          send_hdr;
+  logic          send_beat;
   logic          beat_go;
 
-  assign head_state = state_q[rec_rd_q];
-  assign send_hdr   = rec_valid && (head_state == REC_SEND) && !hdr_sent_q;
-  assign beat_go    = rec_valid && (head_state != REC_PENDING) && beat_valid;
-  assign beat_pop   = beat_go;
-  assign rec_pop    = beat_go && beat_head.last;
+  assign head_state  = state_q[rec_rd_q];
+  assign beats_ready = beat_valid && (beat_head.last || (32'(beat_count) >= 2));
+  assign send_hdr    = rec_valid && (head_state == REC_SEND) && !hdr_sent_q && beats_ready;
+  assign send_beat   = (head_state == REC_SEND) && (hdr_sent_q || send_hdr);
+  assign beat_go     = rec_valid && beat_valid && ((head_state == REC_CANCEL) || send_beat);
+  assign beat_pop    = beat_go;
+  assign rec_pop     = beat_go && beat_head.last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -176,7 +182,7 @@ module inv_edit_excq
     end
   end
 
-  assign exc_hdr_valid_o   = send_hdr;
+  assign exc_hdr_valid_o        = send_hdr;
   assign exc_hdr_o.meta.reason  = rec_head.reason;
   assign exc_hdr_o.meta.port    = PORT;
   assign exc_hdr_o.meta.seq     = rec_head.seq;
@@ -185,10 +191,10 @@ module inv_edit_excq
   assign exc_hdr_o.meta.length  = length_q[rec_rd_q];
   assign exc_hdr_o.key          = rec_head.key;
 
-  assign exc_beat_valid_o  = beat_go && (head_state == REC_SEND);
-  assign exc_beat_data_o   = beat_head.data;
-  assign exc_beat_keep_o   = bytes_keep(beat_head.bytes);
-  assign exc_beat_last_o   = beat_head.last;
+  assign exc_beat_valid_o       = beat_go && (head_state == REC_SEND);
+  assign exc_beat_data_o        = beat_head.data;
+  assign exc_beat_keep_o        = bytes_keep(beat_head.bytes);
+  assign exc_beat_last_o        = beat_head.last;
 
   // ===========================================================================
   // Assertions
@@ -199,5 +205,7 @@ module inv_edit_excq
   `INV_ASSERT_NEVER(two_pending, record_valid_i && !record_ready_i && pending_valid_q)
   `INV_ASSERT(beats_of_records, 32'(beat_count) <= 2 * 32'(rec_count))
   `INV_ASSERT(header_first, exc_beat_valid_o |-> (hdr_sent_q || send_hdr))
+  `INV_ASSERT(header_with_beat, exc_hdr_valid_o |-> exc_beat_valid_o)
+  `INV_ASSERT(beats_back_to_back, exc_beat_valid_o && !exc_beat_last_o |=> exc_beat_valid_o)
 
 endmodule

@@ -29,13 +29,17 @@ module inv_excp
 );
 
   localparam int unsigned RECORDS = 8;
-  localparam int unsigned RECORD_BEATS = 2 * RECORDS;
   localparam int unsigned MAX_BURST = 8;
   localparam int unsigned TOKEN_W = 4;
   localparam int unsigned HELD_W = 4;
-  localparam int unsigned HDR_W = $bits(inv_exc_hdr_t);
-  // push to head of the RAM-backed beat FIFO
-  localparam int unsigned BEAT_FIFO_LAT = 3;
+  localparam int unsigned EXC_META_W = $bits(inv_exc_meta_t);
+  // A record stops counting against its port's room when its key beat is
+  // taken by the sink, so its two frame beats can still be waiting behind
+  // the frame beats of 8 newer records.
+  localparam int unsigned FRAME_BEATS = 2;
+  localparam int unsigned BEAT_DEPTH = FRAME_BEATS * RECORDS + FRAME_BEATS;
+  localparam int unsigned KEY_CNT_W = $clog2(RECORDS + 3) + 1;
+  localparam int unsigned BEAT_CNT_W = $clog2(BEAT_DEPTH + 3) + 1;
 
   typedef struct packed {
     logic [BEAT_W-1:0] data;
@@ -43,15 +47,23 @@ module inv_excp
     logic              last;
   } exc_beat_t;
 
+  typedef enum logic [1:0] {
+    PART_KEY   = 2'd0,
+    PART_META  = 2'd1,
+    PART_FRAME = 2'd2
+  } record_part_e;
+
   // merge side, per port
-  logic         [NUM_PORTS-1:0] hdr_head_valid;
-  inv_exc_hdr_t [NUM_PORTS-1:0] hdr_head;
-  logic         [NUM_PORTS-1:0] hdr_pop;
-  logic         [NUM_PORTS-1:0] beat_head_valid;
-  exc_beat_t    [NUM_PORTS-1:0] beat_head;
-  logic         [NUM_PORTS-1:0] beat_pop;
-  logic         [NUM_PORTS-1:0] ready_records;
-  logic         [NUM_PORTS-1:0] record_done;
+  logic          [NUM_PORTS-1:0] key_head_valid;
+  inv_key_t      [NUM_PORTS-1:0] key_head;
+  logic          [NUM_PORTS-1:0] key_pop;
+  logic          [NUM_PORTS-1:0] meta_head_valid;
+  inv_exc_meta_t [NUM_PORTS-1:0] meta_head;
+  logic          [NUM_PORTS-1:0] meta_pop;
+  logic          [NUM_PORTS-1:0] beat_head_valid;
+  exc_beat_t     [NUM_PORTS-1:0] beat_head;
+  logic          [NUM_PORTS-1:0] beat_pop;
+  logic          [NUM_PORTS-1:0] record_gone;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
 
@@ -105,44 +117,64 @@ module inv_excp
     // =========================================================================
     // Record FIFO
     // =========================================================================
-    // A record is admitted at its header. Its beats follow, possibly in the
-    // same cycle, and are kept or dropped by that decision.
-    logic                                   open_q;
-    logic                                   keep_beat;
-    logic                                   beat_push;
-    exc_beat_t                              beat_word;
-    logic                                   hdr_full;
-    logic                                   beat_full;
-    logic      [     $clog2(RECORDS + 3):0] hdr_count;
-    logic      [$clog2(RECORD_BEATS + 3):0] beat_count;
-    logic      [         BEAT_FIFO_LAT-1:0] complete_q;
-    logic      [                HELD_W-1:0] ready_q;
+    // A record is admitted at its header, which comes with the first frame
+    // beat. A second frame beat follows in the next cycle and is kept or
+    // dropped by the same decision. Key, metadata and frame beats sit in
+    // three FIFOs that the merge reads in that order.
+    logic                       open_q;
+    logic                       beat_push;
+    exc_beat_t                  beat_word;
+    logic                       key_full;
+    logic                       meta_full;
+    logic                       beat_full;
+    logic      [ KEY_CNT_W-1:0] key_count;
+    logic      [ KEY_CNT_W-1:0] meta_count;
+    logic      [BEAT_CNT_W-1:0] beat_count;
 
-    assign keep_beat = hdr_valid_i[port] ? accept : open_q;
-    assign beat_push = beat_valid_i[port] && keep_beat;
+    assign beat_push = beat_valid_i[port] && (hdr_valid_i[port] ? accept : open_q);
     assign beat_word = '{
             data: beat_data_i[port],
             keep: beat_keep_i[port],
             last: beat_last_i[port]
         };
 
+    // Keys stay in flops, one cycle from push to head, so that a record can
+    // start on the stream the cycle after its header.
     inv_fifo #(
-        .DEPTH(RECORDS),
-        .WIDTH(HDR_W)
-    ) u_hdr (
+        .DEPTH     (RECORDS),
+        .WIDTH     (KEY_W),
+        .FLOP_LIMIT(RECORDS * KEY_W)
+    ) u_keys (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .push_i (accept),
-        .wdata_i(hdr_i[port]),
-        .full_o (hdr_full),
-        .pop_i  (hdr_pop[port]),
-        .valid_o(hdr_head_valid[port]),
-        .rdata_o(hdr_head[port]),
-        .count_o(hdr_count)
+        .wdata_i(hdr_i[port].key),
+        .full_o (key_full),
+        .pop_i  (key_pop[port]),
+        .valid_o(key_head_valid[port]),
+        .rdata_o(key_head[port]),
+        .count_o(key_count)
     );
 
     inv_fifo #(
-        .DEPTH(RECORD_BEATS),
+        .DEPTH(RECORDS),
+        .WIDTH(EXC_META_W)
+    ) u_meta (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .push_i (accept),
+        .wdata_i(hdr_i[port].meta),
+        .full_o (meta_full),
+        .pop_i  (meta_pop[port]),
+        .valid_o(meta_head_valid[port]),
+        .rdata_o(meta_head[port]),
+        .count_o(meta_count)
+    );
+
+    // The frame beats are read two cycles after the key, which covers the
+    // three cycles from push to head of the RAM-backed FIFO.
+    inv_fifo #(
+        .DEPTH(BEAT_DEPTH),
         .WIDTH($bits(exc_beat_t))
     ) u_beats (
         .clk_i  (clk_i),
@@ -156,25 +188,19 @@ module inv_excp
         .count_o(beat_count)
     );
 
-    // A record is offered to the merge once its last beat has reached the
-    // FIFO head side, so the stream never waits inside a record.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        open_q     <= 1'b0;
-        held_q     <= '0;
-        complete_q <= '0;
-        ready_q    <= '0;
+        open_q <= 1'b0;
+        held_q <= '0;
       end else begin
         if (hdr_valid_i[port]) begin
-          open_q <= accept;
+          open_q <= accept && !beat_last_i[port];
+        end else if (beat_valid_i[port]) begin
+          open_q <= 1'b0;
         end
-        held_q     <= held_q + HELD_W'(accept) - HELD_W'(record_done[port]);
-        complete_q <= {complete_q[BEAT_FIFO_LAT-2:0], beat_push && beat_last_i[port]};
-        ready_q    <= ready_q + HELD_W'(complete_q[BEAT_FIFO_LAT-1]) - HELD_W'(record_done[port]);
+        held_q <= held_q + HELD_W'(accept) - HELD_W'(record_gone[port]);
       end
     end
-
-    assign ready_records[port] = (ready_q != '0);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -186,7 +212,11 @@ module inv_excp
       end
     end
 
-    `INV_ASSERT_NEVER(hdr_overrun, accept && hdr_full)
+    // =========================================================================
+    // Assertions
+    // =========================================================================
+    `INV_ASSERT_NEVER(key_overrun, accept && key_full)
+    `INV_ASSERT_NEVER(meta_overrun, accept && meta_full)
     `INV_ASSERT_NEVER(beat_overrun, beat_push && beat_full)
 `ifndef SYNTHESIS
     logic in_record_q;
@@ -201,9 +231,13 @@ module inv_excp
 
     `INV_ASSERT(beat_in_record, beat_valid_i[port] |-> hdr_valid_i[port] || in_record_q)
     `INV_ASSERT_NEVER(header_in_record, hdr_valid_i[port] && in_record_q)
+    `INV_ASSERT(header_with_beat, hdr_valid_i[port] |-> beat_valid_i[port])
+    `INV_ASSERT(beats_back_to_back, beat_valid_i[port] && !beat_last_i[port] |=> beat_valid_i[port])
 `endif
-    `INV_ASSERT(headers_held, 32'(hdr_count) <= 32'(held_q))
-    `INV_ASSERT(beats_held, 32'(beat_count) <= 2 * 32'(held_q))
+    `INV_ASSERT(keys_held, 32'(key_count) <= 32'(held_q))
+    `INV_ASSERT(meta_held, 32'(meta_count) <= 32'(held_q))
+    `INV_ASSERT(beats_held, 32'(beat_count) <= FRAME_BEATS * (32'(held_q) + 1))
+    `INV_ASSERT(held_within_room, 32'(held_q) <= RECORDS)
     `INV_ASSERT(tokens_within_burst, tokens_q <= TOKEN_W'(MAX_BURST))
 
   end
@@ -211,78 +245,96 @@ module inv_excp
   // ===========================================================================
   // Round-robin merge of whole records
   // ===========================================================================
-  logic                  busy_q;
-  logic                  header_done_q;
-  logic      [SRC_W-1:0] port_q;
-  logic      [SRC_W-1:0] last_q;
-  logic      [SRC_W-1:0] pick;
-  logic      [SRC_W-1:0] sel;
-  logic                  src_valid;
-  exc_beat_t             src_beat;
-  logic                  out_valid_q;
-  exc_beat_t             out_q;
-  logic                  advance;
-  logic                  take;
+  // The merge starts a record from its key alone. The metadata and frame
+  // beats follow one a cycle without a gap, because the input brings a
+  // record's beats in the cycles of and after its header.
+  record_part_e             part_q;
+  logic         [SRC_W-1:0] port_q;
+  logic         [SRC_W-1:0] last_q;
+  logic         [SRC_W-1:0] pick;
+  logic         [SRC_W-1:0] sel;
+  logic                     src_valid;
+  exc_beat_t                src_beat;
+  logic                     out_valid_q;
+  logic                     out_key_q;
+  logic         [SRC_W-1:0] out_port_q;
+  exc_beat_t                out_q;
+  logic                     advance;
+  logic                     take;
 
-  assign pick      = ready_records[~last_q] ? ~last_q : last_q;
-  assign sel       = busy_q ? port_q : pick;
-  assign src_valid = busy_q ? (header_done_q ? beat_head_valid[sel] : 1'b1) : |ready_records;
-  assign advance   = !out_valid_q || m_axis_tready_i;
-  assign take      = src_valid && advance;
+  assign pick    = key_head_valid[~last_q] ? ~last_q : last_q;
+  assign sel     = (part_q == PART_KEY) ? pick : port_q;
+  assign advance = !out_valid_q || m_axis_tready_i;
+  assign take    = src_valid && advance;
 
   always_comb begin
-    if (!header_done_q) begin
-      src_beat.data = BEAT_W'(hdr_head[sel]);
-      src_beat.keep = '1;
-      src_beat.last = 1'b0;
-    end else begin
-      src_beat = beat_head[sel];
+    src_valid     = |key_head_valid;
+    src_beat.data = key_head[sel];
+    src_beat.keep = '1;
+    src_beat.last = 1'b0;
+    if (part_q == PART_META) begin
+      src_valid     = meta_head_valid[sel];
+      src_beat.data = BEAT_W'(meta_head[sel]);
+    end else if (part_q == PART_FRAME) begin
+      src_valid = beat_head_valid[sel];
+      src_beat  = beat_head[sel];
     end
   end
 
   always_comb begin
-    hdr_pop     = '0;
-    beat_pop    = '0;
-    record_done = '0;
+    key_pop  = '0;
+    meta_pop = '0;
+    beat_pop = '0;
     if (take) begin
-      if (!header_done_q) begin
-        hdr_pop[sel] = 1'b1;
-      end else begin
-        beat_pop[sel]    = 1'b1;
-        record_done[sel] = beat_head[sel].last;
-      end
+      key_pop[sel]  = (part_q == PART_KEY);
+      meta_pop[sel] = (part_q == PART_META);
+      beat_pop[sel] = (part_q == PART_FRAME);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q        <= 1'b0;
-      header_done_q <= 1'b0;
-      port_q        <= '0;
-      last_q        <= '1;
+      part_q <= PART_KEY;
+      port_q <= '0;
+      last_q <= '1;
     end else if (take) begin
-      if (!header_done_q) begin
-        busy_q        <= 1'b1;
-        header_done_q <= 1'b1;
-        port_q        <= sel;
-      end else if (src_beat.last) begin
-        busy_q        <= 1'b0;
-        header_done_q <= 1'b0;
-        last_q        <= sel;
-      end
+      case (part_q)
+        PART_KEY: begin
+          part_q <= PART_META;
+          port_q <= sel;
+          last_q <= sel;
+        end
+        PART_META: part_q <= PART_FRAME;
+        PART_FRAME: begin
+          if (src_beat.last) begin
+            part_q <= PART_KEY;
+          end
+        end
+        default:   part_q <= PART_KEY;
+      endcase
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
+      out_key_q   <= 1'b0;
+      out_port_q  <= '0;
       out_q       <= '0;
     end else if (advance) begin
       out_valid_q <= take;
+      out_key_q   <= take && (part_q == PART_KEY);
       if (take) begin
-        out_q <= src_beat;
+        out_port_q <= sel;
+        out_q      <= src_beat;
       end
     end
+  end
+
+  // the record leaves its port's room when the sink takes its key beat
+  always_comb begin
+    record_gone = '0;
+    record_gone[out_port_q] = out_valid_q && out_key_q && m_axis_tready_i;
   end
 
   assign m_axis_tvalid_o = out_valid_q;
@@ -293,7 +345,8 @@ module inv_excp
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  `INV_ASSERT_NEVER(header_missing, take && !header_done_q && !hdr_head_valid[sel])
+  `INV_ASSERT_NEVER(meta_missing, (part_q == PART_META) && !meta_head_valid[sel])
+  `INV_ASSERT_NEVER(frame_beat_late, (part_q == PART_FRAME) && !beat_head_valid[sel])
   `INV_ASSERT_KNOWN(exc_valid_known, m_axis_tvalid_o)
   `INV_ASSERT(exc_stable, m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o && $stable
                           (m_axis_tdata_o))

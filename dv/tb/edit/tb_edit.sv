@@ -39,6 +39,14 @@ module tb_edit;
 
   `include "tb_random.svh"
 
+  function automatic inv_key_t random_key();
+    inv_key_t key;
+    for (int word = 0; word < KEY_W / 32; word++) begin
+      key[32*word+:32] = rnd();
+    end
+    return key;
+  endfunction
+
   // ===========================================================================
   // Byte helpers and checksums
   // ===========================================================================
@@ -721,7 +729,7 @@ module tb_edit;
     frame.hit = hit_only ? 1'b1 : chance(85);
     frame.rule_id = frame.hit ? RULE_ID_W'(rnd()) : '0;
     frame.action = frame.hit ? random_action() : '0;
-    frame.key = inv_key_t'({rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd()});
+    frame.key = random_key();
     frame.key.flags.header_malformed = parse(frame.data).malformed;
     return frame;
   endfunction
@@ -841,6 +849,7 @@ module tb_edit;
   record_t   records        [$];
   record_t   record_current;
   bit        record_open;
+  bit        record_more;
   typedef struct {
     int hit;
     int miss;
@@ -921,6 +930,10 @@ module tb_edit;
         record_current.keep_ok = 1;
         record_open            = 1;
       end
+      // inv_excp takes a record's beats in the cycle of its header and the next
+      check(!exc_hdr_valid || exc_beat_valid, "record header without its first beat");
+      check(!record_more || exc_beat_valid, "record beats not back to back");
+      record_more = exc_beat_valid && !exc_beat_last;
       if (exc_beat_valid) begin
         check(record_open, "record beat without header");
         record_current.beats++;
@@ -1172,7 +1185,7 @@ module tb_edit;
                && (32'(kept[fop_index].bytes) == frame.data.size());
         if (eligible && frame.may_late && !frame.hit) begin
           is_own = is_own && (record_at < records.size())
-                 && (records[record_at].hdr.seq == frame.seq) && !records[record_at].hdr.hit;
+                 && (records[record_at].hdr.meta.seq == frame.seq) && !records[record_at].hdr.meta.hit;
         end
         if (eligible && !frame.may_late) begin
           check(is_own, {"no matching hit or miss op for ", describe(frame)});
@@ -1268,13 +1281,13 @@ module tb_edit;
         ) begin
           head.push_back(frame.data[byte_index]);
         end
-        check(record.hdr.reason == frame.reason, {"record reason of ", describe(frame)});
-        check(record.hdr.port == PORT, {"record port of ", describe(frame)});
-        check(record.hdr.seq == frame.seq, {"record seq of ", describe(frame)});
-        check(record.hdr.hit == frame.hit, {"record hit of ", describe(frame)});
-        check(record.hdr.rule_id == (frame.hit ? frame.rule_id : '0), {
+        check(record.hdr.meta.reason == frame.reason, {"record reason of ", describe(frame)});
+        check(record.hdr.meta.port == PORT, {"record port of ", describe(frame)});
+        check(record.hdr.meta.seq == frame.seq, {"record seq of ", describe(frame)});
+        check(record.hdr.meta.hit == frame.hit, {"record hit of ", describe(frame)});
+        check(record.hdr.meta.rule_id == (frame.hit ? frame.rule_id : '0), {
               "record rule of ", describe(frame)});
-        check(32'(record.hdr.length) == frame.data.size(), {"record length of ", describe(frame)});
+        check(32'(record.hdr.meta.length) == frame.data.size(), {"record length of ", describe(frame)});
         check(record.hdr.key == frame.key, {"record key of ", describe(frame)});
         check(same_bytes(record.data, head), {"record bytes of ", describe(frame)});
         check(record.beats == ((head.size() > 64) ? 2 : 1), {"record beats of ", describe(frame)});
@@ -1521,7 +1534,7 @@ module tb_edit;
       frame.rule_id = RULE_ID_W'(rnd());
       frame.action = random_action();
       frame.action.dec_ttl = chance(80);
-      frame.key = inv_key_t'({rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd()});
+      frame.key = random_key();
       frame.key.flags.header_malformed = parse(frame.data).malformed;
       place(frame, t0, 0, RES_ON_TIME, 16, DEADLINE);
       t0 = line_rate_next(frame);
@@ -1583,6 +1596,7 @@ module tb_edit;
     records.delete();
     tx_open     = 0;
     record_open = 0;
+    record_more = 0;
     totals      = '{default: 0};
     @(negedge clk);
     rst_n     = 1'b1;
@@ -1668,7 +1682,7 @@ module tb_edit;
         frame.action.set_l4_src = 1;
         frame.action.l4_src = ~fold(add_bytes(segment, 0, segment.size(), sum));
       end
-      frame.key = inv_key_t'({rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd()});
+      frame.key = random_key();
       frame.key.flags.header_malformed = parse(frame.data).malformed;
       place(frame, t0, 0, RES_ON_TIME, 16, DEADLINE);
       t0 = line_rate_next(frame);
@@ -1729,7 +1743,7 @@ module tb_edit;
       frame.hit = 1;
       frame.rule_id = RULE_ID_W'(rnd());
       frame.action = inv_action_t'(action_word[ACTION_W-1:0]);
-      frame.key = inv_key_t'({rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd()});
+      frame.key = random_key();
       frame.key.flags.header_malformed = parse(frame.data).malformed;
       place(frame, t0, 0, RES_ON_TIME, 16, DEADLINE);
       t0 = line_rate_next(frame);
@@ -1872,6 +1886,7 @@ module tb_edit;
     dump              = 0;
     tx_open           = 0;
     record_open       = 0;
+    record_more       = 0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     repeat (5) @(posedge clk);

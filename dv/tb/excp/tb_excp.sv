@@ -86,13 +86,20 @@ module tb_excp;
     logic [KEEP_W-1:0] keep[2];
   } record_t;
 
+  function automatic inv_key_t random_key();
+    inv_key_t key;
+    for (int word = 0; word < KEY_W / 32; word++) begin
+      key[32*word+:32] = rnd();
+    end
+    return key;
+  endfunction
+
   function automatic record_t new_record(int port, bit short_only);
     record_t record;
     int      bytes;
-    record.hdr = inv_exc_hdr_t'({
-      rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd()
-    });
-    record.hdr.port = SRC_W'(port);
+    record.hdr.key  = random_key();
+    record.hdr.meta = inv_exc_meta_t'({rnd(), rnd()});
+    record.hdr.meta.port = SRC_W'(port);
     bytes = short_only ? range(60, 64) : range(60, 128);
     record.beats = (bytes > 64) ? 2 : 1;
     for (int index = 0; index < 2; index++) begin
@@ -105,32 +112,76 @@ module tb_excp;
     return record;
   endfunction
 
+  function automatic record_t sized_record(int port, int beats);
+    record_t record;
+    record = new_record(port, beats == 1);
+    while (record.beats != beats) begin
+      record = new_record(port, 0);
+    end
+    return record;
+  endfunction
+
   // ===========================================================================
   // Drivers
   // ===========================================================================
-  // Each port offers a header, then its beats one a cycle, the first beat in
-  // the header's cycle or later, as inv_edit does.
+  // Each port offers a header with its first frame beat and any second beat
+  // in the next cycle, as inv_edit does. A port under token pacing offers a
+  // new record whenever the bucket model below holds a token for it.
   typedef struct {
     record_t record;
     int      start;
-    int      first_beat;
   } offer_t;
 
   offer_t  offers       [PORTS] [$];
   record_t current      [PORTS];
-  int      beat_next    [PORTS];
-  int      beat_at      [PORTS];
   bit      busy         [PORTS];
   int      sink_percent;
   int      stall_until;
+  bit      paced        [PORTS];
+  int      paced_short  [PORTS];
+  int      paced_pause  [PORTS];
+  int      pause_until  [PORTS];
 
   // queue a record offer on a port no earlier than the given cycle
-  function automatic void offer(int port, int start, int delay = 0, bit short_only = 0);
+  function automatic void offer(int port, int start, bit short_only = 0);
     offer_t item;
-    item.record     = new_record(port, short_only);
-    item.start      = start;
-    item.first_beat = delay;
+    item.record = new_record(port, short_only);
+    item.start  = start;
     offers[port].push_back(item);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Token bucket model
+  // ---------------------------------------------------------------------------
+  // A bucket of token_burst tokens, at most 8, gains one token every
+  // token_period cycles (0 acting as 1) while it holds fewer; a write fills
+  // it. A take from a full bucket starts the period, so a record offered
+  // token_period cycles after the bucket was emptied finds a token.
+  int model_tokens [PORTS];
+  int model_timer  [PORTS];
+
+  function automatic void model_fill(int port);
+    model_tokens[port] = (int'(cfg.token_burst[port]) > 8) ? 8 : int'(cfg.token_burst[port]);
+    model_timer[port]  = 0;
+  endfunction
+
+  function automatic void model_cycle(int port, bit offered);
+    int burst;
+    int period;
+    burst  = (int'(cfg.token_burst[port]) > 8) ? 8 : int'(cfg.token_burst[port]);
+    period = (cfg.token_period[port] == 0) ? 1 : int'(cfg.token_period[port]);
+    if (offered && (model_tokens[port] > 0)) begin
+      model_tokens[port]--;
+    end
+    if (model_tokens[port] < burst) begin
+      model_timer[port]++;
+      if (model_timer[port] >= period) begin
+        model_tokens[port]++;
+        model_timer[port] = 0;
+      end
+    end else begin
+      model_timer[port] = 0;
+    end
   endfunction
 
   always @(negedge clk) begin
@@ -138,38 +189,30 @@ module tb_excp;
       hdr_valid[port]  <= 1'b0;
       beat_valid[port] <= 1'b0;
       beat_last[port]  <= 1'b0;
-      if (rst_n && busy[port] && (cyc >= beat_at[port])) begin
-        beat_valid[port] <= 1'b1;
-        beat_data[port]  <= current[port].data[beat_next[port]];
-        beat_keep[port]  <= current[port].keep[beat_next[port]];
-        beat_last[port]  <= (beat_next[port] + 1 == current[port].beats);
-        if (beat_next[port] + 1 == current[port].beats) begin
-          busy[port] = 0;
-        end else begin
-          beat_next[port]++;
-          beat_at[port] = cyc + 1;
+      if (rst_n && paced[port] && !busy[port] && (offers[port].size() == 0)
+          && (model_tokens[port] > 0) && (cyc >= pause_until[port])) begin
+        offer(port, cyc, chance(paced_short[port]));
+        if (chance(paced_pause[port])) begin
+          pause_until[port] = cyc + range(2, 40);
         end
-      end else if (rst_n && !busy[port] && (offers[port].size() != 0) && (offers[port][0].start <= cyc)) begin
+      end
+      if (rst_n && busy[port]) begin
+        beat_valid[port] <= 1'b1;
+        beat_data[port]  <= current[port].data[1];
+        beat_keep[port]  <= current[port].keep[1];
+        beat_last[port]  <= 1'b1;
+        busy[port] = 0;
+      end else if (rst_n && (offers[port].size() != 0) && (offers[port][0].start <= cyc)) begin
         offer_t item;
         item = offers[port].pop_front();
         current[port] = item.record;
-        hdr_valid[port] <= 1'b1;
-        hdr[port]       <= item.record.hdr;
-        beat_next[port] = 0;
-        beat_at[port]   = cyc + item.first_beat;
-        busy[port]      = 1;
-        if (item.first_beat == 0) begin
-          beat_valid[port] <= 1'b1;
-          beat_data[port]  <= item.record.data[0];
-          beat_keep[port]  <= item.record.keep[0];
-          beat_last[port]  <= (item.record.beats == 1);
-          if (item.record.beats == 1) begin
-            busy[port] = 0;
-          end else begin
-            beat_next[port] = 1;
-            beat_at[port]   = cyc + 1;
-          end
-        end
+        hdr_valid[port]  <= 1'b1;
+        hdr[port]        <= item.record.hdr;
+        beat_valid[port] <= 1'b1;
+        beat_data[port]  <= item.record.data[0];
+        beat_keep[port]  <= item.record.keep[0];
+        beat_last[port]  <= (item.record.beats == 1);
+        busy[port] = (item.record.beats == 2);
       end
     end
     exc_ready <= (cyc >= stall_until) && chance(sink_percent);
@@ -178,35 +221,48 @@ module tb_excp;
   // ===========================================================================
   // Monitors
   // ===========================================================================
-  record_t              expected      [PORTS] [$];
-  record_t              last_offer    [PORTS];
-  bit                   offered_q     [PORTS];
-  int                   n_sent        [PORTS];
-  int                   n_refused     [PORTS];
-  int                   n_offered     [PORTS];
-  int                   n_received    [PORTS];
-  // stream state
-  bit                   in_record;
-  int                   record_port;
-  int                   record_beat;
-  record_t              record_want;
-  bit                   hold_valid;
-  logic    [BEAT_W-1:0] hold_data;
-  int                   last_activity;
+  record_t                 expected      [PORTS] [$];
+  record_t                 last_offer    [PORTS];
+  bit                      offered_q     [PORTS];
+  int                      n_sent        [PORTS];
+  int                      n_refused     [PORTS];
+  int                      n_offered     [PORTS];
+  int                      n_received    [PORTS];
+  // stream state: beat 0 is the key, beat 1 the metadata, then frame beats
+  int                      record_beat;
+  int                      record_port;
+  inv_key_t                record_key;
+  record_t                 record_want;
+  bit                      hold_valid;
+  logic       [BEAT_W-1:0] hold_data;
+  int                      last_activity;
+  // accepted records whose key beat has not been taken, and stream load
+  int                      backlog       [PORTS];
+  int                      backlog_max   [PORTS];
+  int                      stream_beats;
 
-  int                   n_met_write   [PORTS];
+  int                      n_met_write   [PORTS];
   // admission outcomes in header order, with the header cycle
-  bit                   outcome_sent  [PORTS] [$];
-  int                   outcome_cycle [PORTS] [$];
-  int                   first_cycle;
+  bit                      outcome_sent  [PORTS] [$];
+  int                      outcome_cycle [PORTS] [$];
+  int                      first_cycle;
+
+  localparam int META_BITS = $bits(inv_exc_meta_t);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       check(!exc_valid, "exc valid during reset");
       first_cycle = cyc + 1;
+      for (int port = 0; port < PORTS; port++) begin
+        model_fill(port);
+      end
     end else begin
       for (int port = 0; port < PORTS; port++) begin
         n_met_write[port] += int'(hdr_valid[port] && cfg.token_write[port]);
+        if (cfg.token_write[port]) begin
+          model_fill(port);
+        end
+        model_cycle(port, hdr_valid[port]);
       end
 
       // admission outcome of the previous cycle's header
@@ -217,6 +273,10 @@ module tb_excp;
           if (sent[port]) begin
             expected[port].push_back(last_offer[port]);
             n_sent[port]++;
+            backlog[port]++;
+            if (backlog[port] > backlog_max[port]) begin
+              backlog_max[port] = backlog[port];
+            end
           end
           n_refused[port] += int'(refused[port]);
           outcome_sent[port].push_back(sent[port]);
@@ -242,32 +302,46 @@ module tb_excp;
 
       if (exc_valid && exc_ready) begin
         last_activity = cyc;
-        if (!in_record) begin
-          inv_exc_hdr_t got;
-          got = inv_exc_hdr_t'(exc_data[$bits(inv_exc_hdr_t)-1:0]);
-          check(exc_keep == '1, "header beat keep");
-          check(exc_data[BEAT_W-1:$bits(inv_exc_hdr_t)] == '0, "header beat upper bits");
-          check(!exc_last, "header beat marked last");
+        stream_beats++;
+        if (record_beat == 0) begin
+          // key beat: the whole key, every byte valid
+          check(exc_keep == '1, "key beat keep");
+          check(!exc_last, "key beat marked last");
+          record_key  = inv_key_t'(exc_data[KEY_W-1:0]);
+          record_beat = 1;
+        end else if (record_beat == 1) begin
+          inv_exc_meta_t got;
+          got = inv_exc_meta_t'(exc_data[META_BITS-1:0]);
+          check(exc_keep == '1, "metadata beat keep");
+          check(exc_data[BEAT_W-1:META_BITS] == '0, "metadata beat upper bits");
+          check(!exc_last, "metadata beat marked last");
           record_port = int'(got.port);
           if (expected[record_port].size() == 0) begin
             check(0, $sformatf("record from port %0d that was not accepted", record_port));
+            record_want.beats = 2;
           end else begin
             record_want = expected[record_port].pop_front();
-            check(got == record_want.hdr, $sformatf(
-                  "port %0d: header differs or out of order", record_port));
+            backlog[record_port]--;
+            check(got == record_want.hdr.meta, $sformatf(
+                  "port %0d: metadata differs or out of order", record_port));
+            check(record_key == record_want.hdr.key, $sformatf(
+                  "port %0d: key differs or out of order\n  got      %h\n  expected %h",
+                  record_port,
+                  record_key,
+                  record_want.hdr.key
+                  ));
           end
-          in_record   = 1;
-          record_beat = 0;
+          record_beat = 2;
         end else begin
-          check(exc_data == record_want.data[record_beat], $sformatf(
-                "port %0d: record data beat %0d", record_port, record_beat));
-          check(exc_keep == record_want.keep[record_beat], $sformatf(
-                "port %0d: record keep beat %0d", record_port, record_beat));
-          check(exc_last == (record_beat + 1 == record_want.beats), $sformatf(
-                "port %0d: tlast of beat %0d", record_port, record_beat));
+          check(exc_data == record_want.data[record_beat-2], $sformatf(
+                "port %0d: record data beat %0d", record_port, record_beat - 2));
+          check(exc_keep == record_want.keep[record_beat-2], $sformatf(
+                "port %0d: record keep beat %0d", record_port, record_beat - 2));
+          check(exc_last == (record_beat - 1 == record_want.beats), $sformatf(
+                "port %0d: tlast of beat %0d", record_port, record_beat - 2));
           record_beat++;
-          if (exc_last) begin
-            in_record = 0;
+          if (exc_last || (record_beat - 2 == record_want.beats)) begin
+            record_beat = 0;
             n_received[record_port]++;
           end
         end
@@ -289,12 +363,14 @@ module tb_excp;
   endtask
 
   task automatic clear_counts();
+    stream_beats = 0;
     for (int port = 0; port < PORTS; port++) begin
       n_sent[port]      = 0;
       n_refused[port]   = 0;
       n_offered[port]   = 0;
       n_received[port]  = 0;
       n_met_write[port] = 0;
+      backlog_max[port] = backlog[port];
       outcome_sent[port].delete();
       outcome_cycle[port].delete();
     end
@@ -325,7 +401,7 @@ module tb_excp;
   // records three cycles apart, then a wait for the unit to go quiet
   task automatic offer_spaced(int port, int records, int quiet, bit short_only = 0);
     for (int index = 0; index < records; index++) begin
-      offer(port, cyc + 2 + 3 * index, 0, short_only);
+      offer(port, cyc + 2 + 3 * index, short_only);
     end
     wait_idle(quiet);
   endtask
@@ -389,7 +465,7 @@ module tb_excp;
     set_bucket(0, 10, 1);
     restart_counts();
     for (int index = 0; index < 2000; index++) begin
-      offer(0, cyc + 2 + index, 0, 1);
+      offer(0, cyc + 2 + index, 1);
     end
     wait_idle(50);
     check((n_sent[0] >= 200) && (n_sent[0] <= 202), $sformatf(
@@ -409,7 +485,7 @@ module tb_excp;
     restart_counts();
     stall_until = cyc + 1000;
     for (int index = 0; index < 20; index++) begin
-      offer(0, cyc + 10 + 10 * index, index % 2);
+      offer(0, cyc + 10 + 10 * index);
       offer(1, cyc + 15 + 10 * index);
     end
     repeat (400) @(posedge clk);
@@ -434,8 +510,8 @@ module tb_excp;
     for (int index = 0; index < 40; index++) begin
       int start;
       start = cyc + 5 + 40 * index;
-      offer(0, start, below(2));
-      offer(1, start, below(2));
+      offer(0, start);
+      offer(1, start);
     end
     wait_idle(100);
     check_drained();
@@ -443,13 +519,15 @@ module tb_excp;
     check((n_received[0] == 40) && (n_received[1] == 40), "same-cycle records not all received");
   endtask
 
-  // two-record bursts on both ports, three cycles apart, buckets full
+  // Two-record bursts on both ports, three cycles apart, with tokens to
+  // spare. Four-beat records at token_period 8 fill the stream, so the
+  // bursts come every 16 cycles.
   task automatic test_exc_burst();
-    set_buckets(6, 8);
+    set_buckets(8, 8);
     restart_counts();
     for (int index = 0; index < 50; index++) begin
       int start;
-      start = cyc + 5 + 14 * index;
+      start = cyc + 5 + 16 * index;
       offer(0, start);
       offer(0, start + 3);
       offer(1, start);
@@ -459,6 +537,132 @@ module tb_excp;
     check_drained();
     check((n_refused[0] == 0) && (n_refused[1] == 0), "burst records refused");
     check((n_received[0] == 100) && (n_received[1] == 100), "burst records lost");
+  endtask
+
+  // Both ports raise records in the same cycles, bursts of 8 four-beat or
+  // three-beat records two cycles apart, with keys that use all
+  // 512 bits. Port 1 carries the complement of port 0's key, so a key beat
+  // taken from the wrong record cannot match.
+  function automatic inv_key_t pattern_key(int round, int index);
+    inv_key_t key;
+    unique case (round % 6)
+      0:       key = random_key();
+      1:       key = '1;
+      2:       key = {(KEY_W / 8) {8'hA5}};
+      3:       key = inv_key_t'(1) << ((round * 8 + index * 61) % KEY_W);
+      4:       key = {random_key() >> (KEY_W / 2), {(KEY_W / 2) {1'b1}}};
+      default: key = {1'b1, (KEY_W - 2)'(0), 1'b1} ^ (random_key() & inv_key_t'(index));
+    endcase
+    return key;
+  endfunction
+
+  task automatic test_wide_pairs();
+    inv_key_t key;
+    for (int round = 0; round < 12; round++) begin
+      int start;
+      sink_percent = (round % 3 == 2) ? 60 : 100;
+      set_buckets(8, 8);
+      restart_counts();
+      start = cyc + 4;
+      for (int index = 0; index < RECORDS; index++) begin
+        for (int port = 0; port < PORTS; port++) begin
+          offer_t item;
+          item.start = start + 2 * index;
+          unique case (round % 4)
+            // a long record on one port and a short one on the other in turn
+            1:       item.record = sized_record(port, (port == index % 2) ? 2 : 1);
+            3:       item.record = sized_record(port, 1);
+            default: item.record = sized_record(port, 2);
+          endcase
+          if (port == 0) begin
+            key = pattern_key(round, index);
+          end
+          item.record.hdr.key = (port == 0) ? key : ~key;
+          offers[port].push_back(item);
+        end
+      end
+      wait_idle(40);
+      check_drained();
+      for (int port = 0; port < PORTS; port++) begin
+        check((n_sent[port] == RECORDS) && (n_received[port] == RECORDS), $sformatf(
+              "round %0d, port %0d: %0d sent and %0d received of %0d",
+              round,
+              port,
+              n_sent[port],
+              n_received[port],
+              RECORDS
+              ));
+        check(outcome_cycle[port].size() == RECORDS, "same-cycle offers");
+      end
+      for (int index = 0; index < outcome_cycle[0].size(); index++) begin
+        check(outcome_cycle[0][index] == outcome_cycle[1][index], $sformatf(
+              "round %0d: record %0d not raised by both ports in one cycle", round, index));
+      end
+    end
+    sink_percent = 100;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // token_period 8: no record with a token is refused for room
+  // ---------------------------------------------------------------------------
+  // Each paced port offers a record whenever its bucket model holds a token,
+  // so a refusal can only be for room. Four-beat records from both ports at
+  // one per period each keep the stream busy on every cycle.
+  task automatic run_paced(int cycles, int short_percent, int pause_percent, int offset);
+    set_buckets(8, 8);
+    restart_counts();
+    for (int port = 0; port < PORTS; port++) begin
+      paced_short[port] = short_percent;
+      paced_pause[port] = pause_percent;
+      pause_until[port] = cyc + 1 + ((port == 1) ? offset : 0);
+      paced[port]       = 1;
+    end
+    repeat (cycles) @(negedge clk);
+    for (int port = 0; port < PORTS; port++) begin
+      paced[port] = 0;
+    end
+    wait_idle(40);
+    check_drained();
+    for (int port = 0; port < PORTS; port++) begin
+      check(n_refused[port] == 0, $sformatf(
+            "port %0d, offset %0d: %0d records with a token refused, %0d sent",
+            port,
+            offset,
+            n_refused[port],
+            n_sent[port]
+            ));
+      check(n_received[port] == n_sent[port], $sformatf(
+            "port %0d, offset %0d: %0d of %0d records received",
+            port,
+            offset,
+            n_received[port],
+            n_sent[port]
+            ));
+    end
+  endtask
+
+  task automatic test_period8();
+    int busiest;
+
+    // four-beat records from both ports, every phase between the two buckets
+    for (int offset = 0; offset < 24; offset++) begin
+      run_paced(400, 0, 0, offset);
+      // the ports took every token: the burst and one a period
+      for (int port = 0; port < PORTS; port++) begin
+        check(n_sent[port] >= RECORDS + (400 - offset) / 8 - 1, $sformatf(
+              "offset %0d, port %0d: only %0d records in 400 cycles", offset, port, n_sent[port]));
+      end
+      busiest = (backlog_max[0] > backlog_max[1]) ? backlog_max[0] : backlog_max[1];
+      check(busiest >= RECORDS - 1, $sformatf(
+            "offset %0d: at most %0d records waited, the room was never tested", offset, busiest));
+    end
+
+    // mixed lengths and pauses that shift the phases
+    for (int round = 0; round < 4; round++) begin
+      run_paced(5000, 25 * round, 5 + 5 * round, range(0, 15));
+      $display("period 8, round %0d: sent %0d and %0d, %0d beats, most waiting %0d and %0d",
+               round, n_sent[0], n_sent[1], stream_beats, backlog_max[0], backlog_max[1]);
+    end
   endtask
 
   // every write refills, also one that repeats the value, and only a write
@@ -500,7 +704,7 @@ module tb_excp;
     start = cyc + 4;
     for (int other = 0; other < PORTS; other++) begin
       if (on_ports[other]) begin
-        offer(other, start, 0, 1);
+        offer(other, start, 1);
       end
     end
     while (cyc != start) begin
@@ -606,9 +810,10 @@ module tb_excp;
       expected[port].delete();
       busy[port]      = 0;
       offered_q[port] = 0;
+      backlog[port]   = 0;
     end
-    in_record  = 0;
-    hold_valid = 0;
+    record_beat = 0;
+    hold_valid  = 0;
     repeat (4) @(posedge clk);
   endtask
 
@@ -621,7 +826,7 @@ module tb_excp;
       start = cyc + 2;
       for (int index = 0; index < 100; index++) begin
         start += range(1, 8);
-        offer(port, start, below(2));
+        offer(port, start);
       end
     end
     repeat (range(150, 300)) @(posedge clk);
@@ -631,8 +836,8 @@ module tb_excp;
     clear_counts();
     sink_percent = 100;
     for (int index = 0; index < 10; index++) begin
-      offer(0, cyc + 1 + index, 0, 1);
-      offer(1, cyc + 1 + index, 0, 1);
+      offer(0, cyc + 1 + index, 1);
+      offer(1, cyc + 1 + index, 1);
     end
     wait_idle(100);
     check_drained();
@@ -648,7 +853,7 @@ module tb_excp;
   task automatic check_reset_fill(string what);
     for (int port = 0; port < PORTS; port++) begin
       for (int index = 0; index < 16; index++) begin
-        offer(port, 0, 0, 1);
+        offer(port, 0, 1);
       end
     end
 
@@ -657,7 +862,7 @@ module tb_excp;
     @(posedge clk);
     #0.5 rst_n = 1'b1;
     for (int port = 0; port < PORTS; port++) begin
-      offer(port, first_cycle + 7 + 16, 0, 1);
+      offer(port, first_cycle + 7 + 16, 1);
     end
     wait_idle(20);
     check_drained();
@@ -695,8 +900,8 @@ module tb_excp;
     // empty the buckets, then reset with traffic still offered
     clear_counts();
     for (int index = 0; index < 40; index++) begin
-      offer(0, cyc + 2 + index, below(2));
-      offer(1, cyc + 2 + index, below(2));
+      offer(0, cyc + 2 + index);
+      offer(1, cyc + 2 + index);
     end
     repeat (40) @(posedge clk);
     check((n_refused[0] != 0) && (n_refused[1] != 0), "buckets not emptied before the reset");
@@ -716,7 +921,7 @@ module tb_excp;
         start = cyc + 2;
         for (int index = 0; index < 100; index++) begin
           start += range(1, 30);
-          offer(port, start, below(3));
+          offer(port, start);
         end
       end
       wait_idle(200);
@@ -743,11 +948,16 @@ module tb_excp;
     sink_percent  = 100;
     stall_until   = 0;
     last_activity = 0;
-    in_record     = 0;
+    record_beat   = 0;
     hold_valid    = 0;
     for (int port = 0; port < PORTS; port++) begin
-      busy[port]      = 0;
-      offered_q[port] = 0;
+      busy[port]        = 0;
+      offered_q[port]   = 0;
+      paced[port]       = 0;
+      paced_short[port] = 0;
+      paced_pause[port] = 0;
+      pause_until[port] = 0;
+      backlog[port]     = 0;
     end
 
     // TOKEN_CFGn reset value, no write
@@ -769,6 +979,8 @@ module tb_excp;
       "room":         test_room();
       "same_cycle":   test_same_cycle();
       "exc_burst":    test_exc_burst();
+      "wide_pairs":   test_wide_pairs();
+      "period8":      test_period8();
       "refill":       test_refill();
       "refill_cycle": test_refill_cycle();
       "random":       test_random();

@@ -278,11 +278,22 @@ module tb_ingress;
           offset = {byte_at(f, l3 + 6) & 8'h1F, byte_at(f, l3 + 7)};
           k.ip_tos = byte_at(f, l3 + 1) >> 2;
           k.ip_proto = proto;
+          // IPv4-mapped IPv6 form, ::ffff:a.b.c.d
           k.ip_src = {
-            byte_at(f, l3 + 12), byte_at(f, l3 + 13), byte_at(f, l3 + 14), byte_at(f, l3 + 15)
+            80'h0,
+            16'hFFFF,
+            byte_at(f, l3 + 12),
+            byte_at(f, l3 + 13),
+            byte_at(f, l3 + 14),
+            byte_at(f, l3 + 15)
           };
           k.ip_dst = {
-            byte_at(f, l3 + 16), byte_at(f, l3 + 17), byte_at(f, l3 + 18), byte_at(f, l3 + 19)
+            80'h0,
+            16'hFFFF,
+            byte_at(f, l3 + 16),
+            byte_at(f, l3 + 17),
+            byte_at(f, l3 + 18),
+            byte_at(f, l3 + 19)
           };
           k.flags.ip_fragment = ((byte_at(f, l3 + 6) & 8'h20) != 0) || (offset != 0);
           l4 = l3 + 4 * ihl;
