@@ -298,20 +298,15 @@ module inv_excp
       port_q <= '0;
       last_q <= '1;
     end else if (take) begin
-      case (part_q)
-        PART_KEY: begin
-          part_q <= PART_META;
-          port_q <= sel;
-          last_q <= sel;
-        end
-        PART_META: part_q <= PART_FRAME;
-        PART_FRAME: begin
-          if (src_beat.last) begin
-            part_q <= PART_KEY;
-          end
-        end
-        default:   part_q <= PART_KEY;
-      endcase
+      if (part_q == PART_KEY) begin
+        part_q <= PART_META;
+        port_q <= sel;
+        last_q <= sel;
+      end else if (part_q == PART_META) begin
+        part_q <= PART_FRAME;
+      end else if (src_beat.last) begin
+        part_q <= PART_KEY;
+      end
     end
   end
 
@@ -331,7 +326,10 @@ module inv_excp
     end
   end
 
-  // the record leaves its port's room when the sink takes its key beat
+  // A record leaves its port's room when the sink takes its key beat. With
+  // both buckets at one four-beat record per 8 cycles the stream is full, and
+  // holding the room until the last beat would refuse records that have a
+  // token.
   always_comb begin
     record_gone = '0;
     record_gone[out_port_q] = out_valid_q && out_key_q && m_axis_tready_i;
