@@ -608,8 +608,11 @@ module tb_excp;
   // Each paced port offers a record whenever its bucket model holds a token,
   // so a refusal can only be for room. Four-beat records from both ports at
   // one per period each keep the stream busy on every cycle.
-  task automatic run_paced(int cycles, int short_percent, int pause_percent, int offset);
-    set_buckets(8, 8);
+  task automatic run_paced(int cycles, int short_percent, int pause_percent, int offset,
+                           int period[PORTS] = '{8, 8}, int burst[PORTS] = '{8, 8});
+    for (int port = 0; port < PORTS; port++) begin
+      set_bucket(port, period[port], burst[port]);
+    end
     restart_counts();
     for (int port = 0; port < PORTS; port++) begin
       paced_short[port] = short_percent;
@@ -662,6 +665,19 @@ module tb_excp;
       run_paced(5000, 25 * round, 5 + 5 * round, range(0, 15));
       $display("period 8, round %0d: sent %0d and %0d, %0d beats, most waiting %0d and %0d",
                round, n_sent[0], n_sent[1], stream_beats, backlog_max[0], backlog_max[1]);
+    end
+
+    // other periods from 8 up and smaller bursts, 12 acting as 8
+    for (int round = 0; round < 6; round++) begin
+      int period[PORTS];
+      int burst [PORTS];
+      for (int port = 0; port < PORTS; port++) begin
+        period[port] = chance(50) ? 8 : range(9, 14);
+        burst[port]  = chance(30) ? 12 : range(1, 8);
+      end
+      run_paced(3000, 20, 3, range(0, 15), period, burst);
+      $display("periods %0d and %0d, bursts %0d and %0d: sent %0d and %0d", period[0], period[1],
+               burst[0], burst[1], n_sent[0], n_sent[1]);
     end
   endtask
 
