@@ -193,11 +193,7 @@ module inv_excp
         open_q <= 1'b0;
         held_q <= '0;
       end else begin
-        if (hdr_valid_i[port]) begin
-          open_q <= accept && !beat_last_i[port];
-        end else if (beat_valid_i[port]) begin
-          open_q <= 1'b0;
-        end
+        open_q <= accept && !beat_last_i[port];
         held_q <= held_q + HELD_W'(accept) - HELD_W'(record_gone[port]);
       end
     end
