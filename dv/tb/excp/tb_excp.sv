@@ -236,7 +236,7 @@ module tb_excp;
   bit                      hold_valid;
   logic       [BEAT_W-1:0] hold_data;
   int                      last_activity;
-  // accepted records whose key beat has not been taken, and stream load
+  // accepted records not yet started on the stream, and beats taken
   int                      backlog       [PORTS];
   int                      backlog_max   [PORTS];
   int                      stream_beats;
