@@ -110,6 +110,7 @@ module inv_axis_sink_bfm #(
         for (int lane = 0; lane < KEEP_W; lane++) begin
           if (tkeep_i[lane]) partial.data.push_back(tdata_i[8*lane+:8]);
         end
+        partial.beats++;
         if (tlast_i) begin
           partial.last_cycle = cycle_i;
           frames.push_back(partial);

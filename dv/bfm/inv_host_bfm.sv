@@ -161,7 +161,7 @@ module inv_host_bfm (
     stage(REG_CMD_PRIO, {cmd.timeout, cmd.prio});
     stage(REG_CMD_SLOT, {cmd.retire_en, 4'h0, cmd.retire_slot, 5'h0, cmd.slot});
     stage(REG_CMD_PROF, {
-          2'b00, cmd.profile.dst_prefix, 2'b00, cmd.profile.src_prefix, 3'b000, cmd.profile.field_en
+          cmd.profile.dst_prefix, cmd.profile.src_prefix, 1'b0, cmd.profile.field_en
           });
     stage(REG_CMD_SEED, cmd.profile.seed);
     for (int word = 0; word < KEY_WORDS; word++) begin
@@ -532,7 +532,10 @@ module inv_host_bfm (
     values[REG_TOKEN_CFG1] = 32'h0008_0010;
     values[REG_EVT_DROPS]  = 32'h0;
     for (logic [ADDR_W-1:0] addr = REG_CMD_CTRL; addr <= REG_CPL_POP; addr += 4) begin
-      if (addr != 12'h05C) values[addr] = 32'h0;
+      if (mapped(addr, ports)) values[addr] = 32'h0;
+    end
+    for (int word = 0; word < 2 * KEY_WORDS; word++) begin
+      values[REG_CMD_KEY0+ADDR_W'(4*word)] = 32'h0;
     end
     for (logic [ADDR_W-1:0] addr = REG_EVT_HEAD; addr <= REG_EVT_POP; addr += 4) begin
       values[addr] = 32'h0;
@@ -614,7 +617,7 @@ module inv_host_bfm (
       12'h044: return info_of("CMD_RULE", ACCESS_RW, 32'h0003_FFFF);
       12'h048: return info_of("CMD_PRIO", ACCESS_RW, 32'hFFFF_FFFF);
       12'h04C: return info_of("CMD_SLOT", ACCESS_RW, 32'h87FF_07FF);
-      12'h050: return info_of("CMD_PROF", ACCESS_RW, 32'h3F3F_1FFF);
+      12'h050: return info_of("CMD_PROF", ACCESS_RW, 32'hFFFF_7FFF);
       12'h054: return info_of("CMD_SEED", ACCESS_RW, 32'hFFFF_FFFF);
       12'h058: return info_of("DOORBELL", ACCESS_WO, 32'h0);
 
@@ -632,15 +635,21 @@ module inv_host_bfm (
       default: ;
     endcase
 
-    // key, mask and action words; ACT7 holds action bits 233:224
-    if (addr[1:0] == 2'b00 && addr >= 12'h060 && addr <= 12'h0BC) begin
+    // action words; ACT7 holds action bits 233:224
+    if (addr[1:0] == 2'b00 && addr >= 12'h0A0 && addr <= 12'h0BC) begin
       int unsigned index;
-      index = (word - 12'h060 / 4) % 8;
-      if (addr < 12'h080) return info_of($sformatf("CMD_KEY%0d", index), ACCESS_RW, 32'hFFFF_FFFF);
-      if (addr < 12'h0A0) return info_of($sformatf("CMD_MASK%0d", index), ACCESS_RW, 32'hFFFF_FFFF);
+      index = word - 12'h0A0 / 4;
       return info_of(
           $sformatf("CMD_ACT%0d", index), ACCESS_RW, (index == 7) ? 32'h0000_03FF : 32'hFFFF_FFFF
       );
+    end
+
+    // key and mask words
+    if (addr[1:0] == 2'b00 && addr >= 12'h200 && addr <= 12'h27C) begin
+      int unsigned index;
+      index = (word - 12'h200 / 4) % 16;
+      if (addr < 12'h240) return info_of($sformatf("CMD_KEY%0d", index), ACCESS_RW, 32'hFFFF_FFFF);
+      return info_of($sformatf("CMD_MASK%0d", index), ACCESS_RW, 32'hFFFF_FFFF);
     end
 
     // counter blocks of 15 words at 0x100 and 0x140

@@ -24,6 +24,7 @@ package inv_model_pkg;
   localparam logic [7:0] PROTO_UDP = 8'd17;
   localparam int unsigned MAX_TAGS = 2;
   localparam int unsigned EXC_BYTES = 128;
+  localparam logic [95:0] IPV4_MAPPED = 96'h0000_0000_0000_0000_0000_FFFF;
   localparam int unsigned WIRE_EXTRA = 24;
 
   // EXACT_INSERT posts its completion within INSERT_BOUND cycles of its
@@ -79,9 +80,9 @@ package inv_model_pkg;
       return below(100) < percent;
     endfunction
 
-    function bit [255:0] wide();
-      bit [255:0] value;
-      for (int word = 0; word < 8; word++) value[word*32+:32] = next();
+    function bit [KEY_W-1:0] wide();
+      bit [KEY_W-1:0] value;
+      for (int word = 0; word < KEY_W / 32; word++) value[word*32+:32] = next();
       return value;
     endfunction
   endclass
@@ -92,6 +93,222 @@ package inv_model_pkg;
     int unsigned offset;
     if (!$value$plusargs("seed=%d", offset)) offset = 0;
     return base ^ (offset * 32'h9E37_79B9);
+  endfunction
+
+  // ===========================================================================
+  // Key layout, profile masks and bucket hash
+  // ===========================================================================
+
+  // Written from the key table and the hash definition of the
+  // specification, not from the shared package, so that the self-check
+  // below compares two independent readings.
+  localparam int unsigned SPEC_KEY_BITS   = 512;
+  localparam int unsigned SPEC_FIELDS     = 15;
+  localparam int unsigned SPEC_ADDR_BITS  = 128;
+  localparam int unsigned SPEC_MAX_PREFIX = 128;
+  localparam int unsigned SPEC_RESERVED   = 15;
+  localparam bit [31:0]   SPEC_CRC_POLY   = 32'h82F6_3B78;
+
+  typedef bit [SPEC_KEY_BITS-1:0] spec_key_t;
+
+  // bit span of a field number of the field-enable map, {msb, lsb}
+  function automatic bit [17:0] field_span(input int unsigned field);
+    case (field)
+      0:       return {9'd511, 9'd496};  // in_port
+      13:      return {9'd495, 9'd472};  // tun_vni
+      1:       return {9'd471, 9'd424};  // eth_src
+      2:       return {9'd423, 9'd376};  // eth_dst
+      3:       return {9'd375, 9'd360};  // eth_type
+      4:       return {9'd359, 9'd348};  // vlan_id
+      5:       return {9'd347, 9'd345};  // vlan_pcp
+      6:       return {9'd344, 9'd217};  // ip_src
+      7:       return {9'd216, 9'd89};   // ip_dst
+      8:       return {9'd88, 9'd81};    // ip_proto
+      9:       return {9'd80, 9'd75};    // ip_tos
+      14:      return {9'd74, 9'd55};    // ip_label
+      10:      return {9'd54, 9'd39};    // l4_src
+      11:      return {9'd38, 9'd23};    // l4_dst
+      12:      return {9'd22, 9'd15};    // flags
+      default: return {9'd14, 9'd0};    // reserved
+    endcase
+  endfunction
+
+  function automatic spec_key_t put_field(input spec_key_t key, input int unsigned field,
+                                          input bit [SPEC_ADDR_BITS-1:0] value);
+    int unsigned msb;
+    int unsigned lsb;
+    msb = int'(field_span(field) >> 9);
+    lsb = int'(field_span(field) & 18'h1FF);
+    for (int unsigned bit_idx = lsb; bit_idx <= msb; bit_idx++) key[bit_idx] = value[bit_idx-lsb];
+    return key;
+  endfunction
+
+  // ::ffff:a.b.c.d
+  function automatic bit [SPEC_ADDR_BITS-1:0] ipv4_mapped(input bit [31:0] address);
+    return {80'h0, 16'hFFFF, address};
+  endfunction
+
+  // every bit of an enabled field, the addresses cut to their leading
+  // prefix bits; a prefix above 128 is refused by PROFILE_SET
+  function automatic spec_key_t spec_mask(input bit [SPEC_FIELDS-1:0] field_en,
+                                          input int unsigned src_prefix,
+                                          input int unsigned dst_prefix);
+    /* verilator no_inline_task */
+    spec_key_t mask;
+    mask = '0;
+    for (int unsigned field = 0; field < SPEC_FIELDS; field++) begin
+      int unsigned msb;
+      int unsigned lsb;
+      int unsigned keep;
+      if (!field_en[field]) continue;
+      msb = int'(field_span(field) >> 9);
+      lsb = int'(field_span(field) & 18'h1FF);
+      keep = msb - lsb + 1;
+      if (field == 6) keep = (src_prefix > SPEC_MAX_PREFIX) ? SPEC_MAX_PREFIX : src_prefix;
+      if (field == 7) keep = (dst_prefix > SPEC_MAX_PREFIX) ? SPEC_MAX_PREFIX : dst_prefix;
+      for (int unsigned count = 0; count < keep; count++) mask[msb-count] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  function automatic inv_key_t spec_profile_mask(input inv_profile_t profile);
+    /* verilator no_inline_task */
+    return inv_key_t'(spec_mask(SPEC_FIELDS'(profile.field_en), int'(profile.src_prefix),
+                                int'(profile.dst_prefix)));
+  endfunction
+
+  // CRC-32C from the seed, key bit 511 first, no final inversion
+  function automatic bit [31:0] spec_crc32c(input bit [31:0] seed, input spec_key_t key);
+    /* verilator no_inline_task */
+    bit [31:0] crc;
+    crc = seed;
+    for (int bit_idx = SPEC_KEY_BITS - 1; bit_idx >= 0; bit_idx--) begin
+      crc = (crc >> 1) ^ ((crc[0] ^ key[bit_idx]) ? SPEC_CRC_POLY : 32'h0);
+    end
+    return crc;
+  endfunction
+
+  function automatic int unsigned spec_row_bits(input int unsigned bank_entries);
+    return $clog2(bank_entries / 8);
+  endfunction
+
+  function automatic int unsigned spec_bucket_a(input bit [31:0] crc,
+                                                input int unsigned bank_entries);
+    return int'(crc & ((32'd1 << spec_row_bits(bank_entries)) - 1));
+  endfunction
+
+  function automatic int unsigned spec_bucket_b(input bit [31:0] crc,
+                                                input int unsigned bank_entries);
+    return int'((crc >> 16) & ((32'd1 << spec_row_bits(bank_entries)) - 1));
+  endfunction
+
+  // check value of the specification: in_port 1, IPv4, ::ffff:10.0.0.1 to
+  // ::ffff:10.0.0.2, UDP 1234 to 80
+  function automatic spec_key_t spec_check_key();
+    spec_key_t key;
+    key = '0;
+    key = put_field(key, 0, 128'd1);
+    key = put_field(key, 3, 128'h0800);
+    key = put_field(key, 6, ipv4_mapped(32'h0A00_0001));
+    key = put_field(key, 7, ipv4_mapped(32'h0A00_0002));
+    key = put_field(key, 8, 128'd17);
+    key = put_field(key, 10, 128'd1234);
+    key = put_field(key, 11, 128'd80);
+    return key;
+  endfunction
+
+  // The model's key layout, mask and hash against the check value of the
+  // specification, and the shared package against the model. Returns the
+  // number of checks and appends a line per fault.
+  function automatic int unsigned spec_self_check(ref string faults[$]);
+    int unsigned count;
+    spec_key_t key;
+    inv_key_t packed_key;
+    bit [31:0] crc;
+    inv_rng rng;
+    int unsigned prefixes[6];
+    prefixes = '{0, 1, 64, 96, 127, 128};
+    count = 0;
+
+    // check value
+    key = spec_check_key();
+    crc = spec_crc32c(32'h1234_5678, key);
+    count++;
+    if (crc != 32'h3D14_8B04 || spec_bucket_a(crc, 8192) != 'h304 ||
+        spec_bucket_b(crc, 8192) != 'h114) begin
+      faults.push_back($sformatf("model hash of the check key: crc %h buckets %h %h", crc,
+                                 spec_bucket_a(crc, 8192), spec_bucket_b(crc, 8192)));
+    end
+
+    // package layout and hash against the model
+    packed_key = '0;
+    packed_key.in_port = 16'd1;
+    packed_key.eth_type = 16'h0800;
+    packed_key.ip_src = {inv_pkg::IPV4_MAPPED_PREFIX, 32'h0A00_0001};
+    packed_key.ip_dst = {inv_pkg::IPV4_MAPPED_PREFIX, 32'h0A00_0002};
+    packed_key.ip_proto = 8'd17;
+    packed_key.l4_src = 16'd1234;
+    packed_key.l4_dst = 16'd80;
+    count++;
+    if (spec_key_t'(packed_key) != key) begin
+      faults.push_back($sformatf("package key layout: %h, model %h", packed_key, key));
+    end
+    count++;
+    if (inv_pkg::crc32c_key(32'h1234_5678, packed_key) != crc ||
+        (inv_pkg::crc32c_key_upper(32'h1234_5678, packed_key[511:256]) ^
+         inv_pkg::crc32c_key_lower(packed_key[255:0])) != crc) begin
+      faults.push_back("package CRC of the check key differs from the model's");
+    end
+
+    // random keys and seeds, both hash forms of the package
+    rng = new(32'h5EC0_0001);
+    for (int trial = 0; trial < 64; trial++) begin
+      spec_key_t value;
+      bit [31:0] seed;
+      bit [31:0] want;
+      for (int word = 0; word < SPEC_KEY_BITS / 32; word++) value[word*32+:32] = rng.next();
+      seed = rng.next();
+      want = spec_crc32c(seed, value);
+      count++;
+      if (inv_pkg::crc32c_key(seed, inv_key_t'(value)) != want ||
+          (inv_pkg::crc32c_key_upper(seed, value[511:256]) ^
+           inv_pkg::crc32c_key_lower(value[255:0])) != want ||
+          int'(inv_pkg::bucket_a(want, spec_row_bits(1024))) != spec_bucket_a(want, 1024) ||
+          int'(inv_pkg::bucket_b(want, spec_row_bits(16384))) != spec_bucket_b(want, 16384)) begin
+        faults.push_back($sformatf("package hash of key %h seed %h differs from the model's",
+                                   value, seed));
+      end
+    end
+
+    // one field at a time, then prefixes on both addresses
+    for (int unsigned field = 0; field < SPEC_FIELDS; field++) begin
+      inv_profile_t profile;
+      profile = '0;
+      profile.field_en[field] = 1'b1;
+      profile.src_prefix = 8'd128;
+      profile.dst_prefix = 8'd128;
+      count++;
+      if (inv_pkg::profile_mask(profile) != spec_profile_mask(profile)) begin
+        faults.push_back($sformatf("package mask of field %0d: %h, model %h", field,
+                                   inv_pkg::profile_mask(profile), spec_profile_mask(profile)));
+      end
+    end
+    foreach (prefixes[src]) begin
+      foreach (prefixes[dst]) begin
+        inv_profile_t profile;
+        profile = '0;
+        profile.field_en = '1;
+        profile.src_prefix = 8'(prefixes[src]);
+        profile.dst_prefix = 8'(prefixes[dst]);
+        count++;
+        if (inv_pkg::profile_mask(profile) != spec_profile_mask(profile)) begin
+          faults.push_back($sformatf("package mask with prefixes %0d and %0d: %h, model %h",
+                                     prefixes[src], prefixes[dst],
+                                     inv_pkg::profile_mask(profile), spec_profile_mask(profile)));
+        end
+      end
+    end
+    return count;
   endfunction
 
   // ===========================================================================
@@ -292,8 +509,8 @@ package inv_model_pkg;
     result.ip_total_len = int'(get16(data, offset + 2));
     result.key.ip_tos = data[offset+1][7:2];
     result.key.ip_proto = data[offset+9];
-    result.key.ip_src = get32(data, offset + 12);
-    result.key.ip_dst = get32(data, offset + 16);
+    result.key.ip_src = {IPV4_MAPPED, get32(data, offset + 12)};
+    result.key.ip_dst = {IPV4_MAPPED, get32(data, offset + 16)};
     result.key.flags.ip_fragment = data[offset+6][5] || ({data[offset+6][4:0], data[offset+7]} != 0);
     result.first_fragment = ({data[offset+6][4:0], data[offset+7]} == 0);
     result.l4_offset = offset + header_bytes;
@@ -650,6 +867,8 @@ package inv_model_pkg;
     int unsigned  occupancy[int];
     inv_rule      tcam_tab[int]       [        $];
     inv_counter   counters[int];
+    // live entries of a bank by their pair of buckets, {bucket_a, bucket_b}
+    int unsigned  pair_count[int]     [int];
 
     // insert applied at a version, so a refused insert can be undone
     inv_rule      pending_insert[int];
@@ -689,7 +908,7 @@ package inv_model_pkg;
     endfunction
 
     function inv_key_t masked_key(int bank, inv_key_t key, int unsigned at_ver);
-      return key & profile_mask(profile_at(bank, at_ver));
+      return key & spec_profile_mask(profile_at(bank, at_ver));
     endfunction
 
     function inv_rule exact_find(int bank, inv_key_t masked, int unsigned at_ver);
@@ -753,6 +972,29 @@ package inv_model_pkg;
 
     function int unsigned live_entries(int bank);
       return occupancy[bank];
+    endfunction
+
+    // Entries whose two buckets are both those of a masked key can sit
+    // only in those 8 ways or in the stash, so more of them than that
+    // make FULL certain.
+    function int bucket_pair(int bank, inv_key_t masked);
+      bit [31:0] crc;
+      crc = spec_crc32c(profile_at(bank, version).seed, spec_key_t'(masked));
+      return int'((spec_bucket_a(crc, bank_entries) << 16) | spec_bucket_b(crc, bank_entries));
+    endfunction
+
+    function void count_pair(int bank, inv_key_t masked, int step);
+      int pair;
+      pair = bucket_pair(bank, masked);
+      if (!pair_count[bank].exists(pair)) pair_count[bank][pair] = 0;
+      pair_count[bank][pair] = pair_count[bank][pair] + step;
+    endfunction
+
+    function bit must_be_full(int bank, inv_key_t masked);
+      int pair;
+      pair = bucket_pair(bank, masked);
+      if (!pair_count.exists(bank) || !pair_count[bank].exists(pair)) return 1'b0;
+      return pair_count[bank][pair] + 1 > 2 * BUCKET_SLOTS + STASH_SLOTS;
     endfunction
 
     function inv_counter counter_of(int unsigned rule_id);
@@ -889,16 +1131,18 @@ package inv_model_pkg;
           entry  = exact_find(bank, masked, version);
           if (cmd.opcode == CMD_EXACT_INSERT) begin
             if (entry != null) return expect_only(ST_EXISTS);
+            if (must_be_full(bank, masked)) return expect_only(ST_FULL);
             result = expect_only(ST_OK);
             if (occupancy[bank] * 100 >= full_percent * bank_entries) begin
               result.allowed[ST_FULL] = 1'b1;
             end
             entry = new_rule(cmd, bank, 0);
             entry.value = masked;
-            entry.mask = profile_mask(profile_at(bank, version));
+            entry.mask = spec_profile_mask(profile_at(bank, version));
             entry.counter = install_counter(cmd.rule_id, 1'b1);
             exact_tab[bank][masked].push_back(entry);
             occupancy[bank]++;
+            count_pair(bank, masked, 1);
             pending_insert[version] = entry;
             return result;
           end
@@ -906,6 +1150,7 @@ package inv_model_pkg;
           if (cmd.opcode == CMD_EXACT_DELETE) begin
             entry.del_ver = version;
             occupancy[bank]--;
+            count_pair(bank, masked, -1);
           end else begin
             exact_tab[bank][masked].push_back(modified_rule(entry, cmd));
           end
@@ -942,8 +1187,8 @@ package inv_model_pkg;
         end
 
         CMD_PROFILE_SET: begin
-          if (cmd.bank >= num_banks || cmd.profile.src_prefix > 32 ||
-              cmd.profile.dst_prefix > 32) begin
+          if (cmd.bank >= num_banks || cmd.profile.src_prefix > SPEC_MAX_PREFIX ||
+              cmd.profile.dst_prefix > SPEC_MAX_PREFIX) begin
             return expect_only(ST_BAD_ARG);
           end
           if (occupancy[bank] != 0) return expect_only(ST_BUSY);
@@ -979,6 +1224,7 @@ package inv_model_pkg;
       entry = pending_insert[at_ver];
       entry.del_ver = entry.add_ver;
       occupancy[entry.unit]--;
+      count_pair(entry.unit, entry.value, -1);
       pending_insert.delete(at_ver);
       entry.counter.installed = 1'b0;
       if (counters[entry.rule_id] == entry.counter) begin
@@ -1174,24 +1420,27 @@ package inv_model_pkg;
 
     /* verilator no_inline_task */
     inv_exc_hdr_t header;
-    header         = '0;
-    header.reason  = outcome.reason;
-    header.port    = SRC_W'(port);
-    header.hit     = (outcome.rule != null);
-    header.rule_id = (outcome.rule != null) ? outcome.rule.rule_id : '0;
-    header.length  = LEN_W'(length);
-    header.key     = key;
+    header              = '0;
+    header.meta.reason  = outcome.reason;
+    header.meta.port    = SRC_W'(port);
+    header.meta.hit     = (outcome.rule != null);
+    header.meta.rule_id = (outcome.rule != null) ? outcome.rule.rule_id : '0;
+    header.meta.length  = LEN_W'(length);
+    header.key          = key;
     return header;
   endfunction
 
-  // exception record: header beat, then the first bytes of the frame
+  // exception record: key beat, metadata beat, then the first bytes of the
+  // frame
   function automatic byte_q_t exc_record_bytes(input byte_q_t data, input inv_exc_hdr_t header);
     /* verilator no_inline_task */
     byte_q_t record;
     logic [BEAT_W-1:0] beat;
     int count;
+    beat = header.key;
+    for (int idx = 0; idx < KEEP_W; idx++) record.push_back(beat[8*idx+:8]);
     beat = '0;
-    beat[$bits(inv_exc_hdr_t)-1:0] = header;
+    beat[$bits(inv_exc_meta_t)-1:0] = header.meta;
     for (int idx = 0; idx < KEEP_W; idx++) record.push_back(beat[8*idx+:8]);
     count = (data.size() < EXC_BYTES) ? data.size() : EXC_BYTES;
     for (int idx = 0; idx < count; idx++) record.push_back(data[idx]);
@@ -1274,6 +1523,7 @@ package inv_model_pkg;
   // frame leaving a stream
   class inv_out_frame;
     byte_q_t               data;
+    int unsigned           beats;
     logic    [QUEUE_W-1:0] tdest;
     logic    [TUSER_W-1:0] tuser;
     longint                first_cycle;
@@ -1529,9 +1779,9 @@ package inv_model_pkg;
     inv_profile_t profile;
     profile = '0;
     profile.field_en = field_en;
-    profile.src_prefix = 6'(src_prefix);
-    profile.dst_prefix = 6'(dst_prefix);
-    return profile_mask(profile);
+    profile.src_prefix = 8'(src_prefix);
+    profile.dst_prefix = 8'(dst_prefix);
+    return spec_profile_mask(profile);
   endfunction
 
   function automatic inv_key_t full_mask();
@@ -1539,7 +1789,10 @@ package inv_model_pkg;
     return '1;
   endfunction
 
-  // the profile of each bank in the top-level tests
+  // The profile of each bank in the top-level tests. The prefixes are the
+  // IPv4 prefixes of release 1.0 on IPv4-mapped addresses (96 + n). The
+  // tunnel and flow label fields are zero in every parsed frame, so they
+  // change only the keys of the lookup variant.
   function automatic inv_profile_t standard_profile(input int unsigned bank);
     /* verilator no_inline_task */
     inv_profile_t profile;
@@ -1552,23 +1805,25 @@ package inv_model_pkg;
       profile.field_en[FLD_IP_PROTO] = 1'b1;
       profile.field_en[FLD_L4_SRC] = 1'b1;
       profile.field_en[FLD_L4_DST] = 1'b1;
-      profile.src_prefix = 6'd32;
-      profile.dst_prefix = 6'd32;
+      profile.src_prefix = 8'd128;
+      profile.dst_prefix = 8'd128;
     end else if (bank == 1) begin
       profile.field_en[FLD_IN_PORT] = 1'b1;
       profile.field_en[FLD_IP_DST] = 1'b1;
-      profile.dst_prefix = 6'd24;
+      profile.dst_prefix = 8'd120;
     end else if (bank == 2) begin
       profile.field_en[FLD_ETH_DST] = 1'b1;
       profile.field_en[FLD_VLAN_ID] = 1'b1;
+      profile.field_en[FLD_TUN_VNI] = 1'b1;
     end else if (bank == 3) begin
       profile.field_en[FLD_IP_SRC] = 1'b1;
       profile.field_en[FLD_IP_PROTO] = 1'b1;
-      profile.src_prefix = 6'd16;
+      profile.field_en[FLD_IP_LABEL] = 1'b1;
+      profile.src_prefix = 8'd112;
     end else begin
       profile.field_en[FLD_IP_DST] = 1'b1;
       profile.field_en[FLD_L4_DST] = 1'b1;
-      profile.dst_prefix = 6'(8 + 2 * bank);
+      profile.dst_prefix = 8'(96 + 8 + 2 * bank);
     end
     return profile;
   endfunction
@@ -1649,23 +1904,71 @@ package inv_model_pkg;
       return action;
     endfunction
 
-    // keys of a small universe, so that random keys hit often
+    // IPv6 addresses under 2001:db8::/32, varied in their leading, middle
+    // and last words so that every prefix length tells some of them apart
+    function bit [127:0] ipv6_address(int unsigned net);
+      return {32'h2001_0DB8, 16'(net + rng.below(4)), 48'h0, 16'(rng.below(4)),
+              16'(rng.below(16))};
+    endfunction
+
+    // keys of a small universe, so that random keys hit often; one in
+    // four is IPv6, some are tunneled
     function inv_key_t random_key();
       inv_key_t value;
+      bit ipv6;
       value = '0;
+      ipv6 = rng.chance(25);
       value.in_port  = 16'(rng.below(4));
+      value.tun_vni  = rng.chance(20) ? 24'(1 + rng.below(3)) : 24'h0;
       value.eth_src  = {40'h02_00_00_00_00, 8'(rng.below(8))};
       value.eth_dst  = {40'h02_00_00_00_10, 8'(rng.below(8))};
-      value.eth_type = rng.chance(80) ? ETYPE_IPV4 : 16'h86DD;
+      value.eth_type = ipv6 ? 16'h86DD : ETYPE_IPV4;
       value.vlan_id  = 12'(rng.below(4));
       value.vlan_pcp = 3'(rng.next());
-      value.ip_src   = {8'd10, 8'(rng.below(4)), 8'(rng.below(4)), 8'(rng.below(16))};
-      value.ip_dst   = {8'd10, 8'(4 + rng.below(4)), 8'(rng.below(4)), 8'(rng.below(16))};
+      if (ipv6) begin
+        value.ip_src   = ipv6_address(0);
+        value.ip_dst   = ipv6_address(4);
+        value.ip_label = 20'(rng.below(4));
+      end else begin
+        value.ip_src = ipv4_mapped({8'd10, 8'(rng.below(4)), 8'(rng.below(4)), 8'(rng.below(16))});
+        value.ip_dst = ipv4_mapped({8'd10, 8'(4 + rng.below(4)), 8'(rng.below(4)),
+                                    8'(rng.below(16))});
+      end
       value.ip_proto = rng.chance(50) ? PROTO_TCP : PROTO_UDP;
       value.ip_tos   = 6'(rng.below(4));
       value.l4_src   = 16'(rng.below(16));
       value.l4_dst   = 16'(rng.below(16));
-      value.flags    = 3'(rng.below(2));
+      value.flags.header_malformed = rng.chance(50);
+      value.flags.tunnel = (value.tun_vni != 0);
+      value.flags.user = rng.chance(10) ? 3'(rng.next()) : 3'h0;
+      return value;
+    endfunction
+
+    // a key of the same universe with IPv6 addresses and a flow label
+    function inv_key_t random_ipv6_key();
+      inv_key_t value;
+      value = random_key();
+      value.eth_type = 16'h86DD;
+      value.ip_src   = ipv6_address(0);
+      value.ip_dst   = ipv6_address(4);
+      value.ip_label = 20'(rng.below(4));
+      return value;
+    endfunction
+
+    // random over the whole key: IPv6 or IPv4-mapped addresses, any VNI,
+    // flow label and flags, the reserved bits zero
+    function inv_key_t wide_key();
+      inv_key_t value;
+      value = inv_key_t'(rng.wide());
+      value.reserved = '0;
+      if (rng.chance(50)) begin
+        value.eth_type = ETYPE_IPV4;
+        value.ip_src   = ipv4_mapped(rng.next());
+        value.ip_dst   = ipv4_mapped(rng.next());
+        value.ip_label = '0;
+      end else begin
+        value.eth_type = 16'h86DD;
+      end
       return value;
     endfunction
 
@@ -1673,20 +1976,26 @@ package inv_model_pkg;
       logic [NUM_FIELDS-1:0] field_en;
       field_en = '0;
       case (rng.below(
-          4
+          5
       ))
         0: begin
           field_en[FLD_ETH_TYPE] = 1'b1;
           field_en[FLD_IP_DST]   = 1'b1;
-          return field_mask(field_en, 0, 16 + rng.below(17));
+          return field_mask(field_en, 0, 96 + 16 + rng.below(17));
         end
         1: begin
           field_en[FLD_IP_SRC]   = 1'b1;
           field_en[FLD_IP_PROTO] = 1'b1;
           field_en[FLD_L4_DST]   = 1'b1;
-          return field_mask(field_en, 24, 0);
+          return field_mask(field_en, 96 + 24, 0);
         end
         2: return full_mask();
+        3: begin
+          field_en[FLD_TUN_VNI]  = 1'b1;
+          field_en[FLD_IP_SRC]   = 1'b1;
+          field_en[FLD_IP_LABEL] = 1'b1;
+          return field_mask(field_en, 32 + rng.below(97), 0);
+        end
         default: return inv_key_t'(rng.wide() & rng.wide() & rng.wide() & rng.wide());
       endcase
     endfunction

@@ -623,8 +623,8 @@ module tb_fce_lookup #(
     cmd                    = blank_cmd(CMD_PROFILE_SET);
     cmd.bank               = BANK_W'(bank);
     cmd.profile.field_en   = field_en;
-    cmd.profile.src_prefix = 6'(src_prefix);
-    cmd.profile.dst_prefix = 6'(dst_prefix);
+    cmd.profile.src_prefix = 8'(src_prefix);
+    cmd.profile.dst_prefix = 8'(dst_prefix);
     cmd.profile.seed       = seed;
     u_host.run_expect(cmd, ST_OK, rec);
   endtask
@@ -711,6 +711,7 @@ module tb_fce_lookup #(
   `include "tb_fce_lookup_corner_tests.svh"
   `include "tb_fce_lookup_spec.svh"
   `include "tb_fce_lookup_spec_age.svh"
+  `include "tb_fce_lookup_wide.svh"
 
   // ===========================================================================
   // Dispatch
@@ -731,7 +732,9 @@ module tb_fce_lookup #(
       "tie_order", "bad_args", "delete_in_flight", "age_rules",
       // specification traces
       "spec_counter_wrap", "spec_command_fifo", "spec_drain_read", "spec_register_order",
-      "spec_aging_rules", "spec_age_collision", "spec_refused_insert", "spec_age_stop":
+      "spec_aging_rules", "spec_age_collision", "spec_refused_insert", "spec_age_stop",
+      // wide key
+      "wide_line_rate", "wide_prefixes", "family_split", "wide_fill", "wide_tcam_update":
         return 1'b1;
       default: return 1'b0;
     endcase
@@ -960,6 +963,47 @@ module tb_fce_lookup #(
     wait (start_test);
     if (test_name == "spec_age_stop") begin
       test_spec_age_stop();
+      test_finished = 1'b1;
+    end
+  end
+
+  // wide key
+  initial begin
+    wait (start_test);
+    if (test_name == "wide_line_rate") begin
+      test_wide_line_rate();
+      test_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (start_test);
+    if (test_name == "wide_prefixes") begin
+      test_wide_prefixes();
+      test_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (start_test);
+    if (test_name == "family_split") begin
+      test_family_split();
+      test_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (start_test);
+    if (test_name == "wide_fill") begin
+      test_wide_fill();
+      test_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (start_test);
+    if (test_name == "wide_tcam_update") begin
+      test_wide_tcam_update();
       test_finished = 1'b1;
     end
   end

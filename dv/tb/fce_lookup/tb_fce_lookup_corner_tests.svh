@@ -52,7 +52,7 @@ task automatic test_tie_order();
 
   // every field enabled, so each bank holds the key as given
   for (int bank = 0; bank < int'(NUM_BANKS); bank++) begin
-    set_profile(bank, '1, 32, 32, 32'h71E0_0000 + bank);
+    set_profile(bank, '1, 128, 128, 32'h71E0_0000 + bank);
   end
   value = random_key();
   mask = random_mask();
@@ -305,8 +305,8 @@ task automatic test_bad_args();
     cmd = blank_cmd(CMD_PROFILE_SET);
     cmd.bank = BANK_W'(bank);
     cmd.profile.field_en = '1;
-    cmd.profile.src_prefix = 6'd8;
-    cmd.profile.dst_prefix = 6'd8;
+    cmd.profile.src_prefix = 8'd104;
+    cmd.profile.dst_prefix = 8'd104;
     cmd.profile.seed = rng.next();
     refuse(cmd, $sformatf("PROFILE_SET of bank %0d", bank));
     refusals += 4;
@@ -338,14 +338,14 @@ task automatic test_bad_args();
     refusals += 4;
   end
 
-  // prefixes above 32, on an empty bank and on one holding an entry
+  // prefixes above 128, on an empty bank and on one holding an entry
   for (int pick = 0; pick < 2; pick++) begin
     for (int bank = 0; bank < 2; bank++) begin
       cmd = blank_cmd(CMD_PROFILE_SET);
       cmd.bank = BANK_W'(bank);
       cmd.profile.field_en = '1;
-      cmd.profile.src_prefix = 6'((pick == 0) ? 33 : 8);
-      cmd.profile.dst_prefix = 6'((pick == 0) ? 8 : 63);
+      cmd.profile.src_prefix = 8'((pick == 0) ? 129 : 104);
+      cmd.profile.dst_prefix = 8'((pick == 0) ? 104 : 255);
       cmd.profile.seed = rng.next();
       refuse(cmd, $sformatf("PROFILE_SET of bank %0d with prefixes %0d and %0d", bank,
                             cmd.profile.src_prefix, cmd.profile.dst_prefix));
@@ -407,7 +407,7 @@ task automatic test_bad_args();
   for (int idx = 0; idx < 60; idx++) begin
     inv_key_t probe;
     probe = (idx % 2 == 0) ? new_key : exact_key;
-    probe[rng.below(KEY_W)] ^= 1'b1;
+    probe[SPEC_RESERVED+rng.below(KEY_W-SPEC_RESERVED)] ^= 1'b1;
     offer_key(probe, 64);
   end
   settle();

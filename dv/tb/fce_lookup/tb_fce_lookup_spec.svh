@@ -223,7 +223,7 @@ task automatic port_counter_wrap();
   rejected = 0;
   while (misses + added < needed) begin
     inv_key_t value;
-    value = inv_key_t'(rng.wide());
+    value = stim.wide_key();
     if (model.lookup(value, model.version) != null) begin
       rejected++;
       continue;
@@ -305,7 +305,7 @@ task automatic idle_saturation();
   cases[2] = '{RULE_IDS / 4 + 2, IDLE_MAX, TIMEOUT_W'(IDLE_MAX - 1), 1};
   cases[3] = '{RULE_IDS / 4 + 3, 0, TIMEOUT_W'(IDLE_MAX), 0};
   foreach (cases[idx]) begin
-    value = inv_key_t'(rng.wide());
+    value = stim.wide_key();
     exact_cmd(CMD_EXACT_INSERT, idx % NUM_BANKS, value, cases[idx].rule_id, 10, random_action(),
               cases[idx].timeout, rec);
     u_host.wait_done(rec, 20000);
@@ -338,7 +338,7 @@ task automatic evt_drops_wrap();
   int unsigned base;
   base = RULE_IDS / 2;
   for (int idx = 0; idx < int'(QUEUE_DEPTH + REFUSED); idx++) begin
-    exact_cmd(CMD_EXACT_INSERT, idx % NUM_BANKS, inv_key_t'(rng.wide()), base + idx, 10,
+    exact_cmd(CMD_EXACT_INSERT, idx % NUM_BANKS, stim.wide_key(), base + idx, 10,
               random_action(), 1, rec);
     if (u_host.outstanding.size() > 5) u_host.wait_all(20000);
   end
@@ -516,7 +516,7 @@ task automatic exists_latency();
   logic [31:0] target;
   longint worst;
   bit stop;
-  set_profile(FULL_BANK, '1, 32, 32, FULL_SEED);
+  set_profile(FULL_BANK, '1, 128, 128, FULL_SEED);
   target = rng.next();
   for (int idx = 0; idx < int'(SAME_HASH); idx++) keys.push_back(key_with_hash(fill_key(), target));
   u_host.reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_CPL);
@@ -845,7 +845,7 @@ task automatic error_clear_race();
   logic [31:0] value;
   spacing = (RULE_IDS - 2) / RULES;
   for (int idx = 0; idx < int'(RULES); idx++) begin
-    exact_cmd(CMD_EXACT_INSERT, idx % NUM_BANKS, inv_key_t'(rng.wide()), 1 + idx * spacing, 10,
+    exact_cmd(CMD_EXACT_INSERT, idx % NUM_BANKS, stim.wide_key(), 1 + idx * spacing, 10,
               random_action(), 1, rec);
     if (u_host.outstanding.size() > 5) u_host.wait_all(20000);
   end
@@ -1244,10 +1244,10 @@ task automatic test_spec_aging_rules();
   inv_action_t common_action;
   start_up();
   watch_reserve(3);
-  // every field enabled, so keys that differ in their low word are distinct
+  // every field enabled, so keys that differ in one word are distinct
   // and each command stages only a few words
   for (int bank = 0; bank < int'(NUM_BANKS); bank++) begin
-    set_profile(bank, '1, 32, 32, 32'hA6E0_0000 + bank);
+    set_profile(bank, '1, 128, 128, 32'hA6E0_0000 + bank);
   end
   common_key = random_key();
   common_action = forward_action(2);
@@ -1266,7 +1266,7 @@ task automatic test_spec_aging_rules();
     rule.bank = idx % NUM_BANKS;
     rule.slot = idx;
     rule.key = common_key;
-    rule.key[31:0] = 32'(idx);
+    rule.key[95:64] = 32'(idx);
     rule.action = common_action;
     markers.push_back(rule);
     age_rule_install(rule, 1'b1);
@@ -1279,7 +1279,7 @@ task automatic test_spec_aging_rules();
       rule.bank = idx % NUM_BANKS;
       rule.slot = 44 + 2 * (idx % 9) + member;
       rule.key = common_key;
-      rule.key[31:0] = 32'h100 + 32'(2 * idx + member);
+      rule.key[95:64] = 32'h100 + 32'(2 * idx + member);
       rule.action = common_action;
       pairs.push_back(rule);
       age_rule_install(rule, 1'b1);

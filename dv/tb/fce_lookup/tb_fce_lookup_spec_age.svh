@@ -350,9 +350,9 @@ task automatic test_spec_age_collision();
   start_up();
   watch_reserve(3);
   for (int bank = 0; bank < int'(NUM_BANKS); bank++) begin
-    set_profile(bank, '1, 32, 32, 32'h5A11_0000 + bank);
+    set_profile(bank, '1, 128, 128, 32'h5A11_0000 + bank);
   end
-  set_profile(FULL_BANK, '1, 32, 32, FULL_SEED);
+  set_profile(FULL_BANK, '1, 128, 128, FULL_SEED);
   hash = rng.next();
   common_key = random_key();
   count = RULE_IDS / 264;
@@ -367,7 +367,7 @@ task automatic test_spec_age_collision();
     inv_key_t base;
     rule_id = RULE_IDS - 1 - idx;
     base = common_key;
-    base.ip_src = 32'(rule_id);
+    base.ip_src = ipv4_mapped(32'(rule_id));
     collision_keys[rule_id] = key_with_hash(base, hash);
     collision_banks[rule_id] = FULL_BANK;
     u_host.expect_status(collision_command(rule_id, CMD_EXACT_INSERT, 0), ST_OK,
@@ -387,7 +387,7 @@ task automatic test_spec_age_collision();
       inv_key_t base;
       rule_id = (member == 2) ? target.rule_id - collision_pace : target.rule_id + member;
       base = common_key;
-      base.ip_src = 32'(rule_id);
+      base.ip_src = ipv4_mapped(32'(rule_id));
       if (member == 0 && target.stash) begin
         collision_keys[rule_id] = key_with_hash(base, hash);
         collision_banks[rule_id] = FULL_BANK;
@@ -414,7 +414,7 @@ task automatic test_spec_age_collision();
     for (int idx = 0; idx <= int'(extra); idx++) begin
       inv_key_t base;
       base = common_key;
-      base.ip_src = 32'hFFFF_0000 + 32'(idx);
+      base.ip_src = ipv4_mapped(32'hFFFF_0000 + 32'(idx));
       cmd = blank_cmd(CMD_EXACT_INSERT);
       cmd.bank = BANK_W'(FULL_BANK);
       cmd.key = key_with_hash(base, hash);
@@ -428,7 +428,7 @@ task automatic test_spec_age_collision();
     for (int idx = 0; idx < int'(extra); idx++) begin
       inv_key_t base;
       base = common_key;
-      base.ip_src = 32'hFFFF_0000 + 32'(idx);
+      base.ip_src = ipv4_mapped(32'hFFFF_0000 + 32'(idx));
       cmd = blank_cmd(CMD_EXACT_DELETE);
       cmd.bank = BANK_W'(FULL_BANK);
       cmd.key = key_with_hash(base, hash);
@@ -660,7 +660,7 @@ task automatic test_spec_refused_insert();
   start_up();
   watch_reserve(3);
   for (int bank = 0; bank < int'(NUM_BANKS); bank++) begin
-    set_profile(bank, '1, 32, 32, (bank == FULL_BANK) ? FULL_SEED : 32'h7EF0_0000 + bank);
+    set_profile(bank, '1, 128, 128, (bank == FULL_BANK) ? FULL_SEED : 32'h7EF0_0000 + bank);
   end
 
   // both buckets and the stash of one hash, the first and last keys armed

@@ -187,6 +187,7 @@ task automatic test_smoke();
   logic [31:0] value;
   logic [1:0] resp;
   start_up();
+  model_self_check();
   reg_check(REG_ID, ID_READ, "ID");
   reg_check(REG_CONFIG, {
             15'h0,
@@ -303,8 +304,8 @@ task automatic test_worked_example();
   packet1.eth_type = 16'h8100;
   packet1.vlan_id = 12'd7;
   packet1.vlan_pcp = 3'd2;
-  packet1.ip_src = 32'h8000_0000;
-  packet1.ip_dst = 32'hD000_0000;
+  packet1.ip_src = ipv4_mapped(32'h8000_0000);
+  packet1.ip_dst = ipv4_mapped(32'hD000_0000);
   packet1.ip_proto = PROTO_TCP;
   packet1.ip_tos = 6'd4;
   packet1.l4_src = 16'd5;
@@ -319,8 +320,8 @@ task automatic test_worked_example();
   packet2.eth_type = 16'h8000;
   packet2.vlan_id = 12'd6;
   packet2.vlan_pcp = 3'd1;
-  packet2.ip_src = 32'hF000_0000;
-  packet2.ip_dst = 32'h0000_0000;
+  packet2.ip_src = ipv4_mapped(32'hF000_0000);
+  packet2.ip_dst = ipv4_mapped(32'h0000_0000);
   packet2.ip_proto = PROTO_TCP;
   packet2.ip_tos = 6'd3;
   packet2.l4_src = 16'd22;
@@ -329,8 +330,8 @@ task automatic test_worked_example();
   // rule 5 has every field given, so it sits in bank 0 with every field
   // enabled and the 3-bit IP prefixes; rule 3 in bank 1 by port and a
   // 3-bit destination prefix; rules 1, 2 and 4 in the ternary table
-  set_profile(0, '1, 3, 3, 32'h0000_0005);
-  set_profile(1, fields('{FLD_IN_PORT, FLD_IP_DST}), 0, 3, 32'h0000_0003);
+  set_profile(0, '1, 96 + 3, 96 + 3, 32'h0000_0005);
+  set_profile(1, fields('{FLD_IN_PORT, FLD_IP_DST}), 0, 96 + 3, 32'h0000_0003);
 
   // rule 1: port 1, 00:03:FF, *, 0x8100, VLAN 15, *, 1101, 000*, TCP, 5, 5, 68
   value = '0;
@@ -338,8 +339,8 @@ task automatic test_worked_example();
   value.eth_src = 48'h0003FF_000000;
   value.eth_type = 16'h8100;
   value.vlan_id = 12'd15;
-  value.ip_src = 32'hD000_0000;
-  value.ip_dst = 32'h0000_0000;
+  value.ip_src = ipv4_mapped(32'hD000_0000);
+  value.ip_dst = ipv4_mapped(32'h0000_0000);
   value.ip_proto = PROTO_TCP;
   value.ip_tos = 6'd5;
   value.l4_src = 16'd5;
@@ -358,8 +359,8 @@ task automatic test_worked_example();
               FLD_L4_DST
           }
       ),
-      4,
-      3
+      96 + 4,
+      96 + 3
   );
   mask.eth_src = 48'hFFFFFF_000000;
   tcam_cmd(CMD_TCAM_WRITE, 1, value, mask, 1, 50, action[1], 0, 1'b0, 0, rec);
@@ -378,20 +379,20 @@ task automatic test_worked_example();
   // rule 3: port 2, destination 110*
   value = '0;
   value.in_port = 16'd2;
-  value.ip_dst = 32'hC000_0000;
+  value.ip_dst = ipv4_mapped(32'hC000_0000);
   exact_cmd(CMD_EXACT_INSERT, 1, value, 3, 30, action[3], 0, rec);
 
   // rule 4: port 2, destination 10**
   value = '0;
   value.in_port = 16'd2;
-  value.ip_dst = 32'h8000_0000;
-  mask = field_mask(fields('{FLD_IN_PORT, FLD_IP_DST}), 0, 2);
+  value.ip_dst = ipv4_mapped(32'h8000_0000);
+  mask = field_mask(fields('{FLD_IN_PORT, FLD_IP_DST}), 0, 96 + 2);
   tcam_cmd(CMD_TCAM_WRITE, 4, value, mask, 4, 20, action[4], 0, 1'b0, 0, rec);
 
   // rule 5: port 5, 17:66:A4, 0A:99:B3, 0x8000, VLAN 6 prio 1, 111*, 000*,
   // TCP, 3, 22, 1080
   value = packet2;
-  value.ip_src = 32'hE000_0000;
+  value.ip_src = ipv4_mapped(32'hE000_0000);
   exact_cmd(CMD_EXACT_INSERT, 0, value, 5, 10, action[5], 0, rec);
   u_host.wait_all(10000);
   foreach (u_host.history[idx]) begin
@@ -427,7 +428,7 @@ task automatic test_worked_example();
   for (int idx = 0; idx < 40; idx++) begin
     inv_key_t probe;
     probe = (idx % 2 == 0) ? packet1 : packet2;
-    probe[rng.below(KEY_W)] ^= 1'b1;
+    probe[SPEC_RESERVED+rng.below(KEY_W-SPEC_RESERVED)] ^= 1'b1;
     offer_key(probe, 64);
   end
   settle();
@@ -716,7 +717,7 @@ task automatic test_table_fill();
   watch_reserve(3);
   // every field enabled, so random keys stay distinct in every bank
   for (int bank = 0; bank < int'(NUM_BANKS); bank++) begin
-    set_profile(bank, '1, 32, 32, 32'h5EED_0000 + bank);
+    set_profile(bank, '1, 128, 128, 32'h5EED_0000 + bank);
   end
   u_host.poll_gap = 1;
   u_host.max_outstanding = 8;
@@ -734,9 +735,9 @@ task automatic test_table_fill();
     scanned = u_host.history.size();
     while (!full) begin
       inv_key_t value;
-      // random in the low 64 bits only, so an insert stages two key words
+      // random in key bits 127:64 only, so an insert stages two key words
       value = '0;
-      value[63:0] = {rng.next(), rng.next()};
+      value[127:64] = {rng.next(), rng.next()};
       // one action and priority per bank, so the staging registers that
       // change per insert are two key words and the rule ID
       exact_cmd(CMD_EXACT_INSERT, bank, value, bank * BANK_ENTRIES + placed + 1, 100 + bank,
@@ -910,9 +911,9 @@ task automatic test_random();
             6: begin
               cmd = blank_cmd(CMD_PROFILE_SET);
               cmd.bank = BANK_W'(rng.below(NUM_BANKS + 1));
-              cmd.profile.field_en = 13'(rng.next());
-              cmd.profile.src_prefix = 6'(rng.below(34));
-              cmd.profile.dst_prefix = 6'(rng.below(34));
+              cmd.profile.field_en = NUM_FIELDS'(rng.next());
+              cmd.profile.src_prefix = 8'(rng.below(133));
+              cmd.profile.dst_prefix = 8'(rng.below(133));
               cmd.profile.seed = rng.next();
               u_host.send(cmd, rec);
             end
@@ -1302,7 +1303,7 @@ task automatic test_evt_overflow();
     end else begin
       inv_key_t value_key;
       // random in every field, so keys stay distinct under every profile
-      value_key = inv_key_t'(rng.wide());
+      value_key = stim.wide_key();
       exact_cmd(CMD_EXACT_INSERT, idx % NUM_BANKS, value_key, rule_id, 1, random_action(),
                 1 + idx % 2, rec);
     end
@@ -1577,7 +1578,7 @@ task automatic test_insert_load();
   start_up();
   watch_reserve(3);
   for (int bank = 0; bank < int'(NUM_BANKS); bank++) begin
-    set_profile(bank, '1, 32, 32, 32'h5EED_0000 + bank);
+    set_profile(bank, '1, 128, 128, 32'h5EED_0000 + bank);
   end
   u_host.poll_gap = 1;
   u_host.max_outstanding = 8;
@@ -1591,7 +1592,7 @@ task automatic test_insert_load();
       inv_cmd_rec rec;
       logic [31:0] hash;
       value = '0;
-      value[63:0] = {rng.next(), rng.next()};
+      value[127:64] = {rng.next(), rng.next()};
       exact_cmd(CMD_EXACT_INSERT, bank, value, bank * BANK_ENTRIES + idx + 1, 100 + bank,
                 forward_action(bank), 0, rec);
       installed.push_back(value);
@@ -1629,7 +1630,7 @@ task automatic test_insert_load();
           for (int idx = 0; idx < 100; idx++) begin
             inv_key_t value;
             if (neighbours.size() != 0 && rng.chance(50)) value = neighbours[rng.below(neighbours.size())];
-            else if (rng.chance(10)) value = inv_key_t'({rng.next(), rng.next()});
+            else if (rng.chance(10)) value = fill_key();
             else value = installed[rng.below(installed.size())];
             offer_key(value, 64 + rng.below(1400));
           end
@@ -1652,7 +1653,7 @@ task automatic test_insert_load();
         end
         bank = idx % fill_banks;
         value = '0;
-        value[63:0] = {rng.next(), rng.next()};
+        value[127:64] = {rng.next(), rng.next()};
         hash = crc32c_key(32'h5EED_0000 + bank, value);
         neighbours = in_bucket_a[(bank<<16)|int'(bucket_a(hash, row_bits))];
         foreach (in_bucket_b[(bank<<16)|int'(bucket_b(hash, row_bits))][item]) begin
@@ -1849,7 +1850,7 @@ localparam logic [31:0] FULL_SEED = 32'h5EED_0000;
 function automatic inv_key_t fill_key();
   inv_key_t value;
   value = '0;
-  value[63:0] = {rng.next(), rng.next()};
+  value[127:64] = {rng.next(), rng.next()};
   return value;
 endfunction
 
@@ -1907,7 +1908,7 @@ task automatic test_full_insert();
   start_up();
   watch_reserve(3);
   for (int bank = 0; bank < int'(NUM_BANKS); bank++) begin
-    set_profile(bank, '1, 32, 32, FULL_SEED + bank);
+    set_profile(bank, '1, 128, 128, FULL_SEED + bank);
   end
   u_host.poll_gap = 1;
 
@@ -2335,6 +2336,7 @@ task automatic test_register_map();
   logic [31:0] value;
   logic [1:0] resp;
   int unsigned rung;
+  int unsigned draws;
   int hot;
   longint start;
   config_value = {
@@ -2369,7 +2371,21 @@ task automatic test_register_map();
   install_rules(2 * NUM_BANKS + 2, 40);
   offer_keys(300, 30);
   settle();
-  add_rule(0, 1, idle);
+
+  // the idle rule's key is redrawn until its bank does not hold it, so
+  // its insert completes OK on every seed
+  idle.rule_id = alloc_rule();
+  idle.slot = 0;
+  draws = 0;
+  do begin
+    idle.key = random_key();
+    idle.unit = rng.below(NUM_BANKS);
+    draws++;
+  end while (model.exact_find(idle.unit, model.masked_key(idle.unit, idle.key, model.version),
+                              model.version) != null);
+  note($sformatf("idle rule key drawn %0d times for bank %0d", draws, idle.unit));
+  exact_cmd(CMD_EXACT_INSERT, idle.unit, idle.key, idle.rule_id, rng.below(1000), random_action(),
+            1, idle.rec);
   u_host.wait_all(20000);
   check(idle.rec.status == ST_OK, $sformatf("idle rule insert: %s", idle.rec.status.name()));
   u_host.reg_write(REG_AGE_TICK, 32'h1);

@@ -36,6 +36,19 @@ module tb_fce_nic #(
   // within PASS_SLACK cycles of their frame
   localparam int unsigned POLL_SLACK = 64;
   localparam int unsigned PASS_SLACK = 48;
+  // No record with a token is refused for room while the exc sink is ready
+  // and token_period is at least TOKEN_ROOM_PERIOD. Tests that require every
+  // record space their misses so that a period up to TOKEN_AMPLE_PERIOD
+  // always finds a token.
+  localparam int unsigned TOKEN_ROOM_PERIOD = 8;
+  localparam int unsigned TOKEN_AMPLE_PERIOD = 8;
+  // an IPv4 prefix of n bits is an address prefix of V4_PREFIX + n bits
+  localparam int unsigned V4_PREFIX = 96;
+  // metadata beat of a record, where hit shares a byte with seq and seq
+  // ends in the byte of port
+  localparam int unsigned HDR_META_BYTE = 64;
+  localparam int unsigned HDR_SEQ_BYTE = HDR_META_BYTE + 4;
+  localparam int unsigned HDR_PORT_BYTE = HDR_META_BYTE + 5;
 
   // counter indices, offset / 4 in a counter block
   localparam int C_FRAMES_IN = 0;
@@ -501,7 +514,8 @@ module tb_fce_nic #(
   task automatic set_tokens(input int unsigned port, input int unsigned period,
                             input int unsigned burst);
     u_host.reg_write(port == 0 ? REG_TOKEN_CFG0 : REG_TOKEN_CFG1, {12'h0, 4'(burst), 16'(period)});
-    tokens_ample[port] = (burst >= 1) && (period <= 8);
+    tokens_ample[port] = (burst >= 1) && (period >= TOKEN_ROOM_PERIOD) &&
+        (period <= TOKEN_AMPLE_PERIOD);
   endtask
 
   // ===========================================================================
@@ -1036,8 +1050,8 @@ module tb_fce_nic #(
     for (int idx = 0; idx < want.size(); idx++) begin
       bit [7:0] mask;
       mask = 8'hFF;
-      if (idx == 36) mask = 8'h01;
-      if (idx == 37) mask = 8'hFE;
+      if (idx == HDR_SEQ_BYTE) mask = 8'h01;
+      if (idx == HDR_PORT_BYTE) mask = 8'hFE;
       if (((want[idx] ^ out.data[idx]) & mask) != 0) return 1'b0;
     end
     return 1'b1;
@@ -1049,7 +1063,7 @@ module tb_fce_nic #(
       inv_out_frame out;
       int port;
       out  = u_exc.frames[idx];
-      port = (out.data.size() > 37) ? int'(out.data[37][1]) : 0;
+      port = (out.data.size() > HDR_PORT_BYTE) ? int'(out.data[HDR_PORT_BYTE][1]) : 0;
       per_port[port].push_back(out);
     end
     u_exc.frames.delete();

@@ -261,13 +261,13 @@ task automatic test_command_errors();
   cmd.bank = 0;
   cmd.profile = standard_profile(1);
   expect_filled(cmd, ST_BUSY, "PROFILE_SET of a bank holding an entry");
-  cmd.profile.src_prefix = 6'd33;
-  expect_filled(cmd, ST_BAD_ARG, "PROFILE_SET of a bank holding an entry, prefix 33");
+  cmd.profile.src_prefix = 8'd129;
+  expect_filled(cmd, ST_BAD_ARG, "PROFILE_SET of a bank holding an entry, prefix 129");
   cmd.bank = 1;
   cmd.profile = standard_profile(1);
   cmd.profile.field_en = '1;
-  cmd.profile.dst_prefix = 6'd63;
-  expect_filled(cmd, ST_BAD_ARG, "PROFILE_SET with prefix 63");
+  cmd.profile.dst_prefix = 8'd255;
+  expect_filled(cmd, ST_BAD_ARG, "PROFILE_SET with prefix 255");
   if (wide_bank) begin
     cmd.bank = BANK_W'(NUM_BANKS);
     cmd.profile = standard_profile(1);
@@ -485,7 +485,7 @@ task automatic test_tie_order();
   rule_low  = alloc_rule();
   tcam_write(slot_high, key_of(spec, 0), full_mask(), rule_high, TIE_PRIO, forward_to(51), 1'b0, 0,
              rec);
-  tcam_write(slot_low, key_of(spec, 0), field_mask(fields('{FLD_ETH_TYPE, FLD_IP_DST}), 0, 16),
+  tcam_write(slot_low, key_of(spec, 0), field_mask(fields('{FLD_ETH_TYPE, FLD_IP_DST}), 0, V4_PREFIX + 16),
              rule_low, TIE_PRIO, forward_to(50), 1'b0, 0, rec);
   for (int bank = int'(NUM_BANKS) - 1; bank >= 0; bank--) begin
     bank_rule[bank] = alloc_rule();
@@ -725,8 +725,8 @@ task automatic test_malformed_edits();
   int unsigned malformed_tagged;
   start_up();
   setup_profiles();
-  set_tokens(0, 6, 8);
-  set_tokens(1, 6, 8);
+  set_tokens(0, TOKEN_ROOM_PERIOD, 8);
+  set_tokens(1, TOKEN_ROOM_PERIOD, 8);
 
   actions[0] = forward_to(22);
   actions[0].set_eth_src = 1'b1;

@@ -5,28 +5,33 @@
 // =============================================================================
 // Key layout and hash, written from the specification
 // =============================================================================
-localparam int unsigned LAYOUT_FIELDS = 13;
+localparam int unsigned LAYOUT_FIELDS = 15;
+localparam int unsigned LAYOUT_W = 512;
 localparam logic [31:0] CRC32C_REFLECTED = 32'h82F6_3B78;
 
+typedef logic [LAYOUT_W-1:0] layout_key_t;
+
 // bits of field number n in the key layout
-function automatic logic [255:0] layout_mask(input int unsigned field);
+function automatic layout_key_t layout_mask(input int unsigned field);
   int unsigned high;
   int unsigned low;
-  logic [255:0] mask;
+  layout_key_t mask;
   case (field)
-    0:       {high, low} = {32'd255, 32'd240};
-    1:       {high, low} = {32'd239, 32'd192};
-    2:       {high, low} = {32'd191, 32'd144};
-    3:       {high, low} = {32'd143, 32'd128};
-    4:       {high, low} = {32'd127, 32'd116};
-    5:       {high, low} = {32'd115, 32'd113};
-    6:       {high, low} = {32'd112, 32'd81};
-    7:       {high, low} = {32'd80, 32'd49};
-    8:       {high, low} = {32'd48, 32'd41};
-    9:       {high, low} = {32'd40, 32'd35};
-    10:      {high, low} = {32'd34, 32'd19};
-    11:      {high, low} = {32'd18, 32'd3};
-    default: {high, low} = {32'd2, 32'd0};
+    0:       {high, low} = {32'd511, 32'd496};
+    13:      {high, low} = {32'd495, 32'd472};
+    1:       {high, low} = {32'd471, 32'd424};
+    2:       {high, low} = {32'd423, 32'd376};
+    3:       {high, low} = {32'd375, 32'd360};
+    4:       {high, low} = {32'd359, 32'd348};
+    5:       {high, low} = {32'd347, 32'd345};
+    6:       {high, low} = {32'd344, 32'd217};
+    7:       {high, low} = {32'd216, 32'd89};
+    8:       {high, low} = {32'd88, 32'd81};
+    9:       {high, low} = {32'd80, 32'd75};
+    14:      {high, low} = {32'd74, 32'd55};
+    10:      {high, low} = {32'd54, 32'd39};
+    11:      {high, low} = {32'd38, 32'd23};
+    default: {high, low} = {32'd22, 32'd15};
   endcase
   mask = '0;
   for (int unsigned bit_index = low; bit_index <= high; bit_index++) mask[bit_index] = 1'b1;
@@ -34,8 +39,8 @@ function automatic logic [255:0] layout_mask(input int unsigned field);
 endfunction
 
 // mask of a field-enable map without prefixes (ip_src and ip_dst disabled)
-function automatic logic [255:0] layout_enable_mask(input logic [LAYOUT_FIELDS-1:0] field_en);
-  logic [255:0] mask;
+function automatic layout_key_t layout_enable_mask(input logic [LAYOUT_FIELDS-1:0] field_en);
+  layout_key_t mask;
   mask = '0;
   for (int field = 0; field < int'(LAYOUT_FIELDS); field++) begin
     if (field_en[field]) mask |= layout_mask(field);
@@ -44,8 +49,8 @@ function automatic logic [255:0] layout_enable_mask(input logic [LAYOUT_FIELDS-1
 endfunction
 
 // fields in which two keys differ, one bit per field number
-function automatic logic [LAYOUT_FIELDS-1:0] layout_differ(input logic [255:0] left,
-                                                           input logic [255:0] right);
+function automatic logic [LAYOUT_FIELDS-1:0] layout_differ(input layout_key_t left,
+                                                           input layout_key_t right);
   logic [LAYOUT_FIELDS-1:0] map;
   for (int field = 0; field < int'(LAYOUT_FIELDS); field++) begin
     map[field] = ((left ^ right) & layout_mask(field)) != '0;
@@ -53,12 +58,12 @@ function automatic logic [LAYOUT_FIELDS-1:0] layout_differ(input logic [255:0] l
   return map;
 endfunction
 
-// CRC-32C of a masked key, bit by bit from the seed, key bit 255 first
-function automatic logic [31:0] spec_crc(input logic [31:0] seed, input logic [255:0] key);
+// CRC-32C of a masked key, bit by bit from the seed, key bit 511 first
+function automatic logic [31:0] spec_crc(input logic [31:0] seed, input layout_key_t key);
   /* verilator no_inline_task */
   logic [31:0] crc;
   crc = seed;
-  for (int bit_index = 255; bit_index >= 0; bit_index--) begin
+  for (int bit_index = LAYOUT_W - 1; bit_index >= 0; bit_index--) begin
     bit feedback;
     feedback = crc[0] ^ key[bit_index];
     crc = (crc >> 1) ^ (feedback ? CRC32C_REFLECTED : 32'h0);
@@ -185,7 +190,7 @@ task automatic enable_round(input int unsigned field, input int unsigned bank);
   inv_frame list[$];
   inv_key_t base_key;
   inv_key_t command_key;
-  logic [255:0] enabled;
+  layout_key_t enabled;
   logic [LAYOUT_FIELDS-1:0] field_en;
   bit expect_hit[$];
   int unsigned expected_port[$];
@@ -202,8 +207,8 @@ task automatic enable_round(input int unsigned field, input int unsigned bank);
   cmd = blank_cmd(CMD_PROFILE_SET);
   cmd.bank = BANK_W'(bank);
   cmd.profile.field_en = field_en;
-  cmd.profile.src_prefix = 6'(rng.below(33));
-  cmd.profile.dst_prefix = 6'(rng.below(33));
+  cmd.profile.src_prefix = 8'(rng.below(129));
+  cmd.profile.dst_prefix = 8'(rng.below(129));
   cmd.profile.seed = rng.next();
   u_host.run_expect(cmd, ST_OK, rec);
 
@@ -271,14 +276,16 @@ task automatic enable_round(input int unsigned field, input int unsigned bank);
   u_host.run_expect(cmd, ST_OK, rec);
 endtask
 
+localparam int unsigned ETH_SRC_LOW = 424;
+
 // A masked key whose CRC has the chosen bucket rows and random other bits,
 // solved through the low 32 bits of eth_src. The profile enables eth_src,
 // vlan_pcp, ip_tos and the flags.
 function automatic inv_frame_spec_t pair_flow(input logic [31:0] seed, input logic [31:0] row_a,
                                               input logic [31:0] row_b);
   inv_frame_spec_t spec;
-  logic [255:0] enabled;
-  logic [255:0] masked;
+  layout_key_t enabled;
+  layout_key_t masked;
   logic [31:0] origin;
   logic [31:0] target;
   logic [31:0] columns[32];
@@ -286,7 +293,7 @@ function automatic inv_frame_spec_t pair_flow(input logic [31:0] seed, input log
   int unsigned rows;
   rows = row_bits();
   rows_mask = (32'h1 << rows) - 1;
-  enabled = layout_enable_mask(13'b1_0010_0010_0010);
+  enabled = layout_enable_mask(15'b001_0010_0010_0010);
   spec = random_flow(0);
   spec.tags = 1;
   spec.outer_tpid = TPID_CTAG;
@@ -296,9 +303,9 @@ function automatic inv_frame_spec_t pair_flow(input logic [31:0] seed, input log
   masked = key_of(spec, 0) & enabled;
   origin = spec_crc(seed, masked);
   for (int col = 0; col < 32; col++) begin
-    logic [255:0] probe;
+    layout_key_t probe;
     probe = masked;
-    probe[192+col] = 1'b1;
+    probe[ETH_SRC_LOW+col] = 1'b1;
     columns[col] = spec_crc(seed, probe) ^ origin;
   end
   target = rng.next();
@@ -330,8 +337,8 @@ task automatic pair_round(input int unsigned bank, input logic [31:0] seed);
   inv_frame_spec_t installed[$];
   inv_frame_spec_t refused;
   inv_frame_spec_t spec;
-  logic [255:0] enabled;
-  logic [255:0] seen[logic [255:0]];
+  layout_key_t enabled;
+  layout_key_t seen[layout_key_t];
   logic [31:0] row_a;
   logic [31:0] row_b;
   logic [31:0] top;
@@ -340,13 +347,13 @@ task automatic pair_round(input int unsigned bank, input logic [31:0] seed);
   inv_cmd_rec rec;
   rows = row_bits();
   top = 32'h1 << (rows - 1);
-  enabled = layout_enable_mask(13'b1_0010_0010_0010);
+  enabled = layout_enable_mask(15'b001_0010_0010_0010);
 
   cmd = blank_cmd(CMD_PROFILE_SET);
   cmd.bank = BANK_W'(bank);
-  cmd.profile.field_en = 13'b1_0010_0010_0010;
-  cmd.profile.src_prefix = 6'(rng.below(33));
-  cmd.profile.dst_prefix = 6'(rng.below(33));
+  cmd.profile.field_en = 15'b001_0010_0010_0010;
+  cmd.profile.src_prefix = 8'(rng.below(129));
+  cmd.profile.dst_prefix = 8'(rng.below(129));
   cmd.profile.seed = seed;
   u_host.run_expect(cmd, ST_OK, rec);
   row_a = rng.next();
@@ -354,7 +361,7 @@ task automatic pair_round(input int unsigned bank, input logic [31:0] seed);
 
   // the pair, filled
   while (installed.size() < PAIR_ENTRIES) begin
-    logic [255:0] masked;
+    layout_key_t masked;
     spec   = pair_flow(seed, row_a, row_b);
     masked = key_of(spec, 0) & enabled;
     if (seen.exists(masked)) continue;
@@ -402,15 +409,31 @@ task automatic pair_round(input int unsigned bank, input logic [31:0] seed);
 endtask
 
 task automatic test_spec_profile_hash();
-  logic [255:0] check_key;
+  layout_key_t check_key;
   logic [31:0] seeds[4];
   int unsigned enable_fields[4];
   start_up();
 
   // the check value of the specification
-  check_key = 256'h0001000000000000000000000000080000001400000214000004220026900280;
-  check(spec_crc(32'h1234_5678, check_key) == 32'h56CF_8293, $sformatf(
+  // in_port 1, eth_type 0x0800, ip_src ::ffff:10.0.0.1, ip_dst ::ffff:10.0.0.2,
+  // UDP, ports 1234 and 80
+  check_key = {
+    256'h00010000000000000000000000000000000800000000000000000000000001ff,
+    256'hfe1400000200000000000000000001fffe140000042200000002690028000000
+  };
+  check(spec_crc(32'h1234_5678, check_key) == 32'h3D14_8B04, $sformatf(
         "testbench CRC-32C of the check key %h", spec_crc(32'h1234_5678, check_key)));
+  begin
+    inv_frame_spec_t spec;
+    spec         = default_spec();
+    spec.eth_dst = '0;
+    spec.eth_src = '0;
+    spec.proto   = PROTO_UDP;
+    spec.l4_src  = 16'd1234;
+    spec.l4_dst  = 16'd80;
+    check(key_of(spec, 1) == check_key, $sformatf(
+          "model key of the check frame %h, check key %h", key_of(spec, 1), check_key));
+  end
 
   // field enables
   enable_fields = '{FLD_ETH_SRC, FLD_VLAN_PCP, FLD_IP_TOS, FLD_FLAGS};

@@ -4,7 +4,7 @@
 
 localparam logic [1:0] AXI_OKAY = 2'b00;
 localparam logic [1:0] AXI_SLVERR = 2'b10;
-localparam int unsigned RECORD_HEADER = 64;
+localparam int unsigned RECORD_HEADER = 128;
 localparam int unsigned RECORD_BYTES = 128;
 localparam int unsigned LONG_PERIOD = 65535;
 localparam int unsigned RESET_BURST = 8;
@@ -453,7 +453,7 @@ task automatic test_spec_register_order();
   set_miss_cfg(1'b0, 8'd3, 1'b1, 8'd4);
   set_miss_cfg(1'b1, 8'd7, 1'b0, 8'd9);
   set_tokens(1, 8, 0);
-  set_tokens(1, 4, 8);
+  set_tokens(1, TOKEN_ROOM_PERIOD, 8);
   for (int port = 0; port < 2; port++) begin
     for (int idx = 0; idx < 6; idx++) send_frame(timed_miss(port, cycle + 20 + 8 * idx, 60));
   end
@@ -556,7 +556,7 @@ task automatic test_spec_register_order();
   end
   u_host.reg_write(REG_AGE_TICK, 32'h0);
   u_host.reg_write(REG_IRQ_ENABLE, 32'h0);
-  set_tokens(1, 4, 8);
+  set_tokens(1, TOKEN_ROOM_PERIOD, 8);
   u_host.reg_write(REG_MISS_CFG, 32'h0100_0100);
   u_host.forget();
   u_host.poll_enable = 1'b1;
@@ -584,8 +584,8 @@ task automatic test_spec_register_order();
       specs[idx] = (idx % 3 == 0) ? random_flow(0) : hot;
       specs[idx].length = int'(lengths[rng.below(6)]);
     end
-    set_tokens(0, 1, 8);
-    set_tokens(1, 1, 8);
+    set_tokens(0, TOKEN_ROOM_PERIOD, 8);
+    set_tokens(1, TOKEN_ROOM_PERIOD, 8);
     check_latency = 1'b1;
     foreach (values[run]) begin
       inv_frame sent[2][$];

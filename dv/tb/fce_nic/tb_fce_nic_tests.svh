@@ -119,10 +119,10 @@ task automatic add_flow_rule(input inv_frame_spec_t spec, input int unit, input 
           fields(
               '{FLD_ETH_TYPE, FLD_IP_SRC, FLD_IP_DST, FLD_IP_PROTO, FLD_L4_SRC, FLD_L4_DST}
           ),
-          32,
-          32
+          V4_PREFIX + 32,
+          V4_PREFIX + 32
       );
-      1: mask = field_mask(fields('{FLD_ETH_TYPE, FLD_IP_DST}), 0, 16);
+      1: mask = field_mask(fields('{FLD_ETH_TYPE, FLD_IP_DST}), 0, V4_PREFIX + 16);
       default: begin
         mask = full_mask();
         mask.in_port = '0;
@@ -523,8 +523,8 @@ task automatic test_accounting();
   check_flow_stats();
 
   // slower misses with tokens to spare: every record must arrive
-  set_tokens(0, 6, 8);
-  set_tokens(1, 6, 8);
+  set_tokens(0, TOKEN_ROOM_PERIOD, 8);
+  set_tokens(1, TOKEN_ROOM_PERIOD, 8);
   for (int idx = 0; idx < 40; idx++) begin
     inv_frame frame;
     inv_frame_spec_t spec;
@@ -706,8 +706,8 @@ task automatic test_parse_directed();
   inv_cmd_rec rec;
   start_up();
   setup_profiles();
-  set_tokens(0, 6, 8);
-  set_tokens(1, 6, 8);
+  set_tokens(0, TOKEN_ROOM_PERIOD, 8);
+  set_tokens(1, TOKEN_ROOM_PERIOD, 8);
   set_miss_cfg(1'b1, 8'd1, 1'b1, 8'd2);
 
   // every frame misses: its record carries the key as parsed
@@ -752,8 +752,8 @@ task automatic test_rewrite();
   inv_cmd_rec rec;
   start_up();
   setup_profiles();
-  set_tokens(0, 6, 8);
-  set_tokens(1, 6, 8);
+  set_tokens(0, TOKEN_ROOM_PERIOD, 8);
+  set_tokens(1, TOKEN_ROOM_PERIOD, 8);
   // every input has correct checksums, so every output must as well
   check_checksums = 1'b1;
 
@@ -928,8 +928,8 @@ endtask
 task automatic test_exc_both_ports();
   start_up();
   setup_profiles();
-  set_tokens(0, 6, 8);
-  set_tokens(1, 6, 8);
+  set_tokens(0, TOKEN_ROOM_PERIOD, 8);
+  set_tokens(1, TOKEN_ROOM_PERIOD, 8);
   for (int idx = 0; idx < 60; idx++) begin
     inv_frame_spec_t spec;
     inv_frame pair[2];
@@ -1263,7 +1263,7 @@ task automatic test_tcam_retire_hitless();
   // one ternary rule covers a /16 of destinations
   spec = random_flow(0);
   key = key_of(spec, 0);
-  mask = field_mask(fields('{FLD_ETH_TYPE, FLD_IP_DST}), 0, 16);
+  mask = field_mask(fields('{FLD_ETH_TYPE, FLD_IP_DST}), 0, V4_PREFIX + 16);
   slot_a = 5;
   slot_b = 9;
   tcam_write(slot_a, key, mask, 300, 50, forward_to(1), 1'b0, 0, rec);
@@ -1344,7 +1344,7 @@ task automatic test_retire_reuse();
 
   spec = random_flow(0);
   key  = key_of(spec, 0);
-  mask = field_mask(fields('{FLD_ETH_TYPE, FLD_IP_DST}), 0, 16);
+  mask = field_mask(fields('{FLD_ETH_TYPE, FLD_IP_DST}), 0, V4_PREFIX + 16);
   tcam_write(3, key, mask, REUSED, 50, forward_to(1), 1'b0, 0, rec);
   u_host.wait_done(rec, 5000);
   flow.spec = spec;
@@ -2139,7 +2139,7 @@ task automatic test_delete_in_flight();
   exact_insert(0, key_of(flow.spec, 0), RULE, 100, forward_to(4), 0, rec);
   u_host.wait_done(rec, 5000);
   // a lower rule that takes over after the delete
-  mask = field_mask(fields('{FLD_ETH_TYPE, FLD_IP_DST}), 0, 16);
+  mask = field_mask(fields('{FLD_ETH_TYPE, FLD_IP_DST}), 0, V4_PREFIX + 16);
   tcam_write(0, key_of(flow.spec, 0), mask, 56, 10, forward_to(5), 1'b0, 0, rec);
   u_host.wait_done(rec, 5000);
   flow_pool.push_back(flow);
