@@ -1240,6 +1240,7 @@ module tb_fce_nic #(
   `include "tb_fce_nic_spec_path.svh"
   `include "tb_fce_nic_spec_regs.svh"
   `include "tb_fce_nic_spec_age.svh"
+  `include "tb_fce_nic_wide.svh"
 
   // ===========================================================================
   // Dispatch
@@ -1267,7 +1268,9 @@ module tb_fce_nic #(
       "spec_tokens", "spec_register_order", "spec_counter_wrap", "spec_irq", "spec_reset_sweep",
       "spec_error_clear",
       // command, counter and aging traces
-      "spec_idle_timers", "spec_aging_pass", "spec_insert_latency", "spec_counter_wrap64":
+      "spec_idle_timers", "spec_aging_pass", "spec_insert_latency", "spec_counter_wrap64",
+      // 512-bit key and records
+      "wide_records", "wide_prefixes_nic", "family_split_nic":
         return 1'b1;
       default: return 1'b0;
     endcase
@@ -1642,6 +1645,30 @@ module tb_fce_nic #(
     wait (start_test);
     if (test_name == "spec_counter_wrap64") begin
       test_spec_counter_wrap64();
+      test_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (start_test);
+    if (test_name == "wide_records") begin
+      test_wide_records();
+      test_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (start_test);
+    if (test_name == "wide_prefixes_nic") begin
+      test_wide_prefixes_nic();
+      test_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (start_test);
+    if (test_name == "family_split_nic") begin
+      test_family_split_nic();
       test_finished = 1'b1;
     end
   end
