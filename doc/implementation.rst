@@ -3016,6 +3016,57 @@ smallest slack is that of the full flags of the kick search
 (``inv_cuckoo_fill``, +122.3 ps), whose 32,768 flags hold one bit per
 bucket in flops with eight read ports.
 
+5.6 Parse step
+--------------
+
+The parse step of the programmable parser, ``inv_parse_step``, was
+synthesized alone at the default point with its input registers in place
+(``REGISTER_INPUTS`` = 1), so every timed path runs from one stage
+register to the next (``make -C syn synth-one
+RUN=inv_parse_step:inv_fce_nic.f:default``). It was built before the rest
+of the parser, because its loop decides the stage and table sizes.
+
+Each transition entry carries the entry of the state that it selects, so
+the step never reads the state table. The worst path starts at the header
+offset of the cursor, adds the lookahead offset, selects one of the 96
+window words, and passes through the 37-bit ternary compare of every
+transition and the lowest-index select into the next cursor. The next
+offset comes from the current state's length rule alongside the match and
+is not on that path. The table below gives the three structures measured.
+Cells include the input and output registers, and slack is taken at the
+slow corner before placement.
+
+.. list-table:: Parse step synthesis at the slow corner
+   :header-rows: 1
+
+   * - Structure
+     - Transitions
+     - Cells
+     - Flops
+     - Worst setup slack (ps)
+   * - State table read in the step
+     - 64
+     - 30,733
+     - 10,271
+     - +447.8
+   * - Next state folded into the transition
+     - 64
+     - 26,163
+     - 9,215
+     - +677.4
+   * - Next state folded into the transition
+     - 128
+     - 45,412
+     - 16,767
+     - +570.6
+
+The folded structure with 32 states and 64 transitions is kept. It is 230
+ps faster than the state table read and about 3,500 cells smaller a step.
+A graph of 128 transitions would also meet the clock, but each of the
+twenty steps of the two ports would grow by about 11,700 cells. Only the
+folded structure with 64 transitions is in the RTL. The other two were
+synthesized from edits that were not kept.
+
 6. Gate-level simulation
 ========================
 
