@@ -1,11 +1,11 @@
 # Inverness-FCE
 
 Inverness-FCE is the receive-side flow classification and action engine of
-a 2x100GbE SmartNIC. It parses every received frame into the OpenFlow 1.0
-twelve-field key, matches it against cuckoo-hashed exact banks (one per mask
-profile) and a RAM-sliced ternary unit, picks the highest-priority rule,
-rewrites the headers, counts and ages the rule, and sends misses to the host
-with their key. One lookup is issued per cycle at 450 MHz.
+a 2x100GbE SmartNIC. It parses every received frame into a 512-bit key of
+the OpenFlow 1.0 fields with IPv6-wide addresses, matches it against
+cuckoo-hashed exact banks (one per mask profile) and a RAM-sliced ternary
+unit, picks the highest-priority rule, rewrites the headers, counts and
+ages the rule, and sends misses to the host with their key. One lookup is issued per cycle at 450 MHz.
 
 ```
  rx0 ─► inv_ingress ─┐ keys                  ┌─► inv_exact x NUM_BANKS ─┐
@@ -29,13 +29,16 @@ The block ships as two tops, listed below.
 
 ## Features
 
-- 256-bit OpenFlow 1.0 key from Ethernet with up to two VLAN tags, IPv4
-  with options and fragments, TCP, UDP and ICMP.
+- 512-bit key with the OpenFlow 1.0 fields, 128-bit addresses (IPv4 in
+  IPv4-mapped form), the IPv6 flow label and a tunnel VNI. The nic's parser
+  takes Ethernet with up to two VLAN tags, IPv4 with options and
+  fragments, TCP, UDP and ICMP.
 - 2 to 8 exact banks of 1K to 16K entries, each with its own mask profile,
   two-choice cuckoo hashing on CRC-32C with a per-bank seed, 4-way buckets,
   an 8-entry stash and full-key verify.
-- 64 to 2,048 ternary entries in 8-bit (or 4-bit) RAM slices with 16-bit
-  priorities.
+- Mask profiles of any field set with address prefixes of 0 to 128 bits.
+- 64 to 2,048 ternary entries in 64 8-bit (or 128 4-bit) RAM slices with
+  16-bit priorities.
 - Insert, delete and modify under full traffic with one commit point per
   command; relocation and ternary column rewrites never hide a rule.
 - Header rewrite: VLAN set, push and pop, MAC, IPv4 address, DSCP and L4
