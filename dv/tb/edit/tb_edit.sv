@@ -1287,7 +1287,8 @@ module tb_edit;
         check(record.hdr.meta.hit == frame.hit, {"record hit of ", describe(frame)});
         check(record.hdr.meta.rule_id == (frame.hit ? frame.rule_id : '0), {
               "record rule of ", describe(frame)});
-        check(32'(record.hdr.meta.length) == frame.data.size(), {"record length of ", describe(frame)});
+        check(32'(record.hdr.meta.length) == frame.data.size(), {
+              "record length of ", describe(frame)});
         check(record.hdr.key == frame.key, {"record key of ", describe(frame)});
         check(same_bytes(record.data, head), {"record bytes of ", describe(frame)});
         check(record.beats == ((head.size() > 64) ? 2 : 1), {"record beats of ", describe(frame)});

@@ -97,7 +97,7 @@ module tb_excp;
   function automatic record_t new_record(int port, bit short_only);
     record_t record;
     int      bytes;
-    record.hdr.key  = random_key();
+    record.hdr.key = random_key();
     record.hdr.meta = inv_exc_meta_t'({rnd(), rnd()});
     record.hdr.meta.port = SRC_W'(port);
     bytes = short_only ? range(60, 64) : range(60, 128);
@@ -157,8 +157,8 @@ module tb_excp;
   // token_period cycles (0 acting as 1) while it holds fewer; a write fills
   // it. A take from a full bucket starts the period, so a record offered
   // token_period cycles after the bucket was emptied finds a token.
-  int model_tokens [PORTS];
-  int model_timer  [PORTS];
+  int model_tokens[PORTS];
+  int model_timer [PORTS];
 
   function automatic void model_fill(int port);
     model_tokens[port] = (int'(cfg.token_burst[port]) > 8) ? 8 : int'(cfg.token_burst[port]);
@@ -221,31 +221,31 @@ module tb_excp;
   // ===========================================================================
   // Monitors
   // ===========================================================================
-  record_t                 expected      [PORTS] [$];
-  record_t                 last_offer    [PORTS];
-  bit                      offered_q     [PORTS];
-  int                      n_sent        [PORTS];
-  int                      n_refused     [PORTS];
-  int                      n_offered     [PORTS];
-  int                      n_received    [PORTS];
+  record_t               expected      [PORTS] [$];
+  record_t               last_offer    [PORTS];
+  bit                    offered_q     [PORTS];
+  int                    n_sent        [PORTS];
+  int                    n_refused     [PORTS];
+  int                    n_offered     [PORTS];
+  int                    n_received    [PORTS];
   // stream state: beat 0 is the key, beat 1 the metadata, then frame beats
-  int                      record_beat;
-  int                      record_port;
-  inv_key_t                record_key;
-  record_t                 record_want;
-  bit                      hold_valid;
-  logic       [BEAT_W-1:0] hold_data;
-  int                      last_activity;
+  int                    record_beat;
+  int                    record_port;
+  inv_key_t              record_key;
+  record_t               record_want;
+  bit                    hold_valid;
+  logic     [BEAT_W-1:0] hold_data;
+  int                    last_activity;
   // accepted records not yet started on the stream, and beats taken
-  int                      backlog       [PORTS];
-  int                      backlog_max   [PORTS];
-  int                      stream_beats;
+  int                    backlog       [PORTS];
+  int                    backlog_max   [PORTS];
+  int                    stream_beats;
 
-  int                      n_met_write   [PORTS];
+  int                    n_met_write   [PORTS];
   // admission outcomes in header order, with the header cycle
-  bit                      outcome_sent  [PORTS] [$];
-  int                      outcome_cycle [PORTS] [$];
-  int                      first_cycle;
+  bit                    outcome_sent  [PORTS] [$];
+  int                    outcome_cycle [PORTS] [$];
+  int                    first_cycle;
 
   localparam int META_BITS = $bits(inv_exc_meta_t);
 
@@ -663,8 +663,8 @@ module tb_excp;
     // mixed lengths and pauses that shift the phases
     for (int round = 0; round < 4; round++) begin
       run_paced(5000, 25 * round, 5 + 5 * round, range(0, 15));
-      $display("period 8, round %0d: sent %0d and %0d, %0d beats, most waiting %0d and %0d",
-               round, n_sent[0], n_sent[1], stream_beats, backlog_max[0], backlog_max[1]);
+      $display("period 8, round %0d: sent %0d and %0d, %0d beats, most waiting %0d and %0d", round,
+               n_sent[0], n_sent[1], stream_beats, backlog_max[0], backlog_max[1]);
     end
 
     // other periods from 8 up and smaller bursts, 12 acting as 8
