@@ -21,6 +21,10 @@ module tb_tcam_path
   localparam int unsigned CMD_TIMEOUT = 20000;
   localparam int unsigned FLOWS = 4;
 
+  // IPv4 addresses in the key are IPv4-mapped IPv6 addresses
+  localparam logic [95:0] IPV4_MAPPED = {80'h0, 16'hFFFF};
+  localparam int unsigned IPV4_PREFIX_BASE = 96;
+
   // ===========================================================================
   // Clock, reset, checks
   // ===========================================================================
@@ -945,6 +949,7 @@ module tb_tcam_path
     inv_key_t new_mask;
     inv_key_t flow;
     inv_key_t old_only;
+    inv_key_t unrelated_mask;
     inv_tcam_hit_t old_hit;
     inv_tcam_hit_t new_hit;
     inv_cmd_t command;
@@ -957,8 +962,10 @@ module tb_tcam_path
 
     // unrelated rules, none of them a catch-all for the flows
     for (int index = 0; index < 6; index++) begin
-      command = random_write();
-      command.mask[200+:48] = '1;
+      command                = random_write();
+      unrelated_mask         = inv_key_t'(command.mask);
+      unrelated_mask.eth_src = '1;
+      command.mask           = unrelated_mask;
       run_expect(command, ST_OK);
     end
 
@@ -973,10 +980,11 @@ module tb_tcam_path
       new_slot = new_slots[round];
       check(old_slot != new_slot, "atomic setup slots differ");
 
-      // old rule on a destination /24, new rule adds the L4 port
+      // old rule on an IPv4 destination /24, new rule adds the L4 port
       old_value        = inv_key_t'(tcam_random::bits());
+      old_value.ip_dst = {IPV4_MAPPED, 32'($urandom)};
       old_mask         = '0;
-      old_mask.ip_dst  = 32'hFFFF_FF00;
+      old_mask.ip_dst  = {{IPV4_PREFIX_BASE + 24{1'b1}}, 8'h00};
       new_value        = inv_key_t'(tcam_random::bits());
       new_value.ip_dst = old_value.ip_dst;
       new_mask         = old_mask;
@@ -1140,6 +1148,192 @@ module tb_tcam_path
   endtask
 
   // ===========================================================================
+  // wide_masks: rules on the whole key, on its edge slices and on addresses
+  // ===========================================================================
+  localparam int unsigned SLICE_TOP = KEY_W - TCAM_SLICE_BITS;
+  localparam int MISS = -1;
+
+  // Up to three flows at a time, each one checked on every key against the
+  // model. The setup check makes sure the model gives the slot the flow was
+  // made for, so a step cannot pass on a result nobody meant.
+  task automatic wide_flows(input string name, input int unsigned count, input bits_t keys[3],
+                            input int slots[3]);
+    inv_tcam_hit_t result;
+    foreach (track_on[flow]) track_on[flow] = 1'b0;
+    for (int unsigned flow = 0; flow < count; flow++) flow_key[flow] = keys[flow];
+    flow_count = count;
+    flow_next  = 0;
+    key_source = KEYS_FLOWS;
+    wait_cycles(TCAM_LAT + 2);
+
+    for (int unsigned flow = 0; flow < count; flow++) begin
+      result = model.lookup(keys[flow]);
+      check((slots[flow] == MISS) ? !result.hit : (result.hit && 32'(result.slot) == slots[flow]),
+            $sformatf(
+            "%s, flow %0d: model gives hit=%0b slot=%0d, test meant slot %0d",
+            name,
+            flow,
+            result.hit,
+            result.slot,
+            slots[flow]
+            ));
+      track_set(flow, result, result);
+    end
+    wait_cycles(15 * count);
+
+    for (int unsigned flow = 0; flow < count; flow++) begin
+      check(track_seen_new[flow] >= 5, $sformatf(
+            "%s, flow %0d: %0d keys gave the expected result", name, flow, track_seen_new[flow]));
+    end
+    foreach (track_on[flow]) track_on[flow] = 1'b0;
+    key_source = KEYS_MIXED;
+  endtask
+
+  function automatic bits_t flip(input bits_t value, input int unsigned position);
+    bits_t result;
+    result           = value;
+    result[position] = ~result[position];
+    return result;
+  endfunction
+
+  task automatic test_wide_masks();
+    int unsigned full_slot;
+    int unsigned full_other_slot;
+    int unsigned top_slot;
+    int unsigned bottom_slot;
+    int unsigned all_slot;
+    int unsigned low_edge;
+    int unsigned high_edge;
+    int unsigned middle;
+    bits_t       full_value;
+    bits_t       top_value;
+    bits_t       bottom_value;
+    bits_t       top_mask;
+    bits_t       bottom_mask;
+    bits_t       top_key;
+    bits_t       bottom_key;
+    bits_t       both_key;
+    inv_key_t    v4_value;
+    inv_key_t    v4_mask;
+    inv_key_t    v6_value;
+    inv_key_t    v6_mask;
+    inv_key_t    v4_key;
+    inv_key_t    v6_key;
+    inv_key_t    v4_other;
+    inv_key_t    v6_other;
+    bits_t       noise;
+    inv_cmd_t    command;
+
+    traffic = TRAFFIC_TWO_OF_THREE;
+    key_source = KEYS_MIXED;
+    op_delay_max = 12;
+
+    for (int round = 0; round < 3; round++) begin
+      while (model.valid_list.size() > 0) begin
+        run_expect(make_cmd(CMD_TCAM_DELETE, model.valid_list[0]), ST_OK);
+      end
+
+      // slots at the table edges and the tree halves, moved every round
+      full_slot = (round == 0) ? ENTRIES - 1 : model.free_slot();
+      full_other_slot = (round == 0) ? ENTRIES / 2 : (full_slot + 1) % ENTRIES;
+      top_slot = (round == 0) ? 1 : (full_slot + 2) % ENTRIES;
+      bottom_slot = (round == 0) ? ENTRIES / 2 - 1 : (full_slot + 3) % ENTRIES;
+      all_slot = (round == 0) ? 0 : (full_slot + 4) % ENTRIES;
+      low_edge = (top_slot < bottom_slot) ? top_slot : bottom_slot;
+      high_edge = (top_slot < bottom_slot) ? bottom_slot : top_slot;
+
+      // edge slice rules, and a full-key value unlike both edge slices
+      top_mask = '0;
+      top_mask[SLICE_TOP+:TCAM_SLICE_BITS] = '1;
+      bottom_mask = '0;
+      bottom_mask[0+:TCAM_SLICE_BITS] = '1;
+      top_value = tcam_random::bits();
+      bottom_value = tcam_random::bits();
+      full_value = tcam_random::bits();
+      full_value[SLICE_TOP+:TCAM_SLICE_BITS] = ~top_value[SLICE_TOP+:TCAM_SLICE_BITS];
+      full_value[0+:TCAM_SLICE_BITS] = ~bottom_value[0+:TCAM_SLICE_BITS];
+
+      write_rule(full_slot, full_value, '1, 16'd50, 600 + round);
+      write_rule(full_other_slot, flip(full_value, KEY_W - 1), '1, 16'd50, 610 + round);
+      write_rule(top_slot, top_value, top_mask, 16'd20, 620 + round);
+      write_rule(bottom_slot, bottom_value, bottom_mask, 16'd20, 630 + round);
+
+      // a mask of all 512 bits takes every bit, the edge bits included
+      middle = $urandom_range(SLICE_TOP - 1, TCAM_SLICE_BITS);
+      wide_flows("full mask", 3, '{full_value, flip(full_value, KEY_W - 1), flip(full_value, 0)},
+                 '{full_slot, full_other_slot, MISS});
+      wide_flows("full mask, inner bits", 3,
+                 '{
+                     flip(full_value, middle),
+                     flip(full_value, TCAM_SLICE_BITS),
+                     flip(full_value, SLICE_TOP - 1)
+                 },
+                 '{MISS, MISS, MISS});
+
+      // a top or bottom slice mask cares for exactly its slice
+      top_key                                = tcam_random::bits();
+      top_key[SLICE_TOP+:TCAM_SLICE_BITS]    = top_value[SLICE_TOP+:TCAM_SLICE_BITS];
+      top_key[0+:TCAM_SLICE_BITS]            = ~bottom_value[0+:TCAM_SLICE_BITS];
+      bottom_key                             = tcam_random::bits();
+      bottom_key[0+:TCAM_SLICE_BITS]         = bottom_value[0+:TCAM_SLICE_BITS];
+      bottom_key[SLICE_TOP+:TCAM_SLICE_BITS] = ~top_value[SLICE_TOP+:TCAM_SLICE_BITS];
+      wide_flows("top slice", 3, '{top_key, flip(top_key, SLICE_TOP), flip(top_key, SLICE_TOP - 1)},
+                 '{top_slot, MISS, top_slot});
+      wide_flows(
+          "bottom slice", 3,
+          '{bottom_key, flip(bottom_key, TCAM_SLICE_BITS - 1), flip(bottom_key, TCAM_SLICE_BITS)},
+          '{bottom_slot, MISS, bottom_slot});
+
+      // both edges at equal priority go to the lower slot, then to the higher priority
+      both_key                     = top_key;
+      both_key[0+:TCAM_SLICE_BITS] = bottom_value[0+:TCAM_SLICE_BITS];
+      wide_flows("both edge slices, tie", 1, '{both_key, '0, '0}, '{low_edge, MISS, MISS});
+      command      = make_cmd(CMD_TCAM_MODIFY, high_edge);
+      command.prio = 16'd21;
+      run_expect(command, ST_OK);
+      wide_flows("both edge slices, higher priority", 1, '{both_key, '0, '0},
+                 '{high_edge, MISS, MISS});
+
+      // a full-key rule on that key beats both edges only once it outranks them
+      write_rule(all_slot, both_key, '1, 16'd10, 640 + round);
+      wide_flows("full mask under edge slices", 2, '{both_key, flip(both_key, middle), '0},
+                 '{high_edge, high_edge, MISS});
+      command      = make_cmd(CMD_TCAM_MODIFY, all_slot);
+      command.prio = 16'd60;
+      run_expect(command, ST_OK);
+      wide_flows("full mask over edge slices", 2, '{both_key, flip(both_key, middle), '0},
+                 '{all_slot, high_edge, MISS});
+    end
+
+    // An IPv4 /8 in mapped form and an IPv6 /8 with the same leading bits
+    while (model.valid_list.size() > 0) begin
+      run_expect(make_cmd(CMD_TCAM_DELETE, model.valid_list[0]), ST_OK);
+    end
+    v4_value        = '0;
+    v4_value.ip_dst = {IPV4_MAPPED, 32'h2600_0000};
+    v4_mask         = '0;
+    v4_mask.ip_dst  = {{IPV4_PREFIX_BASE + 8{1'b1}}, 24'h0};
+    v6_value        = '0;
+    v6_value.ip_dst = {16'h2600, 112'h0};
+    v6_mask         = '0;
+    v6_mask.ip_dst  = {8'hFF, 120'h0};
+    write_rule(2, v4_value, v4_mask, 16'd5, 700);
+    write_rule(3, v6_value, v6_mask, 16'd5, 701);
+    noise         = tcam_random::bits();
+    v4_key        = inv_key_t'(tcam_random::bits());
+    v4_key.ip_dst = {IPV4_MAPPED, 8'h26, noise[23:0]};
+    v6_key        = inv_key_t'(tcam_random::bits());
+    v6_key.ip_dst = {8'h26, noise[KEY_W-1-:120]};
+    wide_flows("IPv4 and IPv6 of one leading byte", 2, '{v4_key, v6_key, '0}, '{2, 3, MISS});
+    v4_other        = v4_key;
+    v4_other.ip_dst = {IPV4_MAPPED, 8'h27, v4_key.ip_dst[23:0]};
+    v6_other        = v6_key;
+    v6_other.ip_dst = {8'h27, v6_key.ip_dst[119:0]};
+    wide_flows("IPv4 and IPv6 of another leading byte", 2, '{v4_other, v6_other, '0},
+               '{MISS, MISS, MISS});
+  endtask
+
+  // ===========================================================================
   // reset_mid: reset during a write under traffic
   // ===========================================================================
   task automatic test_reset_mid();
@@ -1240,6 +1434,7 @@ module tb_tcam_path
       "tie_order":     test_tie_order();
       "reset_mid":     test_reset_mid();
       "retire_invalid": test_retire_invalid();
+      "wide_masks":    test_wide_masks();
       default: begin
         $display("TEST FAILED unknown test %s", test);
         $fatal(1);
