@@ -673,9 +673,10 @@ first. The record is decided against the refilled bucket and, when
 accepted, takes one of its tokens, so at most token_burst records are
 accepted between a write and the next token gain.
 
-Each port's record FIFO holds 8 whole records, the largest burst, so while
-the exc sink is ready and each port's token_period is at least 8 cycles,
-no record that has a token is refused for room. A record without a token or
+Each port's record FIFO holds 8 whole records, the largest burst. A record
+stops counting against its port's room when the exc sink accepts its key
+beat. While the exc sink is ready and each port's token_period is at least
+8 cycles, no record that has a token is refused for room. A record without a token or
 without room is not sent. It is counted in EXC_REFUSED and the frame is not
 affected. An accepted record is counted in EXC_SENT.
 

@@ -772,8 +772,9 @@ against its command.
      - 6.6
      - oversize, jumbo
    * - 71
-     - A record is a header beat with inv_exc_hdr_t in tdata[299:0] and zeros
-       above, then min(L, 128) frame bytes
+     - A record is a key beat with the 512-bit key, a metadata beat with
+       inv_exc_meta_t in tdata[43:0] and zeros above, then min(L, 128)
+       frame bytes
      - 7.1
      - parse_directed, accounting, exc_both_ports
    * - 72
@@ -2242,7 +2243,9 @@ units where an operator of its fixed list applies. A line that names a
 valid, ready, state, count or similar signal counts as control logic, and
 each unit's draw takes half of its rows from such lines. Thirty rows were
 drawn first. M05 left the table when its line was removed, and a later
-draw added M31 and M32 in the key arbiter. Each fault is applied to a copy
+draw added M31 and M32 in the key arbiter. M25 and M26 left it when the
+exception unit was rewritten for the two-beat record header, and a draw
+on the new unit (seed 1) added M33 and M34. Each fault is applied to a copy
 of the tree and run against the tests named in its row.
 A kill needs a failing check or the cycle watchdog in the test's log. A
 build error, a crash without a failure message or a wall-clock time-out is
@@ -2284,7 +2287,7 @@ assertions. Every run was at the minimum point.
      - Caught by the test (assertions off)
      - With the RTL assertions on
    * - C1
-     - rtl/ctrl/inv_ctrl_seq.sv:131
+     - rtl/ctrl/inv_ctrl_seq.sv:140
      - ``head_lookup = !head_act_reserved`` made ``1'b1``
      - command_errors, 57 errors (a reserved action kind completes OK or
        EXISTS instead of BAD_ARG)
@@ -2301,22 +2304,22 @@ assertions. Every run was at the minimum point.
      - command_errors, 2 errors (prefix 33 completes BUSY)
      - caught by the test
    * - C4
-     - rtl/lookup/inv_cuckoo_seq.sv:368
+     - rtl/lookup/inv_cuckoo_seq.sv:369
      - a refused PROFILE_SET writes the profile
      - command_errors, 52 errors (frames of bank 0's rule miss)
      - caught by the test
    * - C5
-     - rtl/ctrl/inv_ctrl_seq.sv:133
+     - rtl/ctrl/inv_ctrl_seq.sv:142
      - STATS_READ rule bound check removed
      - command_errors, 3 errors (STATS_READ of RULE_IDS completes OK)
      - stopped by ``stats_host_rule_in_range``
    * - C6
-     - rtl/ctrl/inv_ctrl_seq.sv:134
+     - rtl/ctrl/inv_ctrl_seq.sv:143
      - NOP read and cleared as STATS_READ
      - command_errors (data on a NOP completion and cleared counters)
      - caught by the test
    * - C7
-     - rtl/lookup/inv_cuckoo_seq.sv:426
+     - rtl/lookup/inv_cuckoo_seq.sv:427
      - a NOT_FOUND EXACT_DELETE lowers the bank's entry count
      - command_errors (PROFILE_SET of a bank with an entry completes OK)
      - caught by the test
@@ -2422,23 +2425,23 @@ ports in this design. The argument is not proved.
      - shed threshold 8 made 7
      - edit/fop_overload
    * - R1
-     - rtl/packet/inv_excp.sv:82
+     - rtl/packet/inv_excp.sv:94
      - accept tested on the old token count
      - fce_nic/spec_tokens
    * - R2
-     - rtl/packet/inv_excp.sv:79
+     - rtl/packet/inv_excp.sv:91
      - token_period 0 acts as 2
      - fce_nic/spec_tokens
    * - R3
-     - rtl/packet/inv_excp.sv:90
+     - rtl/packet/inv_excp.sv:102
      - reset fills the bucket to 7
      - excp/reset_fill (survives fce_nic/spec_tokens, as the top cannot see it)
    * - R4
-     - rtl/ctrl/inv_ctrl_regs.sv:253
+     - rtl/ctrl/inv_ctrl_regs.sv:268
      - a clear wins over a new error
      - fce_nic/spec_error_clear, fce_lookup/spec_register_order
    * - R5
-     - rtl/ctrl/inv_ctrl_regs.sv:255, 258
+     - rtl/ctrl/inv_ctrl_regs.sv:270, 258
      - DB_REFUSED and EVT_DROPS saturate
      - fce_nic/spec_counter_wrap, fce_lookup/spec_command_fifo and spec_counter_wrap
    * - R6
@@ -2446,7 +2449,7 @@ ports in this design. The argument is not proved.
      - port counters saturate
      - fce_nic/spec_counter_wrap and spec_reset_sweep, fce_lookup/spec_counter_wrap
    * - R7
-     - rtl/ctrl/inv_ctrl_seq.sv:102
+     - rtl/ctrl/inv_ctrl_seq.sv:111
      - command FIFO full one entry early
      - fce_nic/spec_counter_wrap, fce_lookup/spec_command_fifo
    * - R8
@@ -2482,7 +2485,7 @@ ports in this design. The argument is not proved.
      - high counter word saturates
      - fce_nic/spec_counter_wrap64, fce_lookup/spec_counter_wrap
    * - A7
-     - rtl/ctrl/inv_age.sv:251
+     - rtl/ctrl/inv_age.sv:254
      - idle count wraps at 65,535
      - fce_lookup/spec_counter_wrap
    * - A8
@@ -2490,11 +2493,11 @@ ports in this design. The argument is not proved.
      - STATS_READ with clear also clears the hit bit
      - fce_nic/spec_idle_timers, fce_lookup/spec_aging_rules
    * - A9
-     - rtl/ctrl/inv_ctrl_seq.sv:242
+     - rtl/ctrl/inv_ctrl_seq.sv:251
      - modify commands clear counters and the hit bit
      - fce_lookup/spec_aging_rules
    * - A10
-     - rtl/ctrl/inv_age.sv:247
+     - rtl/ctrl/inv_age.sv:250
      - read-modify-write forward select made ``1'b0``
      - fce_lookup/spec_age_collision, 14 errors (a modify or insert with
        timeout 1 written in the slot before its rule's visit raises no
@@ -2503,7 +2506,7 @@ ports in this design. The argument is not proved.
        a visit of its rule is lost), and age/forward_race. It passes every
        other trace test of the lookup variant run on it
    * - A11
-     - rtl/lookup/inv_cuckoo_seq.sv:554
+     - rtl/lookup/inv_cuckoo_seq.sv:555
      - EXACT_DELETE leaves its rule wait without the age operation's done
      - not caught (text above): spec_age_collision, spec_aging_rules,
        spec_drain_read, delete_in_flight and age_rules pass, and the log of
