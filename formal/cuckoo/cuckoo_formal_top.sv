@@ -284,10 +284,14 @@ module cuckoo_formal_top
   logic             [NUM_BANKS-1:0]            count_ok;
   logic                                        tracked_ok;
   logic                                        mask_ok;
+  logic             [NUM_BANKS-1:0]            control_ok;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_image
     inv_bucket_t [ROWS-1:0] half_a;
     inv_bucket_t [ROWS-1:0] half_b;
+
+    // table enables registered a cycle ahead agree with the free start
+    assign control_ok[bank] = u_dut.g_bank[bank].u_exact.table_control_ok;
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       assign half_a[row] = inv_bucket_t'(u_dut.g_bank[bank].u_exact.u_table_a.g_flops.mem_q[row]);
@@ -397,6 +401,7 @@ module cuckoo_formal_top
       assume (MID_START || CHAIN_START || engine_idle);
       assume (ready);
       assume (!u_dut.u_cuckoo.u_slots.cap_valid_q);
+      assume (&control_ok);
       assume (mask_ok);
       assume (u_check.expect_q == '0);
       assume (&image_ok);

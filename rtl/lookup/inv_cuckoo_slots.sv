@@ -39,6 +39,9 @@ module inv_cuckoo_slots
     output logic          [ NUM_BANKS-1:0]                 acc_write_a_o,
     output logic          [ NUM_BANKS-1:0]                 acc_write_b_o,
     output logic          [ NUM_BANKS-1:0]                 stash_write_o,
+    output logic          [ NUM_BANKS-1:0]                 acc_read_next_o,
+    output logic          [ NUM_BANKS-1:0]                 acc_write_a_next_o,
+    output logic          [ NUM_BANKS-1:0]                 acc_write_b_next_o,
     output logic          [  ROW_BITS-1:0]                 acc_row_a_o,
     output logic          [  ROW_BITS-1:0]                 acc_row_b_o,
     output logic          [   STASH_W-1:0]                 stash_idx_o,
@@ -141,14 +144,21 @@ module inv_cuckoo_slots
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_ports
     localparam logic [BANK_SEL_W-1:0] BANK_ID = BANK_SEL_W'(unsigned'(bank));
     logic here1;
+    logic here2;
     logic here3;
     assign here1               = slot_q[1].valid && (bank_i == BANK_ID);
+    assign here2               = slot_q[2].valid && (bank_i == BANK_ID);
     assign here3               = slot_q[3].valid && (bank_i == BANK_ID);
     assign probe_o[bank]       = here1 && slot_q[1].probe;
     assign acc_read_o[bank]    = here3 && slot_q[3].read;
     assign acc_write_a_o[bank] = here3 && slot_q[3].write_a;
     assign acc_write_b_o[bank] = here3 && slot_q[3].write_b;
     assign stash_write_o[bank] = here3 && slot_q[3].stash;
+
+    // the same accesses one cycle ahead, for the banks' table enables
+    assign acc_read_next_o[bank]    = here2 && slot_q[2].read;
+    assign acc_write_a_next_o[bank] = here2 && slot_q[2].write_a;
+    assign acc_write_b_next_o[bank] = here2 && slot_q[2].write_b;
   end
 
   assign acc_row_a_o = slot_q[3].row_a;

@@ -25,6 +25,9 @@ module inv_exact
     input  logic                                 acc_read_i,
     input  logic                                 acc_write_a_i,
     input  logic                                 acc_write_b_i,
+    input  logic                                 acc_read_next_i,
+    input  logic                                 acc_write_a_next_i,
+    input  logic                                 acc_write_b_next_i,
     input  logic             [     ROW_BITS-1:0] acc_row_a_i,
     input  logic             [     ROW_BITS-1:0] acc_row_b_i,
     input  inv_bucket_t                          acc_wdata_i,
@@ -70,6 +73,7 @@ module inv_exact
   // Initialization sweep
   // ===========================================================================
   logic                sweep_q;
+  logic                sweep_next;
   logic [ROW_BITS-1:0] sweep_row_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -84,7 +88,8 @@ module inv_exact
     end
   end
 
-  assign ready_o = !sweep_q;
+  assign sweep_next = sweep_q && (sweep_row_q != ROW_BITS'(ROWS - 1));
+  assign ready_o    = !sweep_q;
 
   // ===========================================================================
   // CRC-32C in two halves, stages 2 and 3
@@ -151,15 +156,49 @@ module inv_exact
   assign bucket_a_s3   = hash_bucket_a[ROW_BITS-1:0];
   assign bucket_b_s3   = hash_bucket_b[ROW_BITS-1:0];
 
-  assign table_a_req   = sweep_q || hash_read || acc_read_i || acc_write_a_i;
-  assign table_b_req   = sweep_q || hash_read || acc_read_i || acc_write_b_i;
-  assign table_a_we    = sweep_q || acc_write_a_i;
-  assign table_b_we    = sweep_q || acc_write_b_i;
   assign table_wdata   = sweep_q ? inv_bucket_t'('0) : acc_wdata_i;
 
   assign table_wbits   = BUCKET_W'(table_wdata);
   assign table_a_rdata = inv_bucket_t'(table_a_rbits);
   assign table_b_rdata = inv_bucket_t'(table_b_rbits);
+
+  // Requests and write enables are registered from the stage before, so
+  // that each drives the enable pins of a whole tile row (35 tiles at the
+  // minimum point) straight from a flop.
+  logic table_a_req_q;
+  logic table_b_req_q;
+  logic table_a_we_q;
+  logic table_b_we_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_a_req_q <= 1'b1;
+      table_b_req_q <= 1'b1;
+      table_a_we_q  <= 1'b1;
+      table_b_we_q  <= 1'b1;
+    end else begin
+      table_a_req_q <= sweep_next || lookup_s2_q || probe_s2_q || acc_read_next_i
+                    || acc_write_a_next_i;
+      table_b_req_q <= sweep_next || lookup_s2_q || probe_s2_q || acc_read_next_i
+                    || acc_write_b_next_i;
+      table_a_we_q  <= sweep_next || acc_write_a_next_i;
+      table_b_we_q  <= sweep_next || acc_write_b_next_i;
+    end
+  end
+
+  assign table_a_req = table_a_req_q;
+  assign table_b_req = table_b_req_q;
+  assign table_a_we  = table_a_we_q;
+  assign table_b_we  = table_b_we_q;
+
+  // the registered controls match this cycle's accesses
+  logic table_control_ok;
+
+  assign table_control_ok =
+      (table_a_req_q == (sweep_q || hash_read || acc_read_i || acc_write_a_i))
+      && (table_b_req_q == (sweep_q || hash_read || acc_read_i || acc_write_b_i))
+      && (table_a_we_q == (sweep_q || acc_write_a_i))
+      && (table_b_we_q == (sweep_q || acc_write_b_i));
 
   always_comb begin
     if (sweep_q) begin
@@ -351,6 +390,7 @@ module inv_exact
   `INV_ASSERT_NEVER(exact_lookup_with_probe, lookup_i && probe_i)
   `INV_ASSERT(exact_one_access, $onehot0({hash_read, acc_read_i, acc_write_a_i, acc_write_b_i,
                                           stash_write_i}))
+  `INV_ASSERT(exact_table_control, table_control_ok)
 
 `ifndef SYNTHESIS
   // every candidate of one lookup carries the same rule and priority

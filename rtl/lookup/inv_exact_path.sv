@@ -83,6 +83,9 @@ module inv_exact_path
   logic             [NUM_BANKS-1:0]                    acc_read;
   logic             [NUM_BANKS-1:0]                    acc_write_a;
   logic             [NUM_BANKS-1:0]                    acc_write_b;
+  logic             [NUM_BANKS-1:0]                    acc_read_next;
+  logic             [NUM_BANKS-1:0]                    acc_write_a_next;
+  logic             [NUM_BANKS-1:0]                    acc_write_b_next;
   logic             [NUM_BANKS-1:0]                    stash_write;
   logic             [ ROW_BITS-1:0]                    acc_row_a;
   logic             [ ROW_BITS-1:0]                    acc_row_b;
@@ -112,6 +115,9 @@ module inv_exact_path
         .acc_read_i      (acc_read[bank]),
         .acc_write_a_i   (acc_write_a[bank]),
         .acc_write_b_i   (acc_write_b[bank]),
+        .acc_read_next_i   (acc_read_next[bank]),
+        .acc_write_a_next_i(acc_write_a_next[bank]),
+        .acc_write_b_next_i(acc_write_b_next[bank]),
         .acc_row_a_i     (acc_row_a),
         .acc_row_b_i     (acc_row_b),
         .acc_wdata_i     (acc_wdata),
@@ -162,6 +168,9 @@ module inv_exact_path
       .acc_read_o      (acc_read),
       .acc_write_a_o   (acc_write_a),
       .acc_write_b_o   (acc_write_b),
+      .acc_read_next_o   (acc_read_next),
+      .acc_write_a_next_o(acc_write_a_next),
+      .acc_write_b_next_o(acc_write_b_next),
       .stash_write_o   (stash_write),
       .acc_row_a_o     (acc_row_a),
       .acc_row_b_o     (acc_row_b),
