@@ -62,7 +62,7 @@
 #                 so these bits are zero in every reachable state, or for the
 #                 priority never compared. Invalid stash entries are never
 #                 compared. Yosys then drops the same bits everywhere.
-#   stash         Stash entries 1 to 7 hold rules whose keys have bit 255
+#   stash         Stash entries 1 to 7 hold rules whose keys have bit 511
 #                 set. No key of the run has it, so they never match, are
 #                 never freed and never written (STASH_OPEN).
 #   one bank      Commands and the tracked key use bank 0 only, and the

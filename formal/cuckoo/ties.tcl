@@ -7,9 +7,11 @@
 lassign $argv key_bits rule_bits engine stash_open one_bank
 
 # entry fields, from the top: valid, key, rule ID, priority
-set entry_w 291
+set key_w   512
 set key_lo  34
 set rule_lo 16
+set key_hi  [expr {$key_lo + $key_w - 1}]
+set entry_w [expr {$key_hi + 2}]
 
 proc tie {signal hi lo value} {
   if {$hi < $lo} {
@@ -25,8 +27,8 @@ proc zero {signal hi lo} {
 }
 
 proc unused_fields {signal base} {
-  global key_bits rule_bits key_lo rule_lo
-  zero $signal [expr {$base + 289}] [expr {$base + $key_lo + $key_bits}]
+  global key_bits rule_bits key_lo key_hi rule_lo
+  zero $signal [expr {$base + $key_hi}] [expr {$base + $key_lo + $key_bits}]
   zero $signal [expr {$base + 33}] [expr {$base + $rule_lo + $rule_bits}]
   zero $signal [expr {$base + 15}] $base
 }
@@ -44,14 +46,14 @@ for {set bank 0} {$bank < 2} {incr bank} {
     if {$entry < $stash_open} {
       unused_fields $stash $base
     } else {
-      tie $stash [expr {$base + 290}] [expr {$base + 289}] 11
-      zero $stash [expr {$base + 288}] $base
+      tie $stash [expr {$base + $key_hi + 1}] [expr {$base + $key_hi}] 11
+      zero $stash [expr {$base + $key_hi - 1}] $base
     }
   }
 }
 
 # Tracked key, rule and bank
-zero u_check.free_key_in 255 $key_bits
+zero u_check.free_key_in [expr {$key_w - 1}] $key_bits
 zero u_check.free_rule_in 17 $rule_bits
 if {$one_bank} {
   zero u_check.free_bank_in 0 0
