@@ -19,9 +19,57 @@ package exact_path_model_pkg;
   } expect_t;
 
   // ===========================================================================
+  // Key mask and hash, as the specification defines them
+  // ===========================================================================
+  // Field spans by field number, from the key layout table. The model keeps
+  // its own copy so that a fault in the shared mask or CRC is not mirrored.
+  localparam int unsigned FIELD_HI[15] = '{
+      511, 471, 423, 375, 359, 347, 344, 216, 88, 80, 54, 38, 22, 495, 74
+  };
+  localparam int unsigned FIELD_LO[15] = '{
+      496, 424, 376, 360, 348, 345, 217, 89, 81, 75, 39, 23, 15, 472, 55
+  };
+  localparam int unsigned FIELD_IP_SRC = 6;
+  localparam int unsigned FIELD_IP_DST = 7;
+  localparam int unsigned ADDRESS_BITS = 128;
+  localparam int unsigned LONGEST_PREFIX = 128;
+  localparam logic [31:0] MODEL_POLY = 32'h82F6_3B78;
+
+  function automatic inv_key_t model_mask(input inv_profile_t prof);
+    inv_key_t    mask;
+    int unsigned prefix;
+    mask = '0;
+    for (int field = 0; field < 15; field++) begin
+      if (prof.field_en[field]) begin
+        for (int unsigned bit_idx = FIELD_LO[field]; bit_idx <= FIELD_HI[field]; bit_idx++) begin
+          mask[bit_idx] = 1'b1;
+        end
+      end
+    end
+    for (int field = FIELD_IP_SRC; field <= FIELD_IP_DST; field++) begin
+      prefix = (field == FIELD_IP_SRC) ? prof.src_prefix : prof.dst_prefix;
+      for (int unsigned lead = prefix; lead < ADDRESS_BITS; lead++) begin
+        mask[FIELD_HI[field]-lead] = 1'b0;
+      end
+    end
+    return mask;
+  endfunction
+
+  // bit-serial CRC-32C, key bit 511 first, no final inversion
+  function automatic logic [31:0] model_crc(input logic [31:0] seed, input inv_key_t key);
+    logic [31:0] crc;
+    crc = seed;
+    for (int index = KEY_W - 1; index >= 0; index--) begin
+      crc = (crc[0] ^ key[index]) ? ((crc >> 1) ^ MODEL_POLY) : (crc >> 1);
+    end
+    return crc;
+  endfunction
+
+  // ===========================================================================
   // Rule set of every bank, by masked key
   // ===========================================================================
-  localparam int unsigned FREE_LSB = 3;
+  // l4_dst and l4_src, the 32 bits above the flags
+  localparam int unsigned FREE_LSB = 23;
 
   class exact_model;
     int unsigned  banks;
@@ -52,15 +100,15 @@ package exact_path_model_pkg;
     endfunction
 
     function inv_key_t masked(int bank, inv_key_t key);
-      return key & profile_mask(profile[bank]);
+      return key & model_mask(profile[bank]);
     endfunction
 
     function int unsigned row_a(int bank, inv_key_t masked_key);
-      return crc32c_key(profile[bank].seed, masked_key) & ((1 << row_bits) - 1);
+      return model_crc(profile[bank].seed, masked_key) & ((1 << row_bits) - 1);
     endfunction
 
     function int unsigned row_b(int bank, inv_key_t masked_key);
-      return (crc32c_key(profile[bank].seed, masked_key) >> 16) & ((1 << row_bits) - 1);
+      return (model_crc(profile[bank].seed, masked_key) >> 16) & ((1 << row_bits) - 1);
     endfunction
 
     function int unsigned count(int bank);
@@ -111,7 +159,8 @@ package exact_path_model_pkg;
         return result;
       end
       if (cmd.opcode == CMD_PROFILE_SET) begin
-        if ((cmd.profile.src_prefix > 32) || (cmd.profile.dst_prefix > 32)) begin
+        if ((cmd.profile.src_prefix > LONGEST_PREFIX)
+            || (cmd.profile.dst_prefix > LONGEST_PREFIX)) begin
           result.status = ST_BAD_ARG;
         end else if (count(bank) != 0) begin
           result.status = ST_BUSY;
@@ -182,12 +231,12 @@ package exact_path_model_pkg;
       bit [31:0] origin;
       key               = masked(bank, base);
       key[FREE_LSB+:32] = '0;
-      origin            = crc32c_key(profile[bank].seed, key);
+      origin            = model_crc(profile[bank].seed, key);
       for (int col = 0; col < 32; col++) begin
         inv_key_t probe;
         probe               = key;
         probe[FREE_LSB+col] = 1'b1;
-        columns[col]        = crc32c_key(profile[bank].seed, probe) ^ origin;
+        columns[col]        = model_crc(profile[bank].seed, probe) ^ origin;
       end
       key[FREE_LSB+:32] = inv_gf2_pkg::solve_gf2(columns, target ^ origin);
       return key;

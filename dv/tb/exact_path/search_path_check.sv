@@ -106,7 +106,7 @@ module search_path_check
     for (int unsigned move = 0; move < MAX_MOVES; move++) begin
       logic [     31:0] hash;
       logic [ROW_W-1:0] other;
-      hash  = crc32c_key(seed_i[bank_i], node_entry[move].key);
+      hash  = exact_path_model_pkg::model_crc(seed_i[bank_i], node_entry[move].key);
       other = node_half[move+1] ? bucket_b(hash, ROW_BITS) : bucket_a(hash, ROW_BITS);
       if ((move < 32'(length_i))
           && (!node_entry[move].valid || (other != ROW_W'(node_bucket[move+1])))) begin
@@ -137,7 +137,7 @@ module search_path_check
                                                     input logic next_half);
     logic [     31:0] hash;
     logic [ROW_W-1:0] other;
-    hash  = crc32c_key(seed_i[bank_i], entry.key);
+    hash  = exact_path_model_pkg::model_crc(seed_i[bank_i], entry.key);
     other = next_half ? bucket_b(hash, ROW_BITS) : bucket_a(hash, ROW_BITS);
     return other[ROW_BITS-1:0];
   endfunction

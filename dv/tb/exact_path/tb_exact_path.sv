@@ -20,6 +20,7 @@ module tb_exact_path
   localparam int unsigned RING = 16;
   localparam int unsigned HOT_ROWS = 4;
   localparam int unsigned GONE_KEEP = 64;
+  localparam int unsigned PREFIX_CASES[6] = '{0, 1, 64, 96, 127, 128};
 
   // ===========================================================================
   // Clock, reset, DUT
@@ -93,7 +94,7 @@ module tb_exact_path
   string           test_name;
   string           test_base;
 
-  localparam string TEST_NAMES[10] = '{
+  localparam string TEST_NAMES[11] = '{
       "insert_load",
       "full_time",
       "random_ops",
@@ -103,7 +104,8 @@ module tb_exact_path
       "table_fill",
       "relocate_hit",
       "reset_mid",
-      "kick_churn"
+      "kick_churn",
+      "prefix_lengths"
   };
 
   function automatic void check(input bit condition, input string text);
@@ -119,17 +121,41 @@ module tb_exact_path
   inv_key_t    gone_keys [        $];
   int unsigned next_rule;
 
+  function automatic logic [IP_ADDR_W-1:0] ipv4_mapped(input logic [31:0] address);
+    return {80'h0, 16'hFFFF, address};
+  endfunction
+
+  // documentation prefix, a few sites and subnets, random interface IDs
+  function automatic logic [IP_ADDR_W-1:0] ipv6_like();
+    return {32'h2001_0DB8, 16'($urandom_range(3)), 16'($urandom_range(15)), $urandom(),
+            $urandom()};
+  endfunction
+
+  // whole-key random values, with IPv4-mapped or IPv6-like addresses in
+  // half of them
   function automatic inv_key_t random_key();
     inv_key_t value;
     for (int word = 0; word < KEY_W / 32; word++) begin
       value[word*32+:32] = $urandom();
     end
+    case ($urandom_range(3))
+      0: begin
+        value.ip_src   = ipv4_mapped($urandom());
+        value.ip_dst   = ipv4_mapped($urandom());
+        value.ip_label = '0;
+      end
+      1: begin
+        value.ip_src = ipv6_like();
+        value.ip_dst = ipv6_like();
+      end
+      default: ;
+    endcase
     return value;
   endfunction
 
   // changes only the bits the bank's profile masks out
   function automatic inv_key_t with_noise(input int bank, input inv_key_t value);
-    return value ^ (random_key() & ~profile_mask(model.profile[bank]));
+    return value ^ (random_key() & ~model_mask(model.profile[bank]));
   endfunction
 
   function automatic int find_live(input int bank, input inv_key_t value);
@@ -817,11 +843,20 @@ module tb_exact_path
   // ===========================================================================
   // Profiles and chosen keys
   // ===========================================================================
+  // any length, an IPv4 length (96 + n) or one of the edge lengths
+  function automatic logic [7:0] random_prefix();
+    case ($urandom_range(2))
+      0:       return 8'($urandom_range(LONGEST_PREFIX));
+      1:       return 8'(96 + $urandom_range(32));
+      default: return 8'(PREFIX_CASES[$urandom_range($size(PREFIX_CASES) - 1)]);
+    endcase
+  endfunction
+
   function automatic inv_profile_t random_profile(input bit with_l4);
     inv_profile_t prof;
     prof.field_en              = NUM_FIELDS'($urandom());
-    prof.src_prefix            = 6'($urandom_range(32));
-    prof.dst_prefix            = 6'($urandom_range(32));
+    prof.src_prefix            = random_prefix();
+    prof.dst_prefix            = random_prefix();
     prof.seed                  = $urandom();
     prof.field_en[FLD_ETH_SRC] = 1'b1;
     if (with_l4) begin
@@ -834,8 +869,8 @@ module tb_exact_path
   function automatic inv_profile_t full_profile();
     inv_profile_t prof;
     prof.field_en   = '1;
-    prof.src_prefix = 6'd32;
-    prof.dst_prefix = 6'd32;
+    prof.src_prefix = 8'(LONGEST_PREFIX);
+    prof.dst_prefix = 8'(LONGEST_PREFIX);
     prof.seed       = $urandom();
     return prof;
   endfunction
@@ -921,7 +956,7 @@ module tb_exact_path
     // argument checks
     command = make_cmd(CMD_PROFILE_SET, 0, random_key(), '0, '0);
     command.profile = random_profile(1'b1);
-    command.profile.src_prefix = 6'd33;
+    command.profile.src_prefix = 8'(LONGEST_PREFIX + 1 + $urandom_range(254 - LONGEST_PREFIX));
     run_cmd(command, status);
     run_cmd(make_cmd(CMD_EXACT_INSERT, 0, random_key(), RULE_ID_W'(RULE_IDS), '0), status);
     run_cmd(make_cmd(CMD_NOP, 0, random_key(), '0, '0), status);
@@ -1080,7 +1115,7 @@ module tb_exact_path
     prof.field_en              = '0;
     prof.field_en[FLD_ETH_SRC] = 1'b1;
     prof.field_en[FLD_IP_SRC]  = 1'b1;
-    prof.src_prefix            = 6'd24;
+    prof.src_prefix            = 8'(96 + 24);
     set_profile(1, prof, status);
 
     // same key again, also with other bits outside the mask
@@ -1502,6 +1537,92 @@ module tb_exact_path
     sweep_live();
   endtask
 
+
+  // ===========================================================================
+  // Address prefixes of 0, 1, 64, 96, 127 and 128 bits
+  // ===========================================================================
+  // The expectations follow from the prefix rule alone: a key that differs
+  // from a rule's key only after the prefix hits it, and one that differs in
+  // the last prefix bit does not. The model must agree, and the key stream
+  // checks the hits of the banks against the model.
+  function automatic inv_key_t flip_lead(input inv_key_t value, input bit dst,
+                                         input int unsigned lead);
+    inv_key_t flipped;
+    flipped = value;
+    if (dst) begin
+      flipped.ip_dst[IP_ADDR_W-1-lead] = !value.ip_dst[IP_ADDR_W-1-lead];
+    end else begin
+      flipped.ip_src[IP_ADDR_W-1-lead] = !value.ip_src[IP_ADDR_W-1-lead];
+    end
+    return flipped;
+  endfunction
+
+  task automatic expect_prefix_hit(input int bank, input inv_key_t value, input bit want,
+                                   input string what);
+    check(model.lookup(bank, value).hit == want, $sformatf(
+          "bank %0d prefixes %0d/%0d: model %s %s", bank, model.profile[bank].src_prefix,
+          model.profile[bank].dst_prefix, want ? "misses" : "hits", what));
+    sweep_keys.push_back(value);
+  endtask
+
+  task automatic test_prefix_lengths();
+    inv_status_e  status;
+    inv_profile_t prof;
+    inv_key_t     base;
+    int unsigned  prefix;
+    string        side;
+
+    for (int round = 0; round < $size(PREFIX_CASES); round++) begin
+      for (int bank = 0; bank < 2; bank++) begin
+        while (live_keys[bank].size() != 0) begin
+          delete_key(bank, live_keys[bank][0], status);
+          check(status == ST_OK, "delete before a profile change");
+        end
+        prof                       = '0;
+        prof.field_en[FLD_IN_PORT] = 1'b1;
+        prof.field_en[FLD_IP_SRC]  = 1'b1;
+        prof.field_en[FLD_IP_DST]  = 1'b1;
+        prof.src_prefix            = 8'(PREFIX_CASES[(round+bank)%$size(PREFIX_CASES)]);
+        prof.dst_prefix            = 8'(PREFIX_CASES[(round+2+bank)%$size(PREFIX_CASES)]);
+        prof.seed                  = $urandom();
+        set_profile(bank, prof, status);
+        check(status == ST_OK, $sformatf("profile with prefixes %0d and %0d", prof.src_prefix,
+                                         prof.dst_prefix));
+      end
+      idle(LOOKUP_STAGE + 2);
+
+      for (int bank = 0; bank < 2; bank++) begin
+        base = random_key();
+        expect_insert(bank, base, ST_OK);
+        for (int dst = 0; dst < 2; dst++) begin
+          prefix = dst ? model.profile[bank].dst_prefix : model.profile[bank].src_prefix;
+          side   = dst ? "ip_dst" : "ip_src";
+          if (prefix < IP_ADDR_W) begin
+            // first bit after the prefix, and every bit after it
+            expect_prefix_hit(bank, flip_lead(base, dst[0], prefix), 1'b1,
+                              $sformatf("%s bit %0d after the prefix", side, prefix));
+            expect_prefix_hit(bank, flip_lead(base, dst[0], IP_ADDR_W - 1), 1'b1,
+                              $sformatf("%s last address bit", side));
+            expect_insert(bank, flip_lead(base, dst[0], prefix), ST_EXISTS);
+          end
+          if (prefix > 0) begin
+            // last and first bit of the prefix
+            expect_prefix_hit(bank, flip_lead(base, dst[0], prefix - 1), 1'b0,
+                              $sformatf("%s last prefix bit", side));
+            expect_prefix_hit(bank, flip_lead(base, dst[0], 0), 1'b0,
+                              $sformatf("%s first address bit", side));
+            expect_insert(bank, flip_lead(base, dst[0], prefix - 1), ST_OK);
+          end
+        end
+      end
+      while (sweep_keys.size() != 0) begin
+        @(posedge clk);
+      end
+      idle(EXACT_LAT + 2);
+    end
+    sweep_live();
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1575,6 +1696,7 @@ module tb_exact_path
       "kick_churn":           test_kick_churn();
       "insert_load":          test_insert_load();
       "full_time":            test_full_time();
+      "prefix_lengths":       test_prefix_lengths();
       default: begin
         $display("unknown test %s", test_name);
         errors++;

@@ -47,12 +47,13 @@ package lookup_model_pkg;
   // ===========================================================================
   // Bucket hash
   // ===========================================================================
-  localparam int unsigned HASH_FREE_LSB = 3;
+  // l4_dst and l4_src, the 32 bits above the flags
+  localparam int unsigned HASH_FREE_LSB = 23;
   localparam int unsigned BUCKET_WAYS = 4;
   localparam int unsigned STASH_SIZE = 8;
   localparam int unsigned PLACES = 2 * BUCKET_WAYS + STASH_SIZE;
 
-  // CRC-32C of a masked key, bit 255 first, as the specification gives it
+  // CRC-32C of a masked key, bit 511 first, as the specification gives it
   function automatic logic [31:0] key_crc(input logic [31:0] seed, input inv_key_t key);
     logic [31:0] crc;
     crc = seed;
@@ -80,6 +81,42 @@ package lookup_model_pkg;
     end
     key[HASH_FREE_LSB+:32] = inv_gf2_pkg::solve_gf2(columns, target ^ origin);
     return key;
+  endfunction
+
+  // ===========================================================================
+  // Profile mask
+  // ===========================================================================
+  // Field spans by field number, from the key layout table of the
+  // specification, kept apart from the shared package on purpose.
+  localparam int unsigned FIELD_HI[15] = '{
+      511, 471, 423, 375, 359, 347, 344, 216, 88, 80, 54, 38, 22, 495, 74
+  };
+  localparam int unsigned FIELD_LO[15] = '{
+      496, 424, 376, 360, 348, 345, 217, 89, 81, 75, 39, 23, 15, 472, 55
+  };
+  localparam int unsigned FIELD_IP_SRC = 6;
+  localparam int unsigned FIELD_IP_DST = 7;
+  localparam int unsigned ADDRESS_BITS = 128;
+  localparam int unsigned LONGEST_PREFIX = 128;
+
+  function automatic logic [KEY_W-1:0] model_mask(input inv_profile_t prof);
+    logic        [KEY_W-1:0] mask;
+    int unsigned             prefix;
+    mask = '0;
+    for (int field = 0; field < 15; field++) begin
+      if (prof.field_en[field]) begin
+        for (int unsigned bit_idx = FIELD_LO[field]; bit_idx <= FIELD_HI[field]; bit_idx++) begin
+          mask[bit_idx] = 1'b1;
+        end
+      end
+    end
+    for (int field = FIELD_IP_SRC; field <= FIELD_IP_DST; field++) begin
+      prefix = (field == FIELD_IP_SRC) ? prof.src_prefix : prof.dst_prefix;
+      for (int unsigned lead = prefix; lead < ADDRESS_BITS; lead++) begin
+        mask[FIELD_HI[field]-lead] = 1'b0;
+      end
+    end
+    return mask;
   endfunction
 
   // ===========================================================================
@@ -115,7 +152,7 @@ package lookup_model_pkg;
     endfunction
 
     function inv_key_t bank_key(input int unsigned bank, input inv_key_t key);
-      return key & profile_mask(profile[bank]);
+      return key & model_mask(profile[bank]);
     endfunction
 
     // index of the rule stored under the masked key, -1 when absent
@@ -258,7 +295,8 @@ package lookup_model_pkg;
       int idx;
       case (cmd.opcode)
         CMD_PROFILE_SET: begin
-          if (cmd.bank >= num_banks || cmd.profile.src_prefix > 32 || cmd.profile.dst_prefix > 32)
+          if (cmd.bank >= num_banks || cmd.profile.src_prefix > LONGEST_PREFIX
+              || cmd.profile.dst_prefix > LONGEST_PREFIX)
             return ST_BAD_ARG;
           if (bank_count(cmd.bank) != 0) return ST_BUSY;
           profile[cmd.bank] = cmd.profile;

@@ -20,6 +20,7 @@ module tb_lookup #(
   localparam logic [31:0] PROBE_META = 32'h8000_0000;
   localparam logic [7:0] TCP = 8'd6;
   localparam logic [7:0] UDP = 8'd17;
+  localparam int unsigned FULL_PREFIX = 128;
   // out-of-range bank and slot numbers exist only below the field limits
   localparam bit BAD_BANK_OK = NUM_BANKS < (1 << BANK_W);
   localparam bit BAD_SLOT_OK = TCAM_ENTRIES < (1 << TSLOT_W);
@@ -177,12 +178,45 @@ module tb_lookup #(
   model_result_t             probe_result;
   logic          [SEQ_W-1:0] seq_next        [NUM_SRCS];
 
+  function automatic logic [IP_ADDR_W-1:0] ipv4_mapped(input logic [31:0] address);
+    return {80'h0, 16'hFFFF, address};
+  endfunction
+
+  // documentation prefix, a few sites and subnets, random interface IDs
+  function automatic logic [IP_ADDR_W-1:0] ipv6_like();
+    return {32'h2001_0DB8, 16'($urandom_range(3)), 16'($urandom_range(15)), $urandom, $urandom};
+  endfunction
+
+  // whole-key random values, with IPv4-mapped or IPv6-like addresses in
+  // half of them
   function automatic inv_key_t random_key();
     inv_key_t value;
     for (int word = 0; word < KEY_W / 32; word++) begin
       value[word*32+:32] = $urandom;
     end
+    case ($urandom_range(3))
+      0: begin
+        value.ip_src   = ipv4_mapped($urandom);
+        value.ip_dst   = ipv4_mapped($urandom);
+        value.ip_label = '0;
+      end
+      1: begin
+        value.ip_src = ipv6_like();
+        value.ip_dst = ipv6_like();
+      end
+      default: ;
+    endcase
     return value;
+  endfunction
+
+  // address prefix of an IPv4 prefix length
+  function automatic int unsigned ipv4_prefix(input int unsigned length);
+    return 96 + length;
+  endfunction
+
+  // ones in the leading bits of an address
+  function automatic logic [IP_ADDR_W-1:0] lead_ones(input int unsigned length);
+    return ~({IP_ADDR_W{1'b1}} >> length);
   endfunction
 
   function automatic inv_cmd_t random_cmd();
@@ -203,7 +237,7 @@ module tb_lookup #(
     if (choice < 45 && state.exact.size() > 0) begin
       exact_rule_t rule;
       rule = state.exact[$urandom_range(state.exact.size()-1)];
-      return fill_key(rule.key, profile_mask(state.profile[rule.bank]));
+      return fill_key(rule.key, model_mask(state.profile[rule.bank]));
     end
     if (choice < 85 && state.tcam.size() > 0) begin
       int unsigned slot;
@@ -675,8 +709,8 @@ module tb_lookup #(
     value                    = new_cmd(CMD_PROFILE_SET);
     value.bank               = BANK_W'(bank);
     value.profile.field_en   = fields;
-    value.profile.src_prefix = 6'(src_prefix);
-    value.profile.dst_prefix = 6'(dst_prefix);
+    value.profile.src_prefix = 8'(src_prefix);
+    value.profile.dst_prefix = 8'(dst_prefix);
     value.profile.seed       = $urandom;
     run_cmd(value);
   endtask
@@ -767,9 +801,9 @@ module tb_lookup #(
     inv_profile_t profile;
     profile            = '0;
     profile.field_en   = fields;
-    profile.src_prefix = 6'(src_prefix);
-    profile.dst_prefix = 6'(dst_prefix);
-    return profile_mask(profile);
+    profile.src_prefix = 8'(src_prefix);
+    profile.dst_prefix = 8'(dst_prefix);
+    return model_mask(profile);
   endfunction
 
   task automatic settle(input int unsigned cycles);
@@ -797,8 +831,8 @@ module tb_lookup #(
     value.eth_type = eth_type;
     value.vlan_id  = vlan_id;
     value.vlan_pcp = vlan_pcp;
-    value.ip_src   = {ip_src, 28'h0};
-    value.ip_dst   = {ip_dst, 28'h0};
+    value.ip_src   = ipv4_mapped({ip_src, 28'h0});
+    value.ip_dst   = ipv4_mapped({ip_dst, 28'h0});
     value.ip_proto = ip_proto;
     value.ip_tos   = ip_tos;
     value.l4_src   = l4_src;
@@ -842,8 +876,8 @@ module tb_lookup #(
     mask.eth_src = {24'hFFFFFF, 24'h0};
     mask.eth_type = '1;
     mask.vlan_id = '1;
-    mask.ip_src = 32'hF000_0000;
-    mask.ip_dst = 32'hE000_0000;
+    mask.ip_src = lead_ones(ipv4_prefix(4));
+    mask.ip_dst = lead_ones(ipv4_prefix(3));
     mask.ip_proto = '1;
     mask.ip_tos = '1;
     mask.l4_src = '1;
@@ -858,7 +892,7 @@ module tb_lookup #(
     rule_mask[2] = mask;
     mask = '0;
     mask.in_port = '1;
-    mask.ip_dst = 32'hC000_0000;
+    mask.ip_dst = lead_ones(ipv4_prefix(2));
     rule_mask[4] = mask;
 
     packet1 = example_key(2, 24'h0002A0, 24'h003204, 16'h8100, 12'd7, 3'd2, 4'b1000, 4'b1101, TCP,
@@ -889,8 +923,8 @@ module tb_lookup #(
 
     // rule 5 is fully specified up to its address prefixes: an exact bank.
     // Rule 3 is in_port with a 3-bit destination prefix: another bank.
-    set_profile(0, FIELDS_ALL, 3, 3);
-    set_profile(1, field_bit(FLD_IN_PORT) | field_bit(FLD_IP_DST), 0, 3);
+    set_profile(0, FIELDS_ALL, ipv4_prefix(3), ipv4_prefix(3));
+    set_profile(1, field_bit(FLD_IN_PORT) | field_bit(FLD_IP_DST), 0, ipv4_prefix(3));
     exact_insert(0, rule_key[5], 5, 10, action[5]);
     exact_insert(1, rule_key[3], 3, 30, action[3]);
     tcam_write(0, rule_key[1], rule_mask[1], 1, 40, action[1], 1'b0, 0);
@@ -903,16 +937,16 @@ module tb_lookup #(
 
     // neighbours of the two packets
     probe_key        = packet1;
-    probe_key.ip_dst = {4'b1001, 28'h0};
+    probe_key.ip_dst = ipv4_mapped({4'b1001, 28'h0});
     expect_rule(probe_key, 1'b1, 4, "packet one to 1001");
     probe_key         = packet1;
     probe_key.in_port = 16'd1;
     expect_rule(probe_key, 1'b0, 0, "packet one from port 1");
     probe_key        = packet2;
-    probe_key.ip_src = {4'b1101, 28'h0};
+    probe_key.ip_src = ipv4_mapped({4'b1101, 28'h0});
     expect_rule(probe_key, 1'b0, 0, "packet two from 1101");
     probe_key        = packet2;
-    probe_key.ip_src = {4'b1110, 28'h0};
+    probe_key.ip_src = ipv4_mapped({4'b1110, 28'h0});
     expect_rule(probe_key, 1'b1, 5, "packet two from 1110");
     probe_key        = rule_key[2];
     probe_key.l4_dst = 16'd53;
@@ -940,7 +974,8 @@ module tb_lookup #(
 
     // a different field set per bank, all of them hold the key
     for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
-      set_profile(bank, field_bit(FLD_IN_PORT) | (NUM_FIELDS'(1) << (bank + 1)), 32, 32);
+      set_profile(bank, field_bit(FLD_IN_PORT) | (NUM_FIELDS'(1) << (bank + 1)), FULL_PREFIX,
+                  FULL_PREFIX);
     end
     for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
       exact_insert(bank, key, 100 + bank, 7, random_action());
@@ -999,9 +1034,10 @@ module tb_lookup #(
     miss_pct = 0;
     keys_on  = 1'b1;
 
-    set_profile(0, FIELDS_ALL, 32, 32);
+    set_profile(0, FIELDS_ALL, FULL_PREFIX, FULL_PREFIX);
     exact_insert(0, key, 10, 30, random_action());
-    mask_a = field_mask(field_bit(FLD_IP_SRC) | field_bit(FLD_IP_DST), 24, 24);
+    mask_a = field_mask(field_bit(FLD_IP_SRC) | field_bit(FLD_IP_DST), ipv4_prefix(24),
+                        ipv4_prefix(24));
     mask_b = field_mask(field_bit(FLD_L4_SRC), 0, 0);
     tcam_write(3, key, mask_a, 11, 20, random_action(), 1'b0, 0);
     tcam_write(5, key, mask_b, 12, 25, random_action(), 1'b0, 0);
@@ -1036,7 +1072,7 @@ module tb_lookup #(
     miss_pct = 10;
     keys_on  = 1'b1;
 
-    set_profile(0, FIELDS_ALL, 32, 32);
+    set_profile(0, FIELDS_ALL, FULL_PREFIX, FULL_PREFIX);
     mask_a = field_mask(field_bit(FLD_ETH_DST) | field_bit(FLD_VLAN_ID), 0, 0);
     tcam_write(7, key, mask_a, 70, 20, random_action(), 1'b0, 0);
     tcam_write(8, key, mask_a, 80, 10, random_action(), 1'b0, 0);
@@ -1093,7 +1129,7 @@ module tb_lookup #(
     inv_key_t keys[$];
     foreach (state.exact[idx]) begin
       keys.push_back(fill_key(
-                     state.exact[idx].key, profile_mask(state.profile[state.exact[idx].bank])));
+                     state.exact[idx].key, model_mask(state.profile[state.exact[idx].bank])));
     end
     foreach (state.tcam[slot])
       keys.push_back(fill_key(state.tcam[slot].value, state.tcam[slot].mask));
@@ -1105,8 +1141,19 @@ module tb_lookup #(
           "%s: status %s, expected %s", what, last_cpl.status.name(), status.name()));
   endtask
 
-  localparam inv_key_t CRC_CHECK_KEY =
-      256'h0001000000000000000000000000080000001400000214000004220026900280;
+  // the check key of the specification, built from its field values
+  function automatic inv_key_t crc_check_key();
+    inv_key_t value;
+    value          = '0;
+    value.in_port  = 16'd1;
+    value.eth_type = 16'h0800;
+    value.ip_src   = ipv4_mapped(32'h0A00_0001);
+    value.ip_dst   = ipv4_mapped(32'h0A00_0002);
+    value.ip_proto = UDP;
+    value.l4_src   = 16'd1234;
+    value.l4_dst   = 16'd80;
+    return value;
+  endfunction
 
   task automatic test_bank_full();
     inv_key_t           crowd       [$];
@@ -1120,16 +1167,17 @@ module tb_lookup #(
     int unsigned        tag_full;
     int unsigned        refused_row;
 
-    check(key_crc(32'h1234_5678, CRC_CHECK_KEY) == 32'h56CF_8293,
-          "model CRC gives the check value of the specification");
+    crc = key_crc(32'h1234_5678, crc_check_key());
+    check(crc == 32'h3D14_8B04 && crc[9:0] == 10'h304 && crc[25:16] == 10'h114,
+          "model CRC gives the check value and buckets of the specification");
     pool_from_model = 1'b1;
     keys_on         = 1'b1;
     rule_next       = 100;
 
     // bank 0 takes every field, so l4_src and l4_dst can steer its hash
-    set_profile(0, FIELDS_ALL, 32, 32);
+    set_profile(0, FIELDS_ALL, FULL_PREFIX, FULL_PREFIX);
     for (int unsigned bank = 1; bank < NUM_BANKS; bank++) begin
-      set_profile(bank, FIELDS_ALL, 32, 32);
+      set_profile(bank, FIELDS_ALL, FULL_PREFIX, FULL_PREFIX);
       exact_insert(bank, random_key(), rule_next, 5, random_action());
       rule_next++;
     end
@@ -1143,7 +1191,8 @@ module tb_lookup #(
       crowd.push_back(key);
     end
     refused = crowd[PLACES];
-    tcam_write(0, refused, field_mask(field_bit(FLD_IP_DST), 0, 24), rule_next, 3, random_action(),
+    tcam_write(0, refused, field_mask(field_bit(FLD_IP_DST), 0, ipv4_prefix(24)), rule_next, 3,
+               random_action(),
                1'b0, 0);
     rule_next++;
 
@@ -1238,12 +1287,22 @@ module tb_lookup #(
     free_rules.delete(idx);
   endfunction
 
+  // any length, an IPv4 length or one of the edge lengths
+  function automatic int unsigned random_prefix();
+    int unsigned edges[6] = '{0, 1, 64, 96, 127, 128};
+    case ($urandom_range(2))
+      0:       return $urandom_range(LONGEST_PREFIX);
+      1:       return ipv4_prefix($urandom_range(32));
+      default: return edges[$urandom_range(5)];
+    endcase
+  endfunction
+
   function automatic inv_profile_t random_profile();
     inv_profile_t value;
     value            = '0;
     value.field_en   = NUM_FIELDS'($urandom) | field_bit(FLD_IN_PORT);
-    value.src_prefix = 6'($urandom_range(32));
-    value.dst_prefix = 6'($urandom_range(32));
+    value.src_prefix = 8'(random_prefix());
+    value.dst_prefix = 8'(random_prefix());
     value.seed       = $urandom;
     return value;
   endfunction
@@ -1254,10 +1313,10 @@ module tb_lookup #(
         3
     ))
       0:
-      value = field_mask(NUM_FIELDS'($urandom) & NUM_FIELDS'($urandom), $urandom_range(32),
-                         $urandom_range(32));
+      value = field_mask(NUM_FIELDS'($urandom) & NUM_FIELDS'($urandom), random_prefix(),
+                         random_prefix());
       1: value = random_key() & random_key() & random_key();
-      2: value = field_mask(field_bit(FLD_IP_DST), 0, $urandom_range(1, 32));
+      2: value = field_mask(field_bit(FLD_IP_DST), 0, ipv4_prefix($urandom_range(1, 32)));
       default: value = field_mask(field_bit(FLD_IN_PORT) | field_bit(FLD_L4_DST), 0, 0);
     endcase
     return value;
@@ -1298,12 +1357,12 @@ module tb_lookup #(
       idx        = $urandom_range(state.exact.size() - 1);
       value      = new_cmd(CMD_EXACT_DELETE);
       value.bank = BANK_W'(state.exact[idx].bank);
-      value.key  = fill_key(state.exact[idx].key, profile_mask(state.profile[value.bank]));
+      value.key  = fill_key(state.exact[idx].key, model_mask(state.profile[value.bank]));
     end else if (choice < 52 && state.exact.size() > 0) begin
       idx           = $urandom_range(state.exact.size() - 1);
       value         = new_cmd(CMD_EXACT_MODIFY);
       value.bank    = BANK_W'(state.exact[idx].bank);
-      value.key     = fill_key(state.exact[idx].key, profile_mask(state.profile[value.bank]));
+      value.key     = fill_key(state.exact[idx].key, model_mask(state.profile[value.bank]));
       value.rule_id = state.exact[idx].rule_id;
       value.prio    = PRIO_W'($urandom_range(15));
       value.action  = random_action();
@@ -1344,7 +1403,7 @@ module tb_lookup #(
           if (state.exact.size() > 0) begin
             idx        = $urandom_range(state.exact.size() - 1);
             value.bank = BANK_W'(state.exact[idx].bank);
-            value.key  = fill_key(state.exact[idx].key, profile_mask(state.profile[value.bank]));
+            value.key  = fill_key(state.exact[idx].key, model_mask(state.profile[value.bank]));
           end else begin
             value.bank = BAD_BANK_OK ? BANK_W'(NUM_BANKS) : '0;
             value.key  = random_key();
@@ -1386,7 +1445,7 @@ module tb_lookup #(
           end else if (BAD_BANK_OK) begin
             value.bank = BANK_W'(NUM_BANKS);
           end else begin
-            value.profile.dst_prefix = 6'd33;
+            value.profile.dst_prefix = 8'(LONGEST_PREFIX + 1 + $urandom_range(126));
           end
         end
       endcase
@@ -1413,7 +1472,11 @@ module tb_lookup #(
       random_command();
     end
     check(status_count.exists(int'(ST_OK)) && status_count.exists(int'(ST_NOT_FOUND)
-          ) && status_count.exists(int'(ST_BUSY)), "commands of each outcome ran");
+          ) && status_count.exists(int'(ST_BUSY)), $sformatf(
+          "commands of each outcome ran: OK %0d, NOT_FOUND %0d, BUSY %0d",
+          status_count.exists(int'(ST_OK)) ? status_count[int'(ST_OK)] : 0,
+          status_count.exists(int'(ST_NOT_FOUND)) ? status_count[int'(ST_NOT_FOUND)] : 0,
+          status_count.exists(int'(ST_BUSY)) ? status_count[int'(ST_BUSY)] : 0));
     check(early_commits > 0, "some keys saw a command before its completion");
   endtask
 
@@ -1453,8 +1516,9 @@ module tb_lookup #(
     pool_from_model = 1'b1;
     keys_on         = 1'b1;
 
-    set_profile(0, FIELDS_ALL, 32, 32);
-    set_profile(1, field_bit(FLD_IP_SRC) | field_bit(FLD_IP_DST) | field_bit(FLD_IP_PROTO), 24, 16);
+    set_profile(0, FIELDS_ALL, FULL_PREFIX, FULL_PREFIX);
+    set_profile(1, field_bit(FLD_IP_SRC) | field_bit(FLD_IP_DST) | field_bit(FLD_IP_PROTO),
+                ipv4_prefix(24), ipv4_prefix(16));
     for (int unsigned bank = 2; bank < NUM_BANKS; bank++) begin
       inv_cmd_t value;
       value         = new_cmd(CMD_PROFILE_SET);
