@@ -321,8 +321,8 @@ eth_type 0x0800, ip_src ::ffff:10.0.0.1, ip_dst ::ffff:10.0.0.2, UDP, ports
 1234 and 80, every other field 0) give crc = 0x3D148B04, bucket 0x304 of
 half A and 0x114 of half B at the default size::
 
-  0x0001000000000000000000000000080000000000000000000000000001fffe14
-    00000200000000000000000001fffe140000042200000002690028000000
+  0x00010000000000000000000000000000000800000000000000000000000001ff
+    fe1400000200000000000000000001fffe140000042200000002690028000000
 
 The placement of entries is visible only through FULL completions
 (section 9). With random keys each bank reaches at least 90% occupancy
