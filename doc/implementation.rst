@@ -899,6 +899,11 @@ gives the interim rows of a run still in detailed routing, and
 5. Results
 ==========
 
+Sections 3 and 4 and sections 5.1 to 5.5 give the release 1.0 RTL with the
+256-bit key, on which every layout of section 5.4 was signed off. Section
+5.7 gives the units that the 512-bit key changed, synthesized again at
+450 MHz. Their layouts have not been run again.
+
 5.1 Synthesis of the units
 --------------------------
 
@@ -3066,6 +3071,130 @@ A graph of 128 transitions would also meet the clock, but each of the
 twenty steps of the two ports would grow by about 11,700 cells. Only the
 folded structure with 64 transitions is in the RTL. The other two were
 synthesized from edits that were not kept.
+
+5.7 Synthesis with the 512-bit key
+----------------------------------
+
+The units that hold or carry the key were synthesized again on the RTL
+with the 512-bit key, each alone at 450 MHz at the slow corner by ``make
+-C syn synth-one RUN=<unit>:inv_fce_nic.f:<point>``. Every one meets the
+clock, and no stage was added, so LOOKUP_LATENCY stays at 20 cycles and
+PASS_LATENCY at 43. Two units missed on the first run and were fixed in
+the RTL. ``inv_exact`` at the minimum point, whose half table is one row
+of 35 tiles, drove the request and write enable of every tile from an
+unbuffered net (-388.1 ps), and now registers them one stage ahead.
+``inv_ctrl`` drove the read enable of the 31 tiles of its command FIFO
+from the ``tables_ready_i`` port through the pop (-176.4 ps), and now pops
+from a register one cycle after a command is taken. The table below gives
+the figures with those of release 1.0 from section 5.1. Cell counts
+exclude macros.
+
+.. list-table:: Units with the 512-bit key at the slow corner
+   :header-rows: 1
+
+   * - Unit
+     - Point
+     - Cells
+     - Macros
+     - Worst setup slack (ps)
+     - Release 1.0 cells, macros, slack (ps)
+   * - ``inv_exact_path``
+     - default
+     - 477,270
+     - 288
+     - +939.5
+     - 233,989, 164, +817.0
+   * - ``inv_cuckoo``
+     - default
+     - 196,471
+     - 0
+     - +568.8
+     - 79,970, 4, +618.1
+   * - ``inv_exact``
+     - min
+     - 34,395
+     - 70
+     - +854.8
+     - 19,509, 38, +440.6
+   * - ``inv_tcam_path``
+     - default
+     - 821,078
+     - 1,024
+     - +1,194.2
+     - 499,052, 512, +1,194.4
+   * - ``inv_tcam_path``
+     - min
+     - 108,666
+     - 128
+     - +1,239.3
+     - 66,373, 64, not recorded
+   * - ``inv_ctrl``
+     - default
+     - 45,863
+     - 31
+     - +424.6
+     - 38,583, 20, +351.8
+   * - ``inv_excp``
+     - default
+     - 63,195
+     - 26
+     - +468.6
+     - 40,408, 26, not recorded here
+   * - ``inv_edit_excq``
+     - default
+     - 22,743
+     - 0
+     - +1,069.9
+     - not recorded here
+
+In ``inv_exact_path`` the worst path runs from the command input to the
+profile seed, and the worst path between registers, from the sequencer's
+bank to the search's path length, has +1,214.7 ps. The CRC, the stash
+compare, the way compare and the search rehash end with +1,666, +1,886,
++1,632 and +1,255 ps. The CRC is built as two parts of about 144 and 128
+inputs a bit in one stage and combined in the next. The ternary unit ANDs
+its 64 slice vectors in groups of 8 in the stage after the RAM and the 8
+group results in front of the priority tree. Its worst path between
+registers enters the first stage of the priority tree with +1,206.6 ps.
+
+The key grows the memories below. An exact entry grows from 291 to 547
+bits and a bucket row from 1,164 to 2,188 bits, and every ternary slice
+half keeps its 128 rows while the slice count doubles. The maximum-point
+figures are worked out from the tiling, not synthesized.
+
+.. list-table:: Memory growth with the 512-bit key
+   :header-rows: 1
+
+   * - Memory
+     - Release 1.0
+     - 512-bit key
+   * - exact half table tiles, min, default, max
+     - 19, 20, 40
+     - 35, 36, 72
+   * - exact tables of all banks, default
+     - 160 tiles, 446,880 um2
+     - 288 tiles, 804,384 um2
+   * - ternary slice halves, min, default, max
+     - 64, 512, 2,048 tiles
+     - 128, 1,024, 4,096 tiles
+   * - ternary arrays, default
+     - 184,910 um2
+     - 369,820 um2
+   * - ternary arrays at 4-bit slices
+     - 524,288 flop bits
+     - 1,048,576 flop bits
+   * - command FIFO, one entry
+     - 900 bits, 20 tiles
+     - 1,418 bits, 31 tiles, 9 entries
+   * - exception record buffer, per port
+     - 8 records of 3 beats
+     - 8 keys and 8 metadata words in flops, 18 frame beats in RAM
+
+``inv_exact_path`` took 13 to 14 minutes and 2.5 GB to synthesize, and
+``inv_tcam_path`` 14 minutes and 2.9 GB. ``inv_excp`` has grown past the
+40,000 cells under which a unit is laid out whole, and ``inv_cuckoo``,
+and likely its parts, has grown as well, so the layout scope of section 4
+must be revisited before the release 2.0 layouts.
 
 6. Gate-level simulation
 ========================
