@@ -249,7 +249,14 @@ fce_nic      Both ports end to end against the model: line rate with 60- to
              ERROR.evt_overflow and re-offers the refused events at the
              next pass, TCAM_MODIFY and EXACT_MODIFY re-arm a reported
              rule and set its timeout, and a deleted rule raises no event.
-             Malformed frames take only their MAC and VLAN edits.
+             Malformed frames take only their MAC and VLAN edits. On the
+             512-bit key, records raised by both ports in one cycle arrive
+             whole with the model's key and metadata beats and in frame
+             order (wide_records), IPv4 frames meet profiles of prefix 0 and
+             96 + n bits and ternary rules on all 512 bits
+             (wide_prefixes_nic), and an IPv4 rule and an IPv6 rule of the
+             same leading bits take only their own family
+             (family_split_nic).
 fce_lookup   The lookup variant: the worked example of the FlowCache thesis
              (section 2.3, Tables 2 and 3), the update reservation, lane
              toggling, table fill to 90% occupancy per bank, random traffic
@@ -272,6 +279,16 @@ fce_lookup   The lookup variant: the worked example of the FlowCache thesis
              no refused rule ID expires, and the rules they name keep their
              timeouts, priorities, actions and counters. A write of 0 to
              AGE_TICK inside a pass lets that pass end and starts no other.
+             On the 512-bit key: keys with IPv6 and IPv4-mapped addresses
+             offered on every cycle under the default reservation with
+             rules in every bank and the ternary table and inserts,
+             deletes and modifies under them (wide_line_rate), prefixes of
+             0, 1, 64, 96, 127 and 128 bits and a ternary mask of all 512
+             bits (wide_prefixes), IPv4 and IPv6 rules of the same leading
+             bits (family_split), fill to the first FULL with random
+             512-bit keys and a full stash with a failing kick chain
+             (wide_fill), and ternary writes under full key load, each
+             within 1,024 cycles (wide_tcam_update).
 lookup       inv_lookup with both match paths: worked example, tie order,
              modify under hits (old or new rule, never a mix), drain before
              a delete completes, random mixed commands, reset mid-command.
@@ -286,10 +303,14 @@ exact_path   Cuckoo banks and engine: random commands under a key every
              In every test the full flag of every bucket is compared with
              the table in every cycle (section 4.2), and every insert that
              completes OK after a kick search is held to the insert bound.
+             Profiles of prefix 0, 1, 64, 96, 127 and 128 bits on both
+             addresses (prefix_lengths).
 tcam_path    Ternary unit: random rules and keys, BUSY on a valid slot, a
              column update under load within 1,024 cycles, also with keys
              that leave one half of every slice only the idle cycle or keep
              both halves busy, atomic write with retire, tie order, reset.
+             Masks of all 512 bits, of only the top or the bottom slice,
+             and an IPv4-mapped prefix against an IPv6 one (wide_masks).
 stats        Counter lanes: back-to-back hits on one rule, random mixed
              operations, lane toggling, line rate with host reads, carries,
              reset, and the proof harness's assertions. Side-operation bounds
@@ -317,6 +338,13 @@ edit         Delay line, cut-through and store-and-forward, late and stale
              UDP checksums of the frames that it delivered.
 excp         Token buckets, record FIFO room, both ports in one cycle, bursts,
              refill, a record in the cycle of a TOKEN_CFG write, and reset.
+             Records of full 512-bit keys from both ports in the same
+             cycles (wide_pairs), and no refusal for room at token periods
+             of 8 to 14 cycles with the room reached (period8).
+parse_step   The parse step of the programmable parser against a reference
+             written from its contract: random graphs and windows, first
+             match, no match, the length rules, a header at and past the
+             frame end and the window, and a step that waits for its beat.
 ram, fifo    RAM and FIFO wrappers: random traffic against a model, full and
              empty, simultaneous read and write, reset mid-operation. The
              ``_asap7`` folders repeat them on the macro tiles.
