@@ -412,7 +412,11 @@ Figure                                               min               default  
 Under keys on two cycles of three the worst OK time lies up to 50 cycles
 above the worst FULL, because the moves of a path follow its search. Over
 every exact_path test the worst OK time after a kick search is 374 cycles,
-in ``insert_load_random`` at the minimum point.
+in ``insert_load_random`` at the minimum point. These figures were taken with the
+256-bit key of release 1.0. With the 512-bit key the exact_path tests of
+``make test`` give a worst OK time after a kick search of 330 cycles and a
+worst FULL of 356 cycles, and the first FULL comes at 97.3% to 99.3%
+occupancy.
 
 3.2 Specification trace, nic variant
 ------------------------------------
@@ -494,16 +498,17 @@ against its command.
      - 2.3
      - late_burst, overload, rule_hit_every_cycle
    * - 13
-     - The key holds the OpenFlow 1.0 fields at the bit positions of the key
+     - The 512-bit key holds its fields at the bit positions of the key
        layout
      - 3.1
-     - parse_directed (record keys and full-key ternary rules)
+     - parse_directed (record keys and full-key ternary rules), wide_records
+       (key beat of every record against the model's key)
    * - 14
-     - Profile field-enable bit n enables field n, bit 12 all three flags
+     - Profile field-enable bit n enables field n, bit 12 all eight flags
      - 3.1, 4.1
      - spec_profile_hash (a profile enabling field 1, 5, 9 or 12 alone holds
        one rule given with random disabled fields. Frames that change only that
-       field miss, each of the three flags alone for field 12, while frames
+       field miss, each of the parsed flags alone for field 12, while frames
        that change any other field, every other field at once or only the ECN
        bits hit), and every test with the standard profiles for fields 0, 2 to
        4, 6 to 8, 10 and 11
@@ -1379,8 +1384,48 @@ against its command.
        not use, and an EXACT_DELETE with random priority, action and rule
        ID that removes exactly its keyed entry, checked by frames and
        STATS_READ)
+   * - 175
+     - An IPv4 address is carried in IPv4-mapped form, and a frame without a
+       valid IPv4 header has zero addresses
+     - 3.1, 3.2
+     - parse_directed, wide_prefixes_nic (a non-IPv4 frame misses once a
+       prefix reaches the mapped form's 0xFFFF)
+   * - 176
+     - The parser sets tun_vni, ip_label, tunnel, parse_incomplete and the user
+       flags to zero
+     - 3.2
+     - wide_records (key beat), parse_directed
+   * - 177
+     - A profile prefix of 0 to 128 bits cuts ip_src and ip_dst to their
+       leading bits, and an IPv4 prefix of n bits is one of 96 + n
+     - 4.1
+     - wide_prefixes_nic (prefixes 0 and 96 + n for n = 0, 1, 8, 24, 31 and
+       32, frames flipping the last bit inside and the first bit outside)
+   * - 178
+     - PROFILE_SET with a prefix above 128 completes BAD_ARG
+     - 4.1, 9.2
+     - command_errors (prefixes 129 and 255)
+   * - 179
+     - A ternary slot holds a 512-bit value and mask
+     - 4.2
+     - wide_prefixes_nic (masks of all 512 bits, a value with a reserved bit
+       set never hits)
+   * - 180
+     - An IPv4 rule and an IPv6 rule of the same leading bits each match only
+       their own family
+     - 3.1
+     - family_split_nic (ternary and exact pairs)
+   * - 181
+     - Records raised by both ports in one cycle with tokens are both sent
+       whole, with 3 beats for a frame of 64 bytes or less and 4 otherwise
+     - 7.1, 7.2
+     - wide_records
+   * - 182
+     - The staging registers hold a 16-word key and mask at 0x200 and 0x240
+     - 8.2, 8.4
+     - register_map, every test that installs ternary rules
 
-Of the 174 statements, 169 are checked, 4 are checked in part (rows 29,
+Of the 182 statements, 177 are checked, 4 are checked in part (rows 29,
 34, 132 and 141) and 1 is unchecked (row 152).
 
 3.3 Specification trace, lookup variant
@@ -1979,8 +2024,33 @@ from section 3.2.
        order
      - 14.2
      - every test (result matching)
+   * - 127
+     - key_i is 512 bits, and keys of IPv6 and IPv4-mapped addresses are
+       looked up at one a cycle
+     - 2.2, 14.1
+     - wide_line_rate
+   * - 128
+     - A profile prefix of 0 to 128 bits cuts the addresses to their leading
+       bits, and a ternary mask may cover all 512 bits
+     - 4.1, 4.2
+     - wide_prefixes
+   * - 129
+     - An IPv4 rule and an IPv6 rule of the same leading bits each match only
+       their own family
+     - 3.1
+     - family_split
+   * - 130
+     - Each bank reaches 90% occupancy before its first FULL with random
+       512-bit keys, and a FULL insert leaves the tables unchanged
+     - 4.1, 9.2
+     - wide_fill
+   * - 131
+     - A ternary write completes within 1,024 cycles under keys on every cycle
+       the port accepts, and keys see the old or the new rule
+     - 9.4, 10.1
+     - wide_tcam_update
 
-Of the 126 statements, 122 are checked and 4 are checked in part (rows
+Of the 131 statements, 127 are checked and 4 are checked in part (rows
 21, 85, 97 and 114), and none is unchecked.
 
 4. Formal proofs
