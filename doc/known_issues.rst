@@ -11,9 +11,17 @@ two attempts may stay as an accepted deviation from that, named with its
 reason in the release section of the README. Every other item below states
 whether a release may carry it and why.
 
-No feature of the requirements is missing. Both variants are built and
+Every unit of the requirements is built. Both variants are built and
 tested at the minimum, default and maximum points and with 4-bit slices
-(verification document, section 2).
+(verification document, section 2). Of the first item of the
+requirements' later work, IPv6 and VXLAN keys from a programmable parser,
+the 512-bit key is built through every unit and tested at the top level.
+The programmable parser is not built beyond its parse step, which is
+synthesized and tested alone, and neither are the graph registers and
+the editor on IPv6 and tunneled frames. Until they are, the nic parses
+with the fixed parser of release 1.0, so an IPv6 or VXLAN frame gets the
+key of a frame that is not IPv4 (specification, section 3.2). Release 2.0
+needs all three.
 
 1. Failing tests
 ================
@@ -114,6 +122,17 @@ fully measured. Measured figures name the make target that measured them.
        the four larger units, because each of their parts was synthesized
        again alone after them, at the maximum point or for its layout, and
        meets 450 MHz.
+   * - 450 MHz and layout with the 512-bit key
+     - The units that the key changed meet 450 MHz at synthesis alone
+       (``make -C syn synth-one``, implementation document, section 5.7):
+       ``inv_exact_path`` +939.5 ps, ``inv_cuckoo`` +568.8 ps, ``inv_tcam_path``
+       +1,194.2 ps, ``inv_ctrl`` +424.6 ps and ``inv_excp`` +468.6 ps at the
+       default point, and ``inv_exact`` +854.8 ps at the minimum point. Not
+       yet run on this RTL: ``make synth`` of both variants, the maximum
+       point, and every layout of ``make pnr``, whose figures below are of
+       the release 1.0 RTL. ``inv_excp`` (63,195 cells) and ``inv_cuckoo``
+       have grown, so the layout scope must be revisited. A release may not
+       carry this.
    * - Full-size synthesis (``make synth``)
      - Met at the default point. ``make synth`` synthesized both variants
        on the release RTL and both meet 450 MHz: nic 1,185,007 cells,
@@ -321,13 +340,16 @@ by a failing test. Each says why a release may carry it.
   whole as late and counted, and no queue would overflow.
 - The ternary update bound was measured under constant, random and
   starving key patterns (786 cycles worst against 1,024, ``make test``).
+  With the 512-bit key ``tcam_path/update_time`` gives 794 cycles at the
+  default and maximum points under a constant key, with 230 cycles of
+  margin, while ``update_worst`` still gives 786.
   That no key pattern at two keys in three cycles does worse is argued
   from the walker's schedule. An exhaustive search over the slice's walker
   states at up to 32 rows, not at the 128 rows of a half, found no worse
   pattern, but the search is not kept in the repository. The bound is
   argued, not proved, and the worst case measured
-  (``tcam_path/update_worst``) leaves 238 cycles of margin. A release may
-  carry this, because no measured pattern comes within 238 cycles of the
+  (``tcam_path/update_time``) leaves 230 cycles of margin. A release may
+  carry this, because no measured pattern comes within 230 cycles of the
   bound, and a slower update would delay only its completion, never a key,
   as table updates use only cycles without a key and a ternary update
   commits at one lookup cycle (specification, sections 9.3 and 10.1).
