@@ -179,7 +179,7 @@ wall time and a largest resident size of 3.0 GB. The longest tests were
 
 ## Release
 
-This is release 1.0. The ID register reads 0x494E5610 (block "INV",
+The last marked release is 1.0. The ID register reads 0x494E5610 (block "INV",
 major 1, minor 0, specification section 8.3), and sw/inv_fce_regs.h gives
 the same version. Every feature above is built. The parser, header
 rewrite, ingress checks and exception records are in the nic variant, and
@@ -216,7 +216,34 @@ The checks below are not met, each with its reason in doc/known_issues.rst.
   `fce_lookup/register_map` at seed 2013, not yet fixed. The design's
   result equals the model's there.
 
+## Toward release 2.0
+
+Release 2.0 adds IPv6 and VXLAN keys from a programmable parser. The
+512-bit key is built through every unit of both variants, with IPv4
+addresses in IPv4-mapped form, profiles of address prefixes up to 128 bits,
+64 ternary slices, 16-word key and mask staging registers and a two-beat
+exception record header. LOOKUP_LATENCY stays at 20 cycles and the frame
+latency at 43. The parse step of the programmable parser is built and
+synthesized alone. The parser itself, its graph registers and the editor
+on IPv6 and tunneled frames are not built yet, so the nic still parses
+with the fixed parser of release 1.0, and the ID register still reads
+release 1.0. The units that the key changed were synthesized again at 450
+MHz, and none of the layouts was run again (implementation document,
+sections 5.6 and 5.7, and known issues).
+
+| quantity | measured | make target (test) |
+|---|---|---|
+| tests of `make test` on the 512-bit key | 398 passed, 0 failed | `make test` |
+| parse step alone, default point | 26,163 cells, +677.4 ps at 450 MHz, slow corner | `make -C syn synth-one RUN=inv_parse_step:inv_fce_nic.f:default` |
+| units changed by the key, at 450 MHz, slow corner | inv_exact_path +939.5 ps, inv_cuckoo +568.8 ps, inv_tcam_path +1,194.2 ps, inv_ctrl +424.6 ps, inv_excp +468.6 ps at the default point, inv_exact +854.8 ps at the minimum point | `make -C syn synth-one RUN=...` |
+| ternary update under keys on two cycles of three | 794 cycles worst with 8-bit slices, 66 with 4-bit slices, against 1,024 | `make test` (tcam_path/update_time, tcam_path/update_worst) |
+| exact bank occupancy at the first FULL, 512-bit keys | 97.3% to 99.3% in the unit | `make test` (exact_path/table_fill) |
+| exact insert after a kick search, in the unit | 330 cycles worst against 500, FULL 356 cycles worst | `make test` (exact_path tests) |
+
 ## Measured results
+
+The figures of this section were measured on the release 1.0 RTL with
+the 256-bit key.
 
 Each figure below names the make target that measured it. The second
 column gives each target with its source, the requirements or a section of
