@@ -62,6 +62,21 @@ POINT_WEIGHT = {"na": 1.0, "min": 1.5, "slice4": 2.5, "default": 2.5, "max": 3.0
 BUILD_GUESS = 60.0
 TEST_GUESS = 20.0
 
+# The compiler of a top-level testbench build peaks at about 3.5 GB with
+# the 512-bit key, beside Verilator's own 1 GB, so at most one such build a
+# HEAVY_BUILD_GB of memory runs at once. Eight of them side by side ran a
+# machine of 24 GB out of memory.
+HEAVY_TBS = ("fce_nic", "fce_lookup")
+HEAVY_BUILD_GB = 5
+
+
+def heavy_build_limit():
+    """Top-level builds that fit the machine's memory at once."""
+    with open("/proc/meminfo") as handle:
+        total_kb = int(handle.readline().split()[1])
+    return max(1, int(total_kb / (1 << 20) // HEAVY_BUILD_GB))
+
+
 # Without C++ optimization (-O0) a model compiles in about half the CPU time
 # and simulates about seven times slower (exact_path at the minimum point), so
 # a build whose recorded tests are all short is compiled that way.
@@ -345,18 +360,21 @@ def run(tb, name, plusargs, obj, out, seed_base, timeout, coverage):
 class Pool:
     """CPU slots shared by builds and simulations, one slot each. A build
     compiles with one process while other builds wait and with --build-jobs
-    once slots are spare. Ready work starts longest chain first."""
+    once slots are spare. Ready work starts longest chain first, except that
+    a heavy build waits while heavy_limit of them run."""
 
-    def __init__(self, slots):
+    def __init__(self, slots, heavy_limit):
         self.slots = slots
         self.free = slots
         self.ready = []
         self.lock = threading.Condition()
         self.active = 0
+        self.heavy_limit = heavy_limit
+        self.heavy_active = 0
 
-    def add(self, priority, jobs, action):
+    def add(self, priority, jobs, action, heavy=False):
         with self.lock:
-            self.ready.append((priority, jobs, action))
+            self.ready.append((priority, jobs, action, heavy))
             self.ready.sort(key=lambda item: -item[0])
             self.lock.notify_all()
 
@@ -366,14 +384,16 @@ class Pool:
         while True:
             with self.lock:
                 while True:
-                    if self.ready and self.free > 0:
+                    eligible = [index for index, item in enumerate(self.ready)
+                                if not item[3] or self.heavy_active < self.heavy_limit]
+                    if eligible and self.free > 0:
                         break
                     if not self.ready and self.active == 0 and pending() == 0:
                         for thread in threads:
                             thread.join()
                         return
                     self.lock.wait()
-                priority, jobs, action = self.ready.pop(0)
+                priority, jobs, action, heavy = self.ready.pop(eligible[0])
                 # one compiler per build while builds wait for slots or no
                 # slot is spare, so that builds do not oversubscribe the
                 # cores and memory
@@ -382,14 +402,16 @@ class Pool:
                     jobs = 1
                 self.free -= 1
                 self.active += 1
+                self.heavy_active += heavy
 
-            def work(action=action, jobs=jobs):
+            def work(action=action, jobs=jobs, heavy=heavy):
                 try:
                     action(jobs)
                 finally:
                     with self.lock:
                         self.free += 1
                         self.active -= 1
+                        self.heavy_active -= heavy
                         self.lock.notify_all()
 
             thread = threading.Thread(target=work, daemon=True)
@@ -420,6 +442,8 @@ def main():
                         help="compiler processes per build when slots are spare")
     parser.add_argument("--timeout", type=int, default=2400, help="seconds per test")
     parser.add_argument("--build-timeout", type=int, default=2400, help="seconds per build")
+    parser.add_argument("--heavy-builds", type=int, default=0,
+                        help="top-level builds at once, 0 for one a HEAVY_BUILD_GB of memory")
     parser.add_argument("--coverage", action="store_true",
                         help="instrument for line, branch and cover point coverage")
     parser.add_argument("--optimize", choices=("auto", "always"), default="auto",
@@ -474,7 +498,7 @@ def main():
         guess = TEST_GUESS * POINT_WEIGHT[point] * sizes[tb]
         return history["test"].get(f"{tb}/{name}/{point}", guess)
 
-    pool = Pool(max(1, args.jobs))
+    pool = Pool(max(1, args.jobs), args.heavy_builds or heavy_build_limit())
     lock = threading.Lock()
     results = []
     build_times = []
@@ -555,7 +579,7 @@ def main():
                 with lock:
                     remaining[0] -= 1
 
-        pool.add(build_guess(entry) + longest, args.build_jobs, action)
+        pool.add(build_guess(entry) + longest, args.build_jobs, action, entry["tb"] in HEAVY_TBS)
 
     pool.run(lambda: remaining[0])
 

@@ -164,6 +164,10 @@ its ternary retire test there. make regress runs every test, and runs the
 aging, table-fill, insert-load, hitless-update and statistics-load tests of
 the maximum point at full length.
 
+The runner compiles at most one top-level testbench a 5 GB of the
+machine's memory at once (four on 24 GB), because the compiler of each
+peaks at about 3.5 GB with the 512-bit key.
+
 `make test TESTS=regex` runs a subset. The regex is searched in
 `tb/test/point`, not anchored, so `fce_nic/smoke/min` runs one test at one
 point. The test names are in dv/tb/*/tests.txt.
