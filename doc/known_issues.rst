@@ -28,7 +28,7 @@ needs all three.
 
 No test fails. In the latest CI run (section 2, CI run time), on the
 last commit that changed code or tests, every test of ``make test``
-passed (370 tests), and dv/known_failures.txt lists none.
+passed (398 tests), and dv/known_failures.txt lists none.
 
 A soak ran every test of both tops at the minimum point on seeds that CI
 does not use, 1001 to 1090 for the 45 nic tests and 1001 to 1114 for the
@@ -276,6 +276,15 @@ fully measured. Measured figures name the make target that measured them.
        either. Most of that time is the Verilator builds (5,537 s of build
        wall time on two slots in the release run). A release may carry
        this, because the aims are aims and the two-core limit holds.
+       With the 512-bit key, .ci/run on a clean clone with an empty HOME
+       on all eight CPUs passed in 1,312 s: ``make lint elab test`` 994 s
+       (398 tests, 35 builds), ``make mutants`` 309 s (31 rows), ``make
+       formal`` 340 s beside them and ``make coverage`` 8 s (99.4% of 2,907
+       lines, 98.6% of 1,106 branches). It was not run on two CPUs. From
+       the CPU time of its builds and tests (about 7,000 s) and of the
+       proofs (about 3,500 s, the relocation proof grown from 66 s to about
+       340 s a task), a two-core run is estimated at about 100 minutes,
+       within the limit but with little margin, and it must be measured.
 
 3. Reduced checks at the maximum point
 ======================================

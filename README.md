@@ -238,6 +238,7 @@ sections 5.6 and 5.7, and known issues).
 | quantity | measured | make target (test) |
 |---|---|---|
 | tests of `make test` on the 512-bit key | 398 passed, 0 failed | `make test` |
+| CI on the 512-bit key, clean clone, empty HOME, eight CPUs | passed in 1,312 s: `make lint elab test` 994 s, mutants 309 s (31 rows), formal 340 s, coverage 99.4% of 2,907 lines and 98.6% of 1,106 branches; not run on two CPUs | `.ci/run` |
 | parse step alone, default point | 26,163 cells, +677.4 ps at 450 MHz, slow corner | `make -C syn synth-one RUN=inv_parse_step:inv_fce_nic.f:default` |
 | units changed by the key, at 450 MHz, slow corner | inv_exact_path +939.5 ps, inv_cuckoo +568.8 ps, inv_tcam_path +1,194.2 ps, inv_ctrl +424.6 ps, inv_excp +468.6 ps at the default point, inv_exact +854.8 ps at the minimum point | `make -C syn synth-one RUN=...` |
 | ternary update under keys on two cycles of three | 794 cycles worst with 8-bit slices, 66 with 4-bit slices, against 1,024 | `make test` (tcam_path/update_time, tcam_path/update_worst) |
