@@ -76,10 +76,11 @@ One test failed on one seed, a fault of the testbench of the same kind as
 above: ``fce_lookup/register_map`` at seed 2013 draws the key of its idle
 rule at random, and in that run the masked key was already in its bank,
 so the insert completed EXISTS, as the model expects, and the test's
-expiry checks that follow it failed. The test passes on its CI seed at
-every point. It is not fixed yet and is not added as a named seed test.
-A release may carry it, because it is a fault of the test's stimulus
-and the design's result equals the model's.
+expiry checks that follow it failed. The test now draws the idle key
+again until the model says its bank does not hold it. With the 512-bit
+key the first draw at seed 2013 is already free, so the fix was shown on a
+testbench copy that forces the first draw onto an installed key: the test
+passes after two draws, and fails with EXISTS without the redraw.
 
 Each fixed test logs how many draws it rejected. It passes at the minimum
 and default points on its CI seed and on every seed above, and at the

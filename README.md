@@ -217,8 +217,8 @@ The checks below are not met, each with its reason in doc/known_issues.rst.
 - Eight statements of the specification traces are checked in part and
   one in the nic only through the lookup variant.
 - A seed soak at the default point found one testbench fault,
-  `fce_lookup/register_map` at seed 2013, not yet fixed. The design's
-  result equals the model's there.
+  `fce_lookup/register_map` at seed 2013. The design's result equaled the
+  model's there. It is fixed since the release.
 
 ## Toward release 2.0
 
