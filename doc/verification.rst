@@ -2369,7 +2369,8 @@ test of the specification traces fails on the fault by its own
 comparisons. Every fault but A10 and A11 was run on the code before the
 shared test dispatch of the top testbenches, and A10 and A11 on the code
 before the ternary slice enables, the grouped action RAM write data and
-the ID change. The error counts are those of these runs, and the line
+the ID change. None was run again on the 512-bit key. The fault of C3 was
+written against the bound of 32 of that code, and the bound is now 128. The error counts are those of these runs, and the line
 numbers are those of the current RTL. For ``command_errors`` and
 ``malformed_edits`` the copy was built with ``-DSYNTHESIS``, which
 compiles out the RTL assertion macros, while the testbench kept its own
