@@ -211,74 +211,303 @@ IPv4 prefix of n bits is an address prefix of 96 + n bits.
 3.2 Parser
 ----------
 
-The nic builds the key of every frame from its first 128 bytes. In the
-rules below ``L`` is the frame length and ``byte(n)`` the frame's byte n.
-The parser sets tun_vni, ip_label, tunnel, parse_incomplete and the user
-flags to zero.
+The nic builds the key of every frame from its first 192 bytes (the
+window) by a chain of parse steps, one header a step, directed by the
+parse graph of section 3.3. In the rules below ``L`` is the frame length
+and ``byte(n)`` the frame's byte n. A window byte at or past the frame's
+end reads 0. Multi-byte values are read in network order, and a word is
+two bytes, so ``word(n)`` is {byte(n), byte(n+1)}.
 
-Ethernet and VLAN. eth_dst is bytes 0 to 5, eth_src bytes 6 to 11, and the
-first EtherType is bytes 12 and 13. An EtherType of 0x8100 or 0x88A8 is a
-VLAN tag. Up to two tags are parsed. The first tag is the outer tag and
-sets vlan_tagged, vlan_pcp (TCI bits 15:13) and vlan_id (TCI bits 11:0).
-The second tag's TCI is ignored. eth_type is the EtherType that follows the
-last parsed tag, so a third tag leaves eth_type = 0x8100 or 0x88A8 and the
-frame is not IPv4. The IPv4 header, if any, starts at offset ``o`` = 14, 18
-or 22 for zero, one or two tags.
+Steps. The parse starts in state 0 at offset 0. A step takes the header of
+its state's kind at the current offset, finds the header's length and its
+32-bit lookahead, and searches the transition table for {state,
+lookahead}. The valid transition of lowest index that matches decides the
+outcome. It ends the parse when its ``last`` or ``malformed`` bit is set
+and otherwise names the next state, whose step starts at offset + length.
+A step that matches no transition ends the parse after its header. Every
+step records its header's kind and offset unless the rules below say it
+does not.
 
-IPv4. The frame is IPv4 when eth_type = 0x0800. Its header is valid when
-the version (upper nibble of byte(o)) is 4, the IHL (lower nibble of
-byte(o)) is at least 5, and o + 4 x IHL <= L. A valid header gives the
-fields below.
+L2 steps. A state of kind L2 (state 0 and any other state of that kind)
+takes an Ethernet header with up to two VLAN tags. Its word at offset + 12
+is a tag when it equals an enabled TPID of the graph, and then the word at
+offset + 16 is a second tag on the same condition. With n tags (0 to 2) the
+header is 14 + 4n bytes long, its EtherType is the word at offset + 12 + 4n,
+and its lookahead is {EtherType, 0x0000}. A third tag is not parsed, so its
+TPID is the EtherType.
 
-=============  ===============================================================
-Field          Source
-=============  ===============================================================
-ip_tos         byte(o+1)[7:2]
-ip_proto       byte(o+9)
-ip_src         bytes o+12 to o+15, in IPv4-mapped form (section 3.1)
-ip_dst         bytes o+16 to o+19, in IPv4-mapped form
-ip_fragment    1 when MF (byte(o+6) bit 5) is set or the fragment offset
-               {byte(o+6)[4:0], byte(o+7)} is not zero
-=============  ===============================================================
+Other steps. For every other kind the state's entry gives the length and
+the lookahead::
 
-The total length and header checksum fields are not checked, and IPv4
-options are skipped by the IHL.
+  length    = (byte(offset + length_at) & length_mask) x (length_by_8 ? 8 : 4)
+              + length_base
+  lookahead = {word(offset + look_a), word(offset + look_b)}
 
-L4. The L4 header starts at p = o + 4 x IHL. In a non-first fragment
-(offset not zero) l4_src and l4_dst are zero and nothing past the IPv4
-header is read. Otherwise the fields below are taken when the frame holds
-the L4 header's fixed part.
+``look_a``, ``look_b`` and ``length_base`` are even, so every header starts
+at an even offset.
 
-========  =============  ====================  ====================
-ip_proto  Required size  l4_src                l4_dst
-========  =============  ====================  ====================
-6 (TCP)   p + 20 <= L    bytes p, p+1          bytes p+2, p+3
-17 (UDP)  p + 8 <= L     bytes p, p+1          bytes p+2, p+3
-1 (ICMP)  p + 4 <= L     {0x00, byte(p)} type  {0x00, byte(p+1)} code
-other     none           0                     0
-========  =============  ====================  ====================
+Header checks. The table below gives the checks of a step, in the order in
+which they are made. The first that applies decides. A header that fails
+one is not recorded, so none of its fields reaches the key.
 
-Malformed headers. header_malformed is set in the two cases below, and
-the fields named are forced to zero.
+=====================================================  ====================
+Case                                                   Outcome
+=====================================================  ====================
+a byte that the step reads (below) lies past byte 191  parse_incomplete, end
+the header ends past the frame (offset + length > L)   header_malformed, end
+the header ends past the window (offset + length       parse_incomplete, end
+> 192)
+kind IPv4 with version (byte 0 bits 7:4) not 4 or      header_malformed, end
+IHL (byte 0 bits 3:0) below 5
+kind IPv6 with version (byte 0 bits 7:4) not 6         header_malformed, end
+the matching transition has ``malformed`` set          header_malformed, end
+=====================================================  ====================
 
-=========================================  ====================================
-Case                                       Fields forced to zero
-=========================================  ====================================
-IPv4 header not valid (version not 4, IHL  ip_src, ip_dst, ip_proto, ip_tos,
-below 5, or header cut by the frame end)   l4_src, l4_dst, ip_fragment
-valid IPv4 header, TCP, UDP or ICMP        l4_src, l4_dst (IPv4 fields kept)
-without its required size
-=========================================  ====================================
+Stages. The parse runs through ten stages, one a cycle, and every stage
+carries out at most one step. A step runs in the first stage after that of
+the previous step in which every byte that it reads is usable, and the
+first step runs in stage 1. Beat 0 of the frame (bytes 0 to 63) is usable
+from stage 1, beat 1 (bytes 64 to 127) from stage 4 and beat 2 (bytes 128
+to 191) from stage 6. An L2 step reads bytes offset to offset + 21. Any
+other step reads its two lookahead words and, when length_mask is not
+zero, its length byte. These stages are the latest at which the stream
+rules of section 2.3 deliver each beat, so they hold whether the beats
+come back to back or paced, and a frame's key never depends on the timing
+of its beats. A parse that has not ended after stage 10 sets
+parse_incomplete.
 
-Other frames. When eth_type is not 0x0800 every IPv4 and L4 field,
-ip_fragment and header_malformed are zero. in_port is the port number (0
-or 1). Ethernet and VLAN fields are always filled because every classified
-frame holds at least 60 bytes. The deepest header field read is the TCP
-header end at byte 101 (two tags, 40 bytes of IPv4 options), so L4 ports
-may lie in the second beat.
+Key fields. Key fields are taken from the recorded headers that follow the
+last recorded tunnel header, or from all recorded headers when there is no
+tunnel header. Below, the L2 header is the last recorded header of kind
+L2, the IP header is the last one of kind IPv4 or IPv6, and the L4 header
+is the last one of kind ports or ICMP-like. Offsets are those of the
+header named.
+
+==============  ===============================================================
+Field           Source
+==============  ===============================================================
+eth_dst         L2 header bytes 0 to 5
+eth_src         L2 header bytes 6 to 11
+eth_type        EtherType of the L2 header (the word after its tags)
+vlan_tagged     1 when the L2 header has a tag
+vlan_pcp        bits 15:13 of the TCI (bytes 14 and 15) of its first tag
+vlan_id         bits 11:0 of that TCI
+ip_src          IPv4: bytes 12 to 15 in IPv4-mapped form. IPv6: bytes 8 to 23
+ip_dst          IPv4: bytes 16 to 19 in IPv4-mapped form. IPv6: bytes 24 to 39
+ip_tos          IPv4: byte 1 bits 7:2. IPv6: {byte 0 bits 3:0, byte 1 bits
+                7:6}, the upper 6 bits of the traffic class
+ip_label        IPv6: {byte 1 bits 3:0, byte 2, byte 3}. IPv4: 0
+ip_proto        IPv4: byte 9. IPv6: byte 0 of the last header of kind skip
+                or IPv6 fragment recorded after the IP header, or byte 6 of
+                the IP header when there is none
+ip_fragment     IPv4: MF (byte 6 bit 5) is set or the fragment offset {byte 6
+                bits 4:0, byte 7} is not 0. IPv6: the last IPv6 fragment
+                header recorded after the IP header has M (byte 3 bit 0) set
+                or its offset {byte 2, byte 3 bits 7:3} not 0
+l4_src          ports: bytes 0 and 1. ICMP-like: {0x00, byte 0}
+l4_dst          ports: bytes 2 and 3. ICMP-like: {0x00, byte 1}
+tun_vni         bytes 4 to 6 of the last recorded tunnel header
+tunnel          1 when a tunnel header was recorded
+user            OR of the user bits of every transition that matched
+in_port         the receive port, 0 or 1
+==============  ===============================================================
+
+A field without a source is 0, and the IP and L4 fields are 0 when there
+is no IP header or L4 header. header_malformed and parse_incomplete come
+from the checks above, and at most one of them is set.
 
 In the lookup variant there is no parser. ``key_i`` is used as given,
 including in_port and the flags.
+
+3.3 Parse graph
+---------------
+
+The parse graph is shared by both ports. It holds four TPID values, a
+state table of 32 entries and a transition table of 64 entries. The
+header kind of a state is one of those below. Kinds are fixed in hardware
+because the key fields and the editor depend on them.
+
+====  ==============  ============================================================
+Kind  Name            Header
+====  ==============  ============================================================
+0     skip            any header that gives no key field, such as an IPv6
+                      extension header
+1     IPv4            IPv4 header
+2     IPv6            IPv6 fixed header
+3     IPv6 fragment   IPv6 fragment header
+4     ports           TCP, UDP or a header of the same start (source port at
+                      bytes 0 and 1, destination port at bytes 2 and 3)
+5     ICMP-like       ICMP or ICMPv6 (type at byte 0, code at byte 1)
+6     tunnel          tunnel header with its VNI at bytes 4 to 6, such as
+                      VXLAN or GENEVE
+7     L2              Ethernet header with up to two tags
+====  ==============  ============================================================
+
+A state entry holds the fields below. State 0 is the start state. It is
+fixed to kind L2 and cannot be written.
+
+============  ======  ============================================================
+Field         Bits    Meaning
+============  ======  ============================================================
+kind          3       header kind
+look_a        6       byte offset of the upper lookahead word, even, 0 to 62
+look_b        6       byte offset of the lower lookahead word, even, 0 to 62
+length_at     4       byte offset of the length byte, 0 to 15
+length_mask   8       mask of the length byte, 0 for a constant length
+length_by_8   1       the masked byte counts 8-byte units, else 4-byte units
+length_base   8       bytes added to the length, even, 0 to 254
+============  ======  ============================================================
+
+A transition entry holds the fields below. It matches when it is valid,
+``((state xor state_value) & state_mask) == 0`` and ``((lookahead xor
+value) & mask) == 0``, so a mask bit of 1 must match.
+
+===========  ======  ============================================================
+Field        Bits    Meaning
+===========  ======  ============================================================
+valid        1       the entry takes part in the search
+state_value  5       state to match
+state_mask   5       state bits that must match
+value        32      lookahead to match
+mask         32      lookahead bits that must match
+next_state   5       state of the next step
+last         1       end the parse after this header
+malformed    1       set header_malformed and end the parse, header not recorded
+user         3       user flags ORed into the key
+===========  ======  ============================================================
+
+Every frame is parsed by one graph from its first step to its last. The
+host writes a shadow copy of the graph and commits it (section 3.4). The
+registers are listed in section 8.7.
+
+3.4 Graph commits
+-----------------
+
+The graph has an active and a shadow copy. Register writes go to the
+shadow, and a write of 1 to GRAPH_CTRL.commit makes the shadow active. A
+frame is parsed by the graph that was active for it in the cycle of its
+first beat on rx. Every frame whose first beat is valid on rx in or after
+the cycle in which ``bvalid`` of the commit write rises is parsed by the
+committed graph, and every earlier frame by the graph before it. Both
+ports take the new graph at the same cycle, whether they are idle, between
+frames or inside one.
+
+The commit is pending from its write until the last frame parsed by the
+previous graph has left stage 10, at most 12 cycles after ``bvalid``.
+The previous copy is then loaded with the committed graph, so that the
+shadow again equals the active graph, GRAPH_STATUS.pending falls and
+GRAPH_STATUS.done is set. While a commit is pending, every write to a
+TPID, state or transition register and a second commit get SLVERR and
+change nothing. Reads are always answered and return the graph written
+last, which during a pending commit is the committed one.
+
+A reset, also in the middle of a pending commit, sets both copies to the
+reset graph of section 3.5 and clears GRAPH_STATUS.
+
+3.5 Reset graph
+---------------
+
+Both copies reset to the graph below, which parses Ethernet with up to two
+tags (TPID 0x8100 or 0x88A8), IPv4 with options and fragments, TCP, UDP
+and ICMP. TPID2 and TPID3 are disabled and every other state is kind skip
+with all other fields 0. With it every frame receives the key of release
+1.0 in the layout of section 3.1. In particular a non-first IPv4 fragment
+ends the parse after its IPv4 header and leaves the L4 fields 0, and the
+deepest byte read is the TCP header end at byte 101 (two tags and 40
+bytes of IPv4 options).
+
+The state entries are given first (lengths and offsets in bytes).
+
+=====  ==========  ======  ======  =========  ===========  ===========  ===========
+State  Kind        look_a  look_b  length_at  length_mask  length_by_8  length_base
+=====  ==========  ======  ======  =========  ===========  ===========  ===========
+0      L2          n/a     n/a     n/a        n/a          n/a          n/a
+1      IPv4        6       8       0          0x0F         0            0
+2      ports TCP   0       2       0          0x00         0            20
+3      ports UDP   2       0       0          0x00         0            8
+4      ICMP-like   0       0       0          0x00         0            4
+=====  ==========  ======  ======  =========  ===========  ===========  ===========
+
+The transitions follow. Entries 4 to 63 are invalid (every field 0). A
+state mask of 0x1F matches the state exactly, and no entry has last,
+malformed or user bits set. State 1 reads {flags and fragment offset,
+TTL and protocol}, so its entries match a zero fragment offset and one
+protocol.
+
+=====  =====  ==========  ===========  ==========  ====================================
+Entry  State  Value       Mask         Next state  Meaning
+=====  =====  ==========  ===========  ==========  ====================================
+0      0      0x08000000  0xFFFF0000   1           EtherType 0x0800
+1      1      0x00000006  0x1FFF00FF   2           offset 0, protocol 6 (TCP)
+2      1      0x00000011  0x1FFF00FF   3           offset 0, protocol 17 (UDP)
+3      1      0x00000001  0x1FFF00FF   4           offset 0, protocol 1 (ICMP)
+=====  =====  ==========  ===========  ==========  ====================================
+
+3.6 IPv6 and VXLAN graph
+------------------------
+
+The graph below adds IPv6 with hop-by-hop, routing, destination options,
+fragment and AH headers, ICMPv6, and VXLAN on UDP port 4789 with its inner
+Ethernet frame. It keeps states 0 to 4 and entries 0 to 3 of the reset
+graph and adds the states below.
+
+=====  ================  ==========  ======  ======  =========  ===========  ===========  ===========
+State  Header            Kind        look_a  look_b  length_at  length_mask  length_by_8  length_base
+=====  ================  ==========  ======  ======  =========  ===========  ===========  ===========
+5      IPv6              IPv6        6       0       0          0x00         0            40
+6      HBH, routing,     skip        0       0       1          0xFF         1            8
+       destination
+7      AH                skip        0       0       1          0xFF         0            8
+8      fragment          IPv6 frag.  0       2       0          0x00         0            8
+9      VXLAN             tunnel      0       0       0          0x00         0            8
+=====  ================  ==========  ======  ======  =========  ===========  ===========  ===========
+
+Each IPv6 and extension state has its next-header byte in lookahead bits
+31:24, so one dispatch of eight entries serves states 5 to 8. States 6 and
+7 share their entries through the state mask 0x1E. The fragment state's
+entries also require a zero fragment offset (lookahead bits 15:3), so a
+non-first fragment ends the parse after its fragment header. The added
+transitions are given below. Entries 31 to 63 stay invalid.
+
+=======  =========================  ==========  ==========  ===============================
+Entries  State (value / mask)       Value       Mask        Next state
+=======  =========================  ==========  ==========  ===============================
+4        0 / 0x1F                   0x86DD0000  0xFFFF0000  5 (EtherType 0x86DD)
+5-12     5 / 0x1F                   nh << 24    0xFF000000  by next header nh, list below
+13-20    6 / 0x1E                   nh << 24    0xFF000000  by next header nh, list below
+21-28    8 / 0x1F                   nh << 24    0xFF00FFF8  by next header nh, list below
+29       3 / 0x1F                   0x12B50000  0xFFFF0000  9 (UDP destination port 4789)
+30       9 / 0x1F                   0x08000000  0x08000000  0 (VXLAN I flag set)
+=======  =========================  ==========  ==========  ===============================
+
+Each group of eight entries takes the next headers in this order: 0
+(hop-by-hop) to 6, 43 (routing) to 6, 60 (destination options) to 6, 44
+(fragment) to 8, 51 (AH) to 7, 6 (TCP) to 2, 17 (UDP) to 3 and 58
+(ICMPv6) to 4. Any other next header, such as 59 or 50 (ESP), matches
+nothing and ends the parse, with ip_proto set to it.
+
+A VXLAN frame gives the key of its inner frame, with tunnel = 1 and
+tun_vni the VNI. The outer headers are not in the key. The longest frame
+that this graph must parse in full is VXLAN over IPv6 with a tag on each
+Ethernet header and an extension header in the inner IPv6 frame. Its eight
+steps run in stages 1 to 8, the inner L4 header starting at byte 140.
+
+3.7 Programming the graph
+-------------------------
+
+A driver changes the graph as below.
+
+1. Read GRAPH_STATUS until pending = 0.
+2. Write the TPID, state and transition registers that differ from the
+   graph wanted. The shadow is not used for parsing, so the order of these
+   writes is free.
+3. Write 1 to GRAPH_CTRL. Every frame that arrives after the response is
+   parsed by the new graph.
+4. Wait for GRAPH_STATUS.done, by polling or by the graph interrupt
+   (section 12), and write 1 to it to clear it.
+
+A write that gets SLVERR in steps 2 or 3 came during a pending commit and
+changed nothing. It can be written again after step 1.
 
 4. Classification
 =================
@@ -401,14 +630,24 @@ nothing (section 9.2), so an installed rule never holds it.
 ---------------
 
 A hit frame is handled by the first rule of the list below that applies.
+The IP header, the L4 header and the reach of the editor are those of
+section 5.3.
 
 1. kind = DROP. The frame is dropped and counted in DROP_ACTION. The other
    fields are ignored.
-2. dec_ttl = 1 on an IPv4 frame without header_malformed whose TTL
-   (byte(o+8)) is 0 or 1. The frame is dropped, counted in DROP_TTL, and an
-   exception record with reason TTL is offered.
-3. kind = FORWARD. The edited frame is delivered to ``queue``.
-4. kind = TO_HOST. An exception record with reason TO_HOST is offered, and
+2. The key has tunnel = 1 and the action has set_ip_src, set_ip_dst,
+   set_dscp, set_l4_src, set_l4_dst or dec_ttl set. The key describes the
+   inner headers, and an edit of them would leave the outer lengths and
+   checksums wrong, so the frame is not delivered. It is counted in
+   EDIT_HOST, and an exception record with reason TUNNEL_EDIT is offered.
+3. dec_ttl = 1 on a frame with an IP header whose TTL (IPv4 byte(o+8)) or
+   hop limit (IPv6 byte(o+7)) is 0 or 1. The frame is dropped, counted in
+   DROP_TTL, and an exception record with reason TTL is offered.
+4. An edit that applies to the frame writes a byte past the editor's reach.
+   The frame is not delivered. It is counted in EDIT_HOST, and an
+   exception record with reason REACH is offered.
+5. kind = FORWARD. The edited frame is delivered to ``queue``.
+6. kind = TO_HOST. An exception record with reason TO_HOST is offered, and
    the edited frame is also delivered to ``queue``.
 
 A miss is handled by the miss policy of its port (section 6.5). Every
@@ -417,32 +656,76 @@ delivered frame can still be dropped as output-full (section 6.3).
 5.3 Header edits
 ----------------
 
-A delivered hit frame is edited as its action says. Offsets below are those
-of the received frame (section 3.2). The result is the same as making the
-field rewrites on the received frame and then applying the VLAN operation.
+A delivered hit frame is edited as its action says. The editor takes the
+headers from the parse of the frame (section 3.2), so an edit acts on the
+headers that the key describes. Offsets below are those of the received
+frame. The result is the same as making the field rewrites on the received
+frame and then applying the VLAN operation.
+
+* The outer Ethernet header is the frame's first header, at byte 0. The
+  MAC and VLAN edits always act on it, also on a tunneled frame.
+* The IP header is the IPv4 or IPv6 header whose fields are in the key, at
+  offset ``o``. A frame has one when the key has header_malformed = 0 and
+  the parse recorded an IP header.
+* The L4 header is the ports header whose fields are in the key, at offset
+  ``p``. A frame has one when it has an IP header, the parse recorded a
+  ports header and ip_proto is 6 (TCP) or 17 (UDP). A non-first fragment
+  never has one, because its parse ends before the L4 header.
+
+The edits are listed below.
 
 ========  ===================================================================
 Edit      Effect
 ========  ===================================================================
-SET       When vlan_tagged, bytes 14 and 15 (outer TCI) := vlan_tci. No
-          effect on an untagged frame.
+SET       When the outer Ethernet header has a tag, bytes 14 and 15 (outer
+          TCI) := vlan_tci. No effect on a frame without one.
 PUSH      Insert {0x81, 0x00, vlan_tci[15:8], vlan_tci[7:0]} at byte 12, so
           the new tag is outermost and the frame grows by 4 bytes. A frame
           that had two tags leaves with three.
-POP       When vlan_tagged, remove bytes 12 to 15, so the frame shrinks by 4
-          bytes. No effect on an untagged frame. The frame is not padded.
+POP       When the outer Ethernet header has a tag, remove bytes 12 to 15,
+          so the frame shrinks by 4 bytes. No effect on a frame without
+          one. The frame is not padded.
 MAC       set_eth_dst writes bytes 0 to 5 and set_eth_src bytes 6 to 11.
-IPv4      set_ip_src writes bytes o+12 to o+15, set_ip_dst bytes o+16 to
-          o+19, set_dscp byte(o+1)[7:2] (ECN bits kept), dec_ttl
-          byte(o+8) - 1.
-L4 ports  set_l4_src writes bytes p, p+1 and set_l4_dst bytes p+2, p+3.
+IPv4      On an IPv4 IP header, set_ip_src writes bytes o+12 to o+15,
+          set_ip_dst bytes o+16 to o+19, set_dscp byte(o+1)[7:2] (ECN bits
+          kept) and dec_ttl byte(o+8) - 1.
+IPv6      On an IPv6 IP header, set_dscp writes the upper 6 bits of the
+          traffic class, {byte(o)[3:0], byte(o+1)[7:6]} (ECN bits
+          byte(o+1)[5:4] kept), and dec_ttl writes byte(o+7) - 1 (the hop
+          limit). set_ip_src and set_ip_dst do not apply, because the
+          action carries IPv4 addresses.
+L4 ports  On an L4 header, set_l4_src writes bytes p, p+1 and set_l4_dst
+          bytes p+2, p+3.
 ========  ===================================================================
 
-The IPv4 edits apply only to an IPv4 frame (eth_type 0x0800) whose key has
-header_malformed = 0, and are ignored otherwise. The L4 port edits apply
-only when, in addition, ip_proto is 6 or 17 and the fragment offset is zero
-(an unfragmented frame or a first fragment). A frame with header_malformed
-set receives only its MAC and VLAN edits.
+An IP or L4 edit whose header the frame does not have is not made, and
+the frame is delivered with its other edits, as are a frame whose key has
+header_malformed set (MAC and VLAN edits only) and an IPv6 frame with
+set_ip_src or set_ip_dst.
+
+The editor's reach is bytes 0 to 127 of the received frame. An edit that
+applies writes the bytes of its field and of every checksum that it
+updates (section 5.4). The L4 checksum, at p+16 and p+17 for TCP and at
+p+6 and p+7 for UDP, counts as written by every L4 port edit and by every
+IPv4 address edit on a frame with an L4 header, whatever its value. When
+one of these bytes lies past byte 127, no edit is made and rule 4 of
+section 5.2 sends the frame to the host. With the reset graph every
+written byte lies within the reach.
+
+The cases in which an edit is not made are listed below with the outcome.
+
+==============================================  ================================
+Case                                            Outcome
+==============================================  ================================
+IP or L4 edit on a tunneled frame               not delivered, TUNNEL_EDIT record
+dec_ttl with TTL or hop limit 0 or 1            dropped, TTL record
+edit that writes a byte past byte 127           not delivered, REACH record
+IP or L4 edit without its header, or on a       edit skipped, frame delivered
+frame with header_malformed set
+set_ip_src or set_ip_dst on IPv6                edit skipped, frame delivered
+L4 edit with ip_proto other than 6 or 17        edit skipped, frame delivered
+SET or POP without an outer tag                 edit skipped, frame delivered
+==============================================  ================================
 
 5.4 Checksums
 -------------
@@ -451,12 +734,16 @@ Checksums are updated incrementally by equation 3 of RFC 1624, HC' =
 ~(~HC + ~m + m'), for every changed 16-bit word.
 
 * The IPv4 header checksum (bytes o+10, o+11) covers the address, DSCP and
-  TTL edits.
+  TTL edits. IPv6 has no header checksum, so its DSCP and hop limit edits
+  change no checksum.
 * The TCP (p+16, p+17) or UDP (p+6, p+7) checksum covers the port edits
-  and, through the pseudo-header, the address edits. It is updated only
-  where the L4 port edits may apply. ICMP checksums are never changed.
-* A received UDP checksum of 0 (no checksum) stays 0. A computed UDP
-  checksum of 0x0000 is sent as 0xFFFF.
+  and, through the pseudo-header, the IPv4 address edits. It is updated
+  only on a frame with an L4 header. ICMP and ICMPv6 checksums are never
+  changed.
+* Over IPv4 a received UDP checksum of 0 (no checksum) stays 0, and a
+  computed UDP checksum of 0x0000 is sent as 0xFFFF. Over IPv6 a UDP
+  checksum is always updated, and a computed 0x0000 is sent as 0xFFFF, so
+  an IPv6 UDP checksum is never made zero.
 
 When the received checksum was correct, the result equals a full
 recomputation. An incorrect received checksum stays incorrect by the same
@@ -498,7 +785,7 @@ A frame whose fate is known when its first beat is due on tx is cut
 through, and its first beat leaves a fixed time after it came in. This
 time is PASS_LATENCY, counted from the cycle in which the first beat is
 valid on rx to the cycle in which the same frame's first beat is first
-valid on tx. PASS_LATENCY is 43 cycles on both ports, whether the beats of
+valid on tx. PASS_LATENCY is 48 cycles on both ports, whether the beats of
 the frame come back to back or paced as section 2.3 allows. The
 requirement is at most 48 cycles, constant for a port while its sink is
 ready.
@@ -640,7 +927,7 @@ bytes of the frame as received (before edits), in one or two beats, with
 tlast on the last beat. A record is therefore 3 or 4 beats. The first
 header beat carries the frame's key as parsed, unmasked, in ``tdata[511:0]``
 (``inv_exc_hdr_t.key``). The second carries the metadata below
-(``inv_exc_meta_t``) in ``tdata[43:0]``, with zeros above. Both header beats
+(``inv_exc_meta_t``) in ``tdata[44:0]``, with zeros above. Both header beats
 have ``tkeep`` all ones. The frame beats use ``tkeep`` as on rx. A record is
 offered when its frame's fate is known (section 6.6), so a frame dropped at
 ingress, including a long frame that ends with a MAC error, never raises
@@ -649,10 +936,10 @@ one.
 =========  ========  ============================================================
 Field      Bits      Content
 =========  ========  ============================================================
-reason     43:42     1 MISS, 2 TO_HOST, 3 TTL
+reason     44:42     1 MISS, 2 TO_HOST, 3 TTL, 4 TUNNEL_EDIT, 5 REACH (section 5.2)
 port       41        receive port
 seq        40:33     internal frame sequence number (informative only)
-hit        32        1 for TO_HOST and TTL, 0 for MISS
+hit        32        0 for MISS, 1 for every other reason
 rule_id    31:14     rule ID, 0 for MISS
 length     13:0      received frame length in bytes
 =========  ========  ============================================================
@@ -741,15 +1028,18 @@ Offset          Name          Access  Reset        Description
 0x0E4           EVT_RULE      RO      0x0          its rule ID
 0x0E8           EVT_INFO      RO      0x0          its information word
 0x0EC           EVT_POP       WO      n/a          remove the oldest event
-0x100 - 0x138   CNT port 0    RO      0x0          counters of port 0 (lookup: of keys)
-0x140 - 0x178   CNT port 1    RO      0x0          counters of port 1 (nic only)
+0x100 - 0x13C   CNT port 0    RO      0x0          counters of port 0 (lookup: of keys)
+0x140 - 0x17C   CNT port 1    RO      0x0          counters of port 1 (nic only)
 0x200 - 0x23C   CMD_KEY0-15   RW      0x0          key or ternary value, word n
 0x240 - 0x27C   CMD_MASK0-15  RW      0x0          ternary mask, word n
+0x280 - 0xBFC   GRAPH         RW      see 8.7      parse graph (nic only, section 8.7)
 ==============  ============  ======  ===========  =======================================
 
 Every other offset is unmapped, including 0x034 to 0x03C, 0x05C to 0x09C,
-0x0D8, 0x0DC, 0x0F0 to 0x0FC, 0x13C, 0x17C to 0x1FC and 0x280 upward. In
-the lookup variant 0x140 to 0x17C is unmapped as well.
+0x0D8, 0x0DC, 0x0F0 to 0x0FC, 0x180 to 0x1FC, 0x280 to 0x3FC outside the
+registers of section 8.7, 0x500 to 0x7FC and 0xC00 upward. In the lookup
+variant 0x140 to 0x17C and the registers of section 8.7 are unmapped as
+well.
 
 8.3 Global registers
 --------------------
@@ -797,6 +1087,7 @@ Bit   Field  Cause
 0     cpl    completion queue not empty
 1     evt    event queue not empty
 2     error  ERROR is not zero
+3     graph  GRAPH_STATUS.done is set (nic only, 0 in the lookup variant)
 ====  =====  ===========================================
 
 ERROR latches the errors below. Writing a 1 clears a bit, and a new error
@@ -918,7 +1209,64 @@ Offset  Name            Counts
 0x30    DROP_MISS       missed frames dropped by the miss policy
 0x34    EXC_SENT        exception records accepted for sending
 0x38    EXC_REFUSED     exception records refused (no token or no room)
+0x3C    EDIT_HOST       hit frames not delivered for an edit (TUNNEL_EDIT, REACH)
 ======  ==============  ==================================================
+
+8.7 Parse graph registers
+-------------------------
+
+The registers below exist only in the nic and address the shadow copy of
+the parse graph (section 3.4). In the lookup variant their offsets are
+unmapped. Reset values are those of the reset graph (section 3.5).
+
+==============  ==============  ======  ===========  =======================================
+Offset          Name            Access  Reset        Description
+==============  ==============  ======  ===========  =======================================
+0x280           GRAPH_CTRL      WO      n/a          bit 0 commit
+0x284           GRAPH_STATUS    RO/W1C  0x0          commit state
+0x290 - 0x29C   TPID0-3         RW      section 3.5  TPID values
+0x400 - 0x4FC   STATEn_A/B      RW      section 3.5  state n at 0x400 + 8n (A), + 4 (B)
+0x800 - 0xBFC   TRANSn_*        RW      section 3.5  transition n at 0x800 + 16n
+==============  ==============  ======  ===========  =======================================
+
+A write of 1 to GRAPH_CTRL bit 0 commits the shadow. A write of 0 has no
+effect. GRAPH_STATUS has the fields below.
+
+====  =======  ======  ============================================================
+Bit   Field    Access  Meaning
+====  =======  ======  ============================================================
+0     pending  RO      a commit is pending
+1     done     W1C     a commit has completed since the bit was last cleared
+4     copy     RO      the copy that is active, 0 or 1, informative only
+====  =======  ======  ============================================================
+
+The TPID, state and transition registers have the fields below. Their
+meaning is given in section 3.3. The registers of state 0 are read-only
+and read kind 7 with every other field 0. Bit 0 of look_a, look_b and
+length_base is always 0.
+
+=============  ======  ============  ============================================
+Register       Bits    Field         Reset graph
+=============  ======  ============  ============================================
+TPIDn          15:0    tpid          0x8100, 0x88A8, 0, 0
+TPIDn          16      enable        1, 1, 0, 0
+STATEn_A       2:0     kind          section 3.5
+STATEn_A       13:8    look_a
+STATEn_A       21:16   look_b
+STATEn_A       27:24   length_at
+STATEn_A       28      length_by_8
+STATEn_B       7:0     length_mask
+STATEn_B       15:8    length_base
+TRANSn_VALUE   31:0    value         at 0x800 + 16n
+TRANSn_MASK    31:0    mask          at 0x804 + 16n
+TRANSn_STATE   4:0     state_value   at 0x808 + 16n
+TRANSn_STATE   12:8    state_mask
+TRANSn_STATE   31      valid
+TRANSn_ACTION  4:0     next_state    at 0x80C + 16n
+TRANSn_ACTION  8       last
+TRANSn_ACTION  9       malformed
+TRANSn_ACTION  14:12   user
+=============  ======  ============  ============================================
 
 9. Commands
 ===========
@@ -1232,7 +1580,8 @@ expired rule. The host decides and sends the delete.
 and follows a change of a cause or of IRQ_ENABLE within two cycles. The
 causes are listed in section 8.3. The cpl and evt causes equal "queue not
 empty" and fall only when the host pops the last entry. The error cause is
-the OR of the ERROR bits and falls when the host clears them. IRQ_STATUS
+the OR of the ERROR bits and falls when the host clears them. The graph
+cause is GRAPH_STATUS.done and falls when the host writes 1 to it. IRQ_STATUS
 itself is read-only. A driver pops completions until CPL_HEAD.valid reads
 0, which cannot lose a completion that arrives during its service.
 
@@ -1252,7 +1601,8 @@ discard it. Commands queued or executing are lost without completion.
 Reset sets every register to its reset value, empties the command FIFO,
 the completion and event queues, the delay lines, the output and record
 FIFOs, clears every counter of section 8.6, every profile and every ternary
-valid bit, and fills the token buckets. The action and rule counter
+valid bit, fills the token buckets, and sets both copies of the parse graph
+to the reset graph (section 3.5) with no commit pending. The action and rule counter
 memories are not cleared, because insert writes them before a rule can
 hit.
 

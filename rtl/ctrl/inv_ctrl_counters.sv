@@ -8,7 +8,7 @@ module inv_ctrl_counters
   import inv_pkg::*;
 #(
     parameter  int unsigned NUM_BLOCKS = NUM_PORTS,
-    localparam int unsigned NUM_CNTS   = 15,
+    localparam int unsigned NUM_CNTS   = 16,
     localparam int unsigned BLOCK_W    = clog2_min1(NUM_BLOCKS),
     localparam int unsigned INDEX_W    = $clog2(NUM_CNTS)
 ) (
@@ -36,6 +36,7 @@ module inv_ctrl_counters
   localparam int unsigned C_DROP_MISS = 12;
   localparam int unsigned C_EXC_SENT = 13;
   localparam int unsigned C_EXC_REFUSED = 14;
+  localparam int unsigned C_EDIT_HOST = 15;
 
   logic [NUM_BLOCKS-1:0][NUM_CNTS-1:0][31:0] count_q;
 
@@ -69,6 +70,7 @@ module inv_ctrl_counters
       increment[C_DROP_MISS]      = 32'(event_q.drop_miss);
       increment[C_EXC_SENT]       = 32'(event_q.exc_sent);
       increment[C_EXC_REFUSED]    = 32'(event_q.exc_refused);
+      increment[C_EDIT_HOST]      = 32'(event_q.edit_host);
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -106,7 +106,7 @@ module inv_ctrl_regs
   localparam logic [3:0] RESERVE_RESET = 4'd3;
 
   // counter blocks: 16 words each from CNT_BASE, the last word unmapped
-  localparam int unsigned CNT_WORDS = 15;
+  localparam int unsigned CNT_WORDS = 16;
   localparam int unsigned CNT_INDEX_W = 4;
   localparam word_t CNT_FIRST = W_CNT_BASE;
   localparam int unsigned CNT_BLOCK_WDS = 32'(REG_CNT_STRIDE) / 4;

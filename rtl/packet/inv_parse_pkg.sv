@@ -39,8 +39,41 @@ package inv_parse_pkg;
     HDR_IPV6_FRAG = 3'd3,
     HDR_PORTS     = 3'd4,
     HDR_ICMP      = 3'd5,
-    HDR_TUNNEL    = 3'd6
+    HDR_TUNNEL    = 3'd6,
+    HDR_L2        = 3'd7
   } inv_header_kind_e;
+
+  localparam int unsigned TPIDS = 4;
+  localparam int unsigned MAX_TAGS = 2;
+
+  // ===========================================================================
+  // Parse summary for the editor
+  // ===========================================================================
+  // It rides in the meta field of the key request and comes back with the
+  // frame's result. The IP and L4 headers are those whose fields are in the
+  // key; the editor applies header_malformed itself.
+  typedef enum logic [1:0] {
+    IP_NONE = 2'd0,
+    IP_V4   = 2'd1,
+    IP_V6   = 2'd2
+  } inv_ip_kind_e;
+
+  // L4_TCP and L4_UDP need a ports header and ip_proto 6 or 17
+  typedef enum logic [1:0] {
+    L4_NONE = 2'd0,
+    L4_TCP  = 2'd1,
+    L4_UDP  = 2'd2
+  } inv_l4_kind_e;
+
+  typedef struct packed {
+    logic [1:0]               outer_tags;
+    logic                     tunnel;
+    inv_ip_kind_e             ip_kind;
+    logic [WORD_OFFSET_W-1:0] ip_offset;
+    inv_l4_kind_e             l4_kind;
+    logic [WORD_OFFSET_W-1:0] l4_offset;
+    logic                     ttl_low;
+  } inv_parse_info_t;
 
   // ===========================================================================
   // Graph tables

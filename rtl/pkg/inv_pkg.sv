@@ -363,10 +363,12 @@ package inv_pkg;
     inv_in_drop_e      drop;
   } inv_beat_t;
 
-  typedef enum logic [1:0] {
-    EXC_MISS    = 2'd1,
-    EXC_TO_HOST = 2'd2,
-    EXC_TTL     = 2'd3
+  typedef enum logic [2:0] {
+    EXC_MISS        = 3'd1,
+    EXC_TO_HOST     = 3'd2,
+    EXC_TTL         = 3'd3,
+    EXC_TUNNEL_EDIT = 3'd4,
+    EXC_REACH       = 3'd5
   } inv_exc_reason_e;
 
   // header of an exception record: a key beat, then a metadata beat, then
@@ -404,6 +406,7 @@ package inv_pkg;
     logic             drop_miss;
     logic             exc_sent;
     logic             exc_refused;
+    logic             edit_host;
   } inv_port_cnt_t;
 
   // ===========================================================================

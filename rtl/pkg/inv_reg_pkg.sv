@@ -64,6 +64,28 @@ package inv_reg_pkg;
   localparam logic [ADDR_W-1:0] REG_EVT_POP     = 12'h0EC;
 
   // ===========================================================================
+  // Parse graph, nic only
+  // ===========================================================================
+
+  localparam logic [ADDR_W-1:0] REG_GRAPH_CTRL   = 12'h280;
+  localparam logic [ADDR_W-1:0] REG_GRAPH_STATUS = 12'h284;
+  localparam logic [ADDR_W-1:0] REG_TPID0        = 12'h290;
+  localparam logic [ADDR_W-1:0] REG_STATE0_A     = 12'h400;
+  localparam logic [ADDR_W-1:0] REG_TRANS0_VALUE = 12'h800;
+
+  localparam int unsigned TPID_REGS     = 4;
+  localparam int unsigned STATE_STRIDE  = 8;
+  localparam int unsigned TRANS_STRIDE  = 16;
+
+  // word offsets inside a state and a transition
+  localparam logic [ADDR_W-1:0] STATE_A      = 12'h000;
+  localparam logic [ADDR_W-1:0] STATE_B      = 12'h004;
+  localparam logic [ADDR_W-1:0] TRANS_VALUE  = 12'h000;
+  localparam logic [ADDR_W-1:0] TRANS_MASK   = 12'h004;
+  localparam logic [ADDR_W-1:0] TRANS_STATE  = 12'h008;
+  localparam logic [ADDR_W-1:0] TRANS_ACTION = 12'h00C;
+
+  // ===========================================================================
   // Per-source counters, 32-bit, wrapping, read-only
   // ===========================================================================
 
@@ -85,6 +107,7 @@ package inv_reg_pkg;
   localparam logic [ADDR_W-1:0] CNT_DROP_MISS      = 12'h030;
   localparam logic [ADDR_W-1:0] CNT_EXC_SENT       = 12'h034;
   localparam logic [ADDR_W-1:0] CNT_EXC_REFUSED    = 12'h038;
+  localparam logic [ADDR_W-1:0] CNT_EDIT_HOST      = 12'h03C;
 
   // ===========================================================================
   // Field positions
@@ -101,6 +124,35 @@ package inv_reg_pkg;
   localparam int unsigned IRQ_CPL   = 0;
   localparam int unsigned IRQ_EVT   = 1;
   localparam int unsigned IRQ_ERROR = 2;
+  localparam int unsigned IRQ_GRAPH = 3;
+
+  // GRAPH_CTRL and GRAPH_STATUS
+  localparam int unsigned GRAPH_COMMIT  = 0;
+  localparam int unsigned GRAPH_PENDING = 0;
+  localparam int unsigned GRAPH_DONE    = 1;
+  localparam int unsigned GRAPH_COPY    = 4;
+
+  // TPIDn
+  localparam int unsigned TPID_VALUE  = 0;
+  localparam int unsigned TPID_ENABLE = 16;
+
+  // STATEn_A and STATEn_B
+  localparam int unsigned STATE_KIND        = 0;
+  localparam int unsigned STATE_LOOK_A      = 8;
+  localparam int unsigned STATE_LOOK_B      = 16;
+  localparam int unsigned STATE_LENGTH_AT   = 24;
+  localparam int unsigned STATE_LENGTH_BY_8 = 28;
+  localparam int unsigned STATE_LENGTH_MASK = 0;
+  localparam int unsigned STATE_LENGTH_BASE = 8;
+
+  // TRANSn_STATE and TRANSn_ACTION
+  localparam int unsigned TRANS_STATE_VALUE = 0;
+  localparam int unsigned TRANS_STATE_MASK  = 8;
+  localparam int unsigned TRANS_VALID       = 31;
+  localparam int unsigned TRANS_NEXT_STATE  = 0;
+  localparam int unsigned TRANS_LAST        = 8;
+  localparam int unsigned TRANS_MALFORMED   = 9;
+  localparam int unsigned TRANS_USER        = 12;
 
   // ERROR, write one to clear
   localparam int unsigned ERR_DOORBELL_FULL = 0;
