@@ -791,7 +791,7 @@ requirement is at most 48 cycles, constant for a port while its sink is
 ready.
 
 A frame is cut through when its last beat arrives at most W_CT cycles
-after its first beat. W_CT is 29 cycles, so every frame whose beats arrive
+after its first beat. W_CT is 34 cycles, so every frame whose beats arrive
 within 16 cycles is cut through, and with input within line rate every
 frame of up to 508 bytes is. A longer frame is held in the output FIFO
 until its last beat has arrived (store-and-forward), so a MAC error or
@@ -874,26 +874,26 @@ or on output FIFO room.
 A frame that passes the ingress checks and is not late raises a frame
 completion once its lookup result has been taken and its last beat has
 passed the ingress checks. The result is taken when the first beat reaches
-the end of the delay line, 33 cycles after it was valid on rx, and a last
+the end of the delay line, 38 cycles after it was valid on rx, and a last
 beat has passed the checks 4 cycles after it was valid. With ``t`` the cycle
 of the first rx beat and ``l`` that of the last, the completion is therefore
-raised in cycle max(t + 33, l + 4), as the table below gives for each kind
+raised in cycle max(t + 38, l + 4), as the table below gives for each kind
 of frame.
 
 =================  ===========  ===============================================
 Frame              Completion   Limiting event
 =================  ===========  ===============================================
-cut-through        t + 33       first beat at the end of the delay line
+cut-through        t + 38       first beat at the end of the delay line
 store-and-forward  l + 4        last beat through the ingress checks
 =================  ===========  ===============================================
 
-W_CT is 29 cycles because a frame is cut through exactly when its last beat
+W_CT is 34 cycles because a frame is cut through exactly when its last beat
 has passed the checks by the time its result is taken. The last beat of a
 store-and-forward frame can come before its first beat reaches the end of
-the delay line (from l = t + 30), that is before the lookup result is
+the delay line (from l = t + 35), that is before the lookup result is
 needed. The completion still never waits for the lookup, because the
-result is taken by cycle t + 33, at least one cycle before l + 4. This
-holds for every span from 30 cycles up, whether the beats come back to
+result is taken by cycle t + 38, at least one cycle before l + 4. This
+holds for every span from 35 cycles up, whether the beats come back to
 back, paced or with idle cycles of any length between them.
 
 The completion counts HITS or MISSES of the port and, for a hit, adds one

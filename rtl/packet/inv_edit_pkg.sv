@@ -17,9 +17,9 @@ package inv_edit_pkg;
   // it was written, so its result is at the head of the result FIFO by then.
   localparam int unsigned HEAD_DELAY = RESULT_DEADLINE - INGRESS_BEAT_LAT + RESULT_FIFO_LAT;
 
-  localparam int unsigned LINE_DEPTH = 32;
+  localparam int unsigned LINE_DEPTH = 64;
   localparam int unsigned LINE_PTR_W = $clog2(LINE_DEPTH);
-  localparam int unsigned STAMP_W = 6;
+  localparam int unsigned STAMP_W = 7;
   localparam int unsigned BYTES_W = 7;
   localparam int unsigned BEATS_W = 8;
   localparam int unsigned OUT_DEPTH = 512;

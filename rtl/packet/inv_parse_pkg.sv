@@ -117,6 +117,15 @@ package inv_parse_pkg;
 
   typedef inv_parse_trans_t [PARSE_TRANSITIONS-1:0] inv_parse_trans_table_t;
 
+  // one copy of the graph as the parse stages read it
+  typedef struct packed {
+    logic [TPIDS-1:0]       tpid_enable;
+    logic [TPIDS-1:0][15:0] tpid;
+    inv_parse_trans_table_t trans;
+  } inv_parse_graph_t;
+
+  localparam int unsigned GRAPH_COPIES = 2;
+
   // ===========================================================================
   // Step interface
   // ===========================================================================

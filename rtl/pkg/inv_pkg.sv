@@ -62,9 +62,9 @@ package inv_pkg;
   localparam int unsigned LOOKUP_LATENCY = 20;
   // rx beat in cycle t leaves inv_ingress on beat_o in cycle t + INGRESS_BEAT_LAT
   localparam int unsigned INGRESS_BEAT_LAT = 2;
-  // a frame's key leaves inv_ingress at most this many cycles after its first
-  // beat, when its second beat comes within the paced rx limit of 3 cycles
-  localparam int unsigned INGRESS_KEY_LAT  = 7;
+  // a frame's key leaves inv_ingress this many cycles after its first beat,
+  // ten parse stages and the key extraction later
+  localparam int unsigned INGRESS_KEY_LAT  = 12;
   // key arbiter: key in cycle t is issued by cycle t + ARB_MAX_LAT at line rate
   localparam int unsigned ARB_MAX_LAT      = 2;
   // a result reaches inv_edit at most this many cycles after its frame's first

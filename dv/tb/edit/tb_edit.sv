@@ -19,8 +19,8 @@ module tb_edit;
   // frames whose beats arrive within this span are cut through
   localparam int CT_SPAN = 16;
   localparam int MAX_LATENCY = 48;
-  // a result is taken 33 cycles after its frame's first rx beat
-  localparam int TAKE = 33 - int'(INGRESS_BEAT_LAT);
+  // a result is taken 38 cycles after its frame's first rx beat
+  localparam int TAKE = 38 - int'(INGRESS_BEAT_LAT);
   // discard ops waiting from which the port's frames are late and keys shed
   localparam int SHED_OWED = 8;
   // A discard op stops waiting when it enters the port's frame-op queue of
@@ -1384,10 +1384,10 @@ module tb_edit;
     check(totals.drop_late == 0, $sformatf("%0d late drops of paced frames", totals.drop_late));
   endtask
 
-  // Three-beat frames whose last beat comes W_CT = 29 cycles after the first
+  // Three-beat frames whose last beat comes W_CT = 34 cycles after the first
   // are cut through, at the one latency. One cycle later they are held
   // until their last beat, so they leave later.
-  localparam int CT_WINDOW = 29;
+  localparam int CT_WINDOW = 34;
 
   task automatic test_ct_window();
     Frame frame;

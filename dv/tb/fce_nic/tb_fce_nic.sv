@@ -17,12 +17,12 @@ module tb_fce_nic #(
   localparam int unsigned NUM_COUNTERS = 15;
   // a frame is looked up before its first beat is due on tx
   localparam int unsigned LOOKUP_BOUND = 48;
-  localparam int unsigned PASS_LATENCY = 43;
+  localparam int unsigned PASS_LATENCY = 48;
   // frames whose beats arrive within W_CT cycles are cut through
-  localparam int unsigned CUT_SPAN = 29;
+  localparam int unsigned CUT_SPAN = 34;
   // a classified frame completes in cycle max(first + HEAD_COMPLETION,
   // last + TAIL_COMPLETION) of its rx beats
-  localparam int unsigned HEAD_COMPLETION = 33;
+  localparam int unsigned HEAD_COMPLETION = 38;
   localparam int unsigned TAIL_COMPLETION = 4;
   localparam int unsigned BYTES_LIMIT = 9280;
   // STATS_READ posts its completion within STATS_READ_BOUND cycles of its
