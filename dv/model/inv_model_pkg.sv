@@ -1747,6 +1747,7 @@ package inv_model_pkg;
       12:      return "DROP_MISS";
       13:      return "EXC_SENT";
       14:      return "EXC_REFUSED";
+      15:      return "EDIT_HOST";
       default: return $sformatf("counter %0d", index);
     endcase
   endfunction

@@ -14,7 +14,7 @@ module tb_fce_lookup #(
   import inv_model_pkg::*;
 
   localparam int unsigned RULE_IDS = NUM_BANKS * BANK_ENTRIES + TCAM_ENTRIES;
-  localparam int unsigned NUM_COUNTERS = 15;
+  localparam int unsigned NUM_COUNTERS = 16;
   localparam int unsigned RESULT_DELAY = RESULT_CYCLES;
   // bounds the specification leaves open, chosen here: a command other
   // than an insert that relocates completes within COMMAND_BOUND cycles of

@@ -14,7 +14,7 @@ module tb_fce_nic #(
   import inv_model_pkg::*;
 
   localparam int unsigned RULE_IDS = NUM_BANKS * BANK_ENTRIES + TCAM_ENTRIES;
-  localparam int unsigned NUM_COUNTERS = 15;
+  localparam int unsigned NUM_COUNTERS = 16;
   // a frame is looked up before its first beat is due on tx
   localparam int unsigned LOOKUP_BOUND = 48;
   localparam int unsigned PASS_LATENCY = 48;

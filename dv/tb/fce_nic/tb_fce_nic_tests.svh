@@ -343,7 +343,7 @@ task automatic test_smoke();
   reg_check(REG_RESERVE, 32'h3, "RESERVE reset");
   u_host.u_master.read_resp(12'h034, value, resp);
   check(resp == 2'b10 && value == 0, "unmapped read must give SLVERR and 0");
-  u_host.u_master.write_resp(12'h17C, 32'hFFFF_FFFF, resp);
+  u_host.u_master.write_resp(12'h180, 32'hFFFF_FFFF, resp);
   check(resp == 2'b10, "unmapped write must give SLVERR");
   u_host.check_idle_queues();
 
@@ -1871,18 +1871,18 @@ localparam int unsigned FIRST_BEATS = FIRST_SPAN - FIRST_SECOND_BEAT + 2;
 
 typedef enum int {
   EDGE_CUT,      // cut through, beats back to back
-  EDGE_NEAR,     // store-and-forward, last beat 30 to 42 cycles after the first
-  EDGE_LONG,     // store-and-forward, back to back, last beat 44 or more after
+  EDGE_NEAR,     // store-and-forward, last beat CUT_SPAN + 1 to CUT_SPAN + 13 cycles after
+  EDGE_LONG,     // store-and-forward, back to back, last beat CUT_SPAN + 15 or more after
   EDGE_PACED,    // store-and-forward, paced at line rate
-  EDGE_FIRST,    // store-and-forward, last beat 30 cycles after the first, late key
+  EDGE_FIRST,    // store-and-forward, last beat CUT_SPAN + 1 cycles after the first, late key
   EDGE_KINDS
 } edge_kind_e;
 
 function automatic int unsigned edge_length(edge_kind_e kind);
   case (kind)
-    EDGE_CUT:   return rng.range(60, 30 * KEEP_W);
-    EDGE_NEAR:  return rng.range(30 * KEEP_W + 1, 43 * KEEP_W);
-    EDGE_LONG:  return rng.range(44 * KEEP_W + 1, 9216);
+    EDGE_CUT:   return rng.range(60, (CUT_SPAN + 1) * KEEP_W);
+    EDGE_NEAR:  return rng.range((CUT_SPAN + 1) * KEEP_W + 1, (CUT_SPAN + 14) * KEEP_W);
+    EDGE_LONG:  return rng.range((CUT_SPAN + 15) * KEEP_W + 1, 9216);
     EDGE_FIRST: return rng.range((FIRST_BEATS - 1) * KEEP_W + 1, FIRST_BEATS * KEEP_W);
     default:    return rng.range(1024, 9216);
   endcase
