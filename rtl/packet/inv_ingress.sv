@@ -7,19 +7,22 @@
 module inv_ingress #(
     parameter logic [inv_pkg::SRC_W-1:0] PORT = '0
 ) (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
-    input  logic                                         enable_i,
-    input  logic                                         s_axis_tvalid_i,
-    input  logic                   [inv_pkg::BEAT_W-1:0] s_axis_tdata_i,
-    input  logic                   [inv_pkg::KEEP_W-1:0] s_axis_tkeep_i,
-    input  logic                                         s_axis_tlast_i,
-    input  logic                                         s_axis_tuser_i,
-    output logic                                         beat_valid_o,
-    output inv_pkg::inv_beat_t                           beat_o,
-    output logic                                         key_valid_o,
-    output inv_pkg::inv_key_req_t                        key_o,
-    output inv_pkg::inv_port_cnt_t                       cnt_o
+    input  logic                                                              clk_i,
+    input  logic                                                              rst_ni,
+    input  logic                                                              enable_i,
+    input  logic                                                              s_axis_tvalid_i,
+    input  logic                            [            inv_pkg::BEAT_W-1:0] s_axis_tdata_i,
+    input  logic                            [            inv_pkg::KEEP_W-1:0] s_axis_tkeep_i,
+    input  logic                                                              s_axis_tlast_i,
+    input  logic                                                              s_axis_tuser_i,
+    input  inv_parse_pkg::inv_parse_graph_t [inv_parse_pkg::GRAPH_COPIES-1:0] graph_i,
+    input  logic                                                              graph_copy_i,
+    output logic                            [inv_parse_pkg::GRAPH_COPIES-1:0] graph_busy_o,
+    output logic                                                              beat_valid_o,
+    output inv_pkg::inv_beat_t                                                beat_o,
+    output logic                                                              key_valid_o,
+    output inv_pkg::inv_key_req_t                                             key_o,
+    output inv_pkg::inv_port_cnt_t                                            cnt_o
 );
 
   import inv_pkg::*;
@@ -30,9 +33,6 @@ module inv_ingress #(
   localparam int unsigned LEN_LIMIT = MAX_FRAME_BYTES + KEEP_W;
   localparam int unsigned BEAT_IDX_W = $clog2(LEN_LIMIT / KEEP_W + 1);
   localparam int unsigned RAW_LEN_W = BEAT_IDX_W + LANE_W + 1;
-
-  // two tags and 40 bytes of options put the transport ports at bytes 82-85
-  localparam int unsigned PARSE_TAIL_BYTES = 22;
 
   localparam logic [BEAT_IDX_W-1:0] IDX_SATURATED = '1;
 
@@ -58,6 +58,7 @@ module inv_ingress #(
   logic              rx_enable_q;
   logic              rx_last_q;
   logic              rx_error_q;
+  logic              rx_copy_q;
   logic [BEAT_W-1:0] rx_data_q;
   logic [KEEP_W-1:0] rx_keep_q;
 
@@ -67,9 +68,11 @@ module inv_ingress #(
       rx_enable_q <= 1'b0;
       rx_last_q   <= 1'b0;
       rx_error_q  <= 1'b0;
+      rx_copy_q   <= 1'b0;
     end else begin
       rx_valid_q <= s_axis_tvalid_i;
       if (s_axis_tvalid_i) begin
+        rx_copy_q   <= graph_copy_i;
         rx_enable_q <= enable_i;
         rx_last_q   <= s_axis_tlast_i;
         rx_error_q  <= s_axis_tlast_i && s_axis_tuser_i;
@@ -139,7 +142,6 @@ module inv_ingress #(
   inv_in_drop_e             wr_drop;
   logic                     end_count;
   inv_in_drop_e             end_drop;
-  logic                     end_written;
 
   always_comb begin
     rx_state_d  = rx_state_q;
@@ -153,7 +155,6 @@ module inv_ingress #(
     wr_drop     = DROP_NONE;
     end_count   = 1'b0;
     end_drop    = DROP_NONE;
-    end_written = 1'b0;
 
     if (rx_valid_q) begin
       unique case (rx_state_q)
@@ -180,7 +181,6 @@ module inv_ingress #(
             frame_seq_d = next_seq_q;
             next_seq_d  = next_seq_q + 1'b1;
             end_count   = rx_last_q;
-            end_written = rx_last_q;
             rx_state_d  = rx_last_q ? RX_START : RX_WRITE;
           end
         end
@@ -195,11 +195,10 @@ module inv_ingress #(
             end_drop    = DROP_OVERSIZE;
             rx_state_d  = rx_last_q ? RX_START : RX_SKIP;
           end else if (rx_last_q) begin
-            wr_drop     = rx_error_q ? DROP_MAC_ERR : DROP_NONE;
-            end_count   = 1'b1;
-            end_drop    = wr_drop;
-            end_written = 1'b1;
-            rx_state_d  = RX_START;
+            wr_drop    = rx_error_q ? DROP_MAC_ERR : DROP_NONE;
+            end_count  = 1'b1;
+            end_drop   = wr_drop;
+            rx_state_d = RX_START;
           end
         end
 
@@ -274,7 +273,6 @@ module inv_ingress #(
     end
   end
 
-  // the parser reads the first beat of a frame back from here
   always_ff @(posedge clk_i) begin
     if (wr_valid) begin
       beat_data_q <= rx_data_q;
@@ -292,55 +290,38 @@ module inv_ingress #(
   assign cnt_o        = cnt_q;
 
   // ===========================================================================
-  // Parser start
+  // Parser
   // ===========================================================================
-  // A written first beat waits in the beat register for the second beat when
-  // its headers reach past byte 63, and otherwise starts the parse at once.
-  logic             head_pending_q;
-  logic             head_tail_q;
-  logic [LEN_W-1:0] head_len_q;
-  logic             probe_tail;
-  logic             parse_start;
-  logic [LEN_W-1:0] end_len;
+  // Stage 1 runs on the written first beat in the rx register, and later
+  // beats of the frame reach the stages holding it from the same register.
+  logic [inv_parse_pkg::WINDOW_BEATS-1:0] beat_slot;
 
-  assign parse_start = head_pending_q && (beat_last_q || rx_valid_q || !head_tail_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_pending_q <= 1'b0;
-      head_tail_q    <= 1'b0;
-      head_len_q     <= '0;
-    end else begin
-      head_pending_q <= (wr_valid && wr_first) || (head_pending_q && !parse_start);
-      if (wr_valid && wr_first) begin
-        head_tail_q <= probe_tail;
-        head_len_q  <= frame_len;
-      end
+  always_comb begin
+    for (int unsigned slot = 0; slot < inv_parse_pkg::WINDOW_BEATS; slot++) begin
+      beat_slot[slot] = beat_idx_q == BEAT_IDX_W'(slot);
     end
   end
 
-  // an ending written frame is never oversize, so its length needs no clamp
-  assign end_len = LEN_W'(frame_len_raw);
-
   inv_parser #(
-      .PORT      (PORT),
-      .TAIL_BYTES(PARSE_TAIL_BYTES)
+      .PORT(PORT)
   ) u_parser (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .start_i     (parse_start),
-      .seq_i       (beat_seq_q),
-      .head_i      (beat_data_q),
-      .tail_i      (rx_data_q[8*PARSE_TAIL_BYTES-1:0]),
-      .probe_i     (rx_data_q),
-      .probe_tail_o(probe_tail),
-      .len_known_i (beat_last_q),
-      .len_i       (head_len_q),
-      .end_valid_i (end_written),
-      .end_seq_i   (wr_seq),
-      .end_len_i   (end_len),
-      .key_valid_o (key_valid_o),
-      .key_o       (key_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .beat_valid_i     (wr_valid),
+      .beat_first_i     (wr_first),
+      .beat_last_i      (wr_last),
+      .beat_slot_i      (beat_slot),
+      .beat_data_i      (rx_data_q),
+      .beat_keep_i      (rx_keep_q),
+      .beat_length_i    (frame_len),
+      .seq_i            (wr_seq),
+      .copy_i           (rx_copy_q),
+      .graph_i          (graph_i),
+      .copy_next_valid_i(s_axis_tvalid_i),
+      .copy_next_i      (graph_copy_i),
+      .busy_o           (graph_busy_o),
+      .key_valid_o      (key_valid_o),
+      .key_o            (key_o)
   );
 
   // ===========================================================================
@@ -353,7 +334,6 @@ module inv_ingress #(
   `INV_ASSERT_KNOWN(rx_valid_known, s_axis_tvalid_i)
   `INV_ASSERT_KNOWN(beat_valid_known, beat_valid_o)
   `INV_ASSERT_KNOWN(key_valid_known, key_valid_o)
-  `INV_ASSERT_NEVER(head_overrun, wr_valid && wr_first && head_pending_q && !parse_start)
   `INV_ASSERT(drop_on_last, beat_valid_o && (beat_o.drop != DROP_NONE) |-> beat_o.last)
   `INV_ASSERT(count_one_reason, $onehot0({cnt_o.drop_runt, cnt_o.drop_mac_err, cnt_o.drop_oversize,
                                           cnt_o.drop_not_ready}))

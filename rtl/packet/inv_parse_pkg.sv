@@ -47,6 +47,15 @@ package inv_parse_pkg;
   localparam int unsigned MAX_TAGS = 2;
 
   // ===========================================================================
+  // Parse stages
+  // ===========================================================================
+  // Stage s runs in cycle t + s. Beat 1 is usable from stage 4 and beat 2
+  // from stage 6, the latest cycles at which the stream rules deliver them.
+  localparam int unsigned PARSE_STAGES = 10;
+  localparam int unsigned BEAT1_STAGE = 4;
+  localparam int unsigned BEAT2_STAGE = 6;
+
+  // ===========================================================================
   // Parse summary for the editor
   // ===========================================================================
   // It rides in the meta field of the key request and comes back with the
@@ -138,16 +147,79 @@ package inv_parse_pkg;
     logic [WORD_OFFSET_W-1:0] offset;
   } inv_parse_cursor_t;
 
-  // what one step found
+  // what one step found; tags only for an L2 header
   typedef struct packed {
     logic                     stepped;
     logic                     recorded;
     inv_header_kind_e         kind;
     logic [WORD_OFFSET_W-1:0] offset;
+    logic [1:0]               tags;
+    logic [HEADER_LEN_W-1:0]  header_end;
     logic [USER_FLAGS-1:0]    user;
     logic                     malformed;
     logic                     past_frame;
     logic                     past_window;
+    logic                     read_past;
   } inv_parse_result_t;
+
+  // ===========================================================================
+  // Parse stages
+  // ===========================================================================
+
+  // A header whose end could not yet be checked against the frame length
+  // waits here until the length is known. record is 0 for a header that
+  // ends the parse as malformed and only brings its user flags.
+  typedef struct packed {
+    logic                     valid;
+    logic                     record;
+    inv_header_kind_e         kind;
+    logic [WORD_OFFSET_W-1:0] offset;
+    logic [WORD_OFFSET_W-1:0] header_end;
+    logic [1:0]               tags;
+    logic [USER_FLAGS-1:0]    user;
+  } inv_parse_pending_t;
+
+  typedef struct packed {
+    logic                     valid;
+    logic [WORD_OFFSET_W-1:0] offset;
+  } inv_parse_place_t;
+
+  // innermost headers after the last tunnel header
+  typedef struct packed {
+    inv_parse_place_t      l2;
+    logic [1:0]            l2_tags;
+    inv_parse_place_t      ip;
+    logic                  ip_v6;
+    inv_parse_place_t      next;
+    inv_parse_place_t      frag;
+    inv_parse_place_t      l4;
+    logic                  l4_icmp;
+    inv_parse_place_t      tunnel;
+    logic [USER_FLAGS-1:0] user;
+  } inv_parse_records_t;
+
+  // frame around its parse; length counts the bytes seen so far
+  typedef struct packed {
+    logic                      valid;
+    logic [inv_pkg::SEQ_W-1:0] seq;
+    logic                      copy;
+    logic                      open;
+    logic                      ended;
+    logic                      short_known;
+    logic [inv_pkg::LEN_W-1:0] length;
+  } inv_parse_frame_t;
+
+  // A header past the window whose end may still lie past the frame is
+  // resolved at extraction.
+  typedef struct packed {
+    logic                    done;
+    logic                    malformed;
+    logic                    incomplete;
+    logic                    wide;
+    logic [HEADER_LEN_W-1:0] wide_end;
+    logic [1:0]              outer_tags;
+    inv_parse_pending_t      pending;
+    inv_parse_records_t      records;
+  } inv_parse_book_t;
 
 endpackage

@@ -19,19 +19,15 @@ module tb_ingress;
   localparam int unsigned FRAME_MAX_BYTES = 9216;
   localparam int unsigned LEN_LIMIT = FRAME_MAX_BYTES + BEAT_BYTES;
 
-  // A key leaves at most 5 cycles after its frame's first beat, or 4 after
-  // the second beat when the headers reach into it. Paced by the wire, the
-  // second beat of a frame comes at most 3 cycles after the first, and the
-  // package bound must cover that.
-  localparam int unsigned KEY_LAT_FIRST = 5;
-  localparam int unsigned KEY_LAT_SECOND = 4;
-  localparam int unsigned PACED_SECOND_BEAT = 3;
+  // Every key leaves exactly INGRESS_KEY_LAT cycles after its frame's first
+  // beat, as the specification's parse stages and extraction give it.
+  localparam int unsigned KEY_LAT = 12;
   localparam real WIRE_CYCLES_PER_BYTE = 0.036;
 
   initial begin
-    if (INGRESS_KEY_LAT < PACED_SECOND_BEAT + KEY_LAT_SECOND || INGRESS_KEY_LAT < KEY_LAT_FIRST) begin
+    if (INGRESS_KEY_LAT != KEY_LAT) begin
       $display("TEST FAILED");
-      $fatal(1, "INGRESS_KEY_LAT %0d below the paced key bound", INGRESS_KEY_LAT);
+      $fatal(1, "INGRESS_KEY_LAT %0d, the specification gives %0d", INGRESS_KEY_LAT, KEY_LAT);
     end
   end
 
@@ -53,6 +49,9 @@ module tb_ingress;
   logic key_valid;
   inv_key_req_t key;
   inv_port_cnt_t cnt;
+  inv_parse_pkg::inv_parse_graph_t [inv_parse_pkg::GRAPH_COPIES-1:0] graph;
+  logic graph_copy = 1'b0;
+  logic [inv_parse_pkg::GRAPH_COPIES-1:0] graph_busy;
 
   initial begin
     clk = 1'b0;
@@ -70,6 +69,9 @@ module tb_ingress;
       .s_axis_tkeep_i (rx_keep),
       .s_axis_tlast_i (rx_last),
       .s_axis_tuser_i (rx_user),
+      .graph_i        (graph),
+      .graph_copy_i   (graph_copy),
+      .graph_busy_o   (graph_busy),
       .beat_valid_o   (beat_valid),
       .beat_o         (beat),
       .key_valid_o    (key_valid),
@@ -317,6 +319,369 @@ module tb_ingress;
   endfunction
 
   // ===========================================================================
+  // Parse graphs of the specification
+  // ===========================================================================
+  typedef inv_parse_pkg::inv_parse_state_t state_entry_t;
+  typedef inv_parse_pkg::inv_parse_trans_t trans_entry_t;
+  typedef inv_parse_pkg::inv_parse_graph_t graph_t;
+
+  // A state table as the specification writes it, in bytes. Transitions
+  // fold in the entry of their next state.
+  state_entry_t graph_states[32];
+
+  function automatic state_entry_t state_entry(input inv_parse_pkg::inv_header_kind_e kind,
+                                               input int look_a, input int look_b,
+                                               input int length_at, input logic [7:0] length_mask,
+                                               input bit length_by_8, input int length_base);
+    state_entry_t entry;
+    entry             = '0;
+    entry.kind        = kind;
+    entry.look_a      = 5'(look_a / 2);
+    entry.look_b      = 5'(look_b / 2);
+    entry.length_at   = 4'(length_at);
+    entry.length_mask = length_mask;
+    entry.length_by_8 = length_by_8;
+    entry.length_base = 7'(length_base / 2);
+    return entry;
+  endfunction
+
+  function automatic trans_entry_t trans_entry(input int state, input int state_mask,
+                                               input logic [31:0] value, input logic [31:0] mask,
+                                               input int next_state);
+    trans_entry_t entry;
+    entry                   = '0;
+    entry.valid             = 1'b1;
+    entry.value.state       = 5'(state);
+    entry.mask.state        = 5'(state_mask);
+    entry.value.lookahead   = value;
+    entry.mask.lookahead    = mask;
+    entry.action.next_state = 5'(next_state);
+    entry.action.next       = graph_states[next_state];
+    return entry;
+  endfunction
+
+  function automatic void reset_states();
+    for (int state = 0; state < 32; state++) begin
+      graph_states[state] = '0;
+    end
+    graph_states[0] = state_entry(inv_parse_pkg::HDR_L2, 0, 0, 0, 8'h00, 1'b0, 0);
+    graph_states[1] = state_entry(inv_parse_pkg::HDR_IPV4, 6, 8, 0, 8'h0F, 1'b0, 0);
+    graph_states[2] = state_entry(inv_parse_pkg::HDR_PORTS, 0, 2, 0, 8'h00, 1'b0, 20);
+    graph_states[3] = state_entry(inv_parse_pkg::HDR_PORTS, 2, 0, 0, 8'h00, 1'b0, 8);
+    graph_states[4] = state_entry(inv_parse_pkg::HDR_ICMP, 0, 0, 0, 8'h00, 1'b0, 4);
+  endfunction
+
+  // reset graph, specification section 3.5
+  function automatic graph_t reset_graph();
+    graph_t value;
+    reset_states();
+    value             = '0;
+    value.tpid[0]     = 16'h8100;
+    value.tpid[1]     = 16'h88A8;
+    value.tpid_enable = 4'b0011;
+    value.trans[0]    = trans_entry(0, 5'h1F, 32'h0800_0000, 32'hFFFF_0000, 1);
+    value.trans[1]    = trans_entry(1, 5'h1F, 32'h0000_0006, 32'h1FFF_00FF, 2);
+    value.trans[2]    = trans_entry(1, 5'h1F, 32'h0000_0011, 32'h1FFF_00FF, 3);
+    value.trans[3]    = trans_entry(1, 5'h1F, 32'h0000_0001, 32'h1FFF_00FF, 4);
+    return value;
+  endfunction
+
+  // IPv6 and VXLAN graph, specification section 3.6
+  function automatic graph_t v6_graph();
+    graph_t        value;
+    int            next_headers[8] = '{0, 43, 60, 44, 51, 6, 17, 58};
+    int            next_states [8] = '{6, 6, 6, 8, 7, 2, 3, 4};
+    int            group_state [3] = '{5, 6, 8};
+    int            group_smask [3] = '{5'h1F, 5'h1E, 5'h1F};
+    logic   [31:0] group_mask  [3] = '{32'hFF00_0000, 32'hFF00_0000, 32'hFF00_FFF8};
+    value = reset_graph();
+    graph_states[5] = state_entry(inv_parse_pkg::HDR_IPV6, 6, 0, 0, 8'h00, 1'b0, 40);
+    graph_states[6] = state_entry(inv_parse_pkg::HDR_SKIP, 0, 0, 1, 8'hFF, 1'b1, 8);
+    graph_states[7] = state_entry(inv_parse_pkg::HDR_SKIP, 0, 0, 1, 8'hFF, 1'b0, 8);
+    graph_states[8] = state_entry(inv_parse_pkg::HDR_IPV6_FRAG, 0, 2, 0, 8'h00, 1'b0, 8);
+    graph_states[9] = state_entry(inv_parse_pkg::HDR_TUNNEL, 0, 0, 0, 8'h00, 1'b0, 8);
+    // entries 0 to 3 were built before state 5 existed; none points past 4
+    value.trans[4] = trans_entry(0, 5'h1F, 32'h86DD_0000, 32'hFFFF_0000, 5);
+    for (int group = 0; group < 3; group++) begin
+      for (int item = 0; item < 8; item++) begin
+        value.trans[5+8*group+item] = trans_entry(
+            group_state[group],
+            group_smask[group],
+            32'(next_headers[item]) << 24,
+            group_mask[group],
+            next_states[item]
+        );
+      end
+    end
+    value.trans[29] = trans_entry(3, 5'h1F, 32'h12B5_0000, 32'hFFFF_0000, 9);
+    value.trans[30] = trans_entry(9, 5'h1F, 32'h0800_0000, 32'h0800_0000, 0);
+    return value;
+  endfunction
+
+  // ===========================================================================
+  // Reference parser of the specification, section 3.2
+  // ===========================================================================
+  // Interprets a graph byte by byte, with the stage schedule of the
+  // specification. A frame that has not ended is taken as long.
+  typedef struct {
+    inv_parse_pkg::inv_header_kind_e kind;
+    int                              offset;
+    int                              tags;
+  } header_t;
+
+  function automatic int usable_stage(input int last_byte);
+    if (last_byte < 64) return 1;
+    if (last_byte < 128) return 4;
+    return 6;
+  endfunction
+
+  function automatic void spec_parse(input frame_t f, input bit ended, input graph_t g,
+                                     output inv_key_t key_out,
+                                     output inv_parse_pkg::inv_parse_info_t info_out);
+    inv_key_t                              k;
+    inv_parse_pkg::inv_parse_info_t        info;
+    header_t                               headers    [$];
+    state_entry_t                          entry;
+    int                                    state;
+    int                                    offset;
+    int                                    stage;
+    int                                    len;
+    int                                    last_byte;
+    int                                    length;
+    int                                    tags;
+    int                                    winner;
+    int                                    first_tags;
+    int                                    tunnel_at;
+    int                                    l2_at;
+    int                                    ip_at;
+    int                                    l4_at;
+    int                                    proto_at;
+    int                                    frag_at;
+    logic                           [31:0] look;
+    logic                           [36:0] match;
+    logic                           [15:0] ether_type;
+    logic                           [ 7:0] proto;
+    logic                           [ 7:0] ttl;
+    logic                           [ 2:0] user;
+    bit                                    malformed;
+    bit                                    incomplete;
+
+    len        = ended ? f.size() : 32'h4000_0000;
+    k          = '0;
+    info       = '0;
+    k.in_port  = 16'(PORT);
+    state      = 0;
+    entry      = graph_states[0];
+    entry.kind = inv_parse_pkg::HDR_L2;
+    offset     = 0;
+    stage      = 0;
+    user       = '0;
+    malformed  = 1'b0;
+    incomplete = 1'b0;
+    first_tags = 0;
+
+    forever begin
+      // bytes read and the stage of the step
+      if (entry.kind == inv_parse_pkg::HDR_L2) begin
+        last_byte = offset + 21;
+      end else begin
+        last_byte = offset + 2 * int'(entry.look_a) + 1;
+        if (offset + 2 * int'(entry.look_b) + 1 > last_byte) begin
+          last_byte = offset + 2 * int'(entry.look_b) + 1;
+        end
+        if (entry.length_mask != 0 && offset + int'(entry.length_at) > last_byte) begin
+          last_byte = offset + int'(entry.length_at);
+        end
+      end
+      stage = stage + 1;
+      if (last_byte <= 191 && usable_stage(last_byte) > stage) begin
+        stage = usable_stage(last_byte);
+      end
+      if (stage > 10) begin
+        incomplete = 1'b1;
+        break;
+      end
+      if (last_byte > 191) begin
+        incomplete = 1'b1;
+        break;
+      end
+
+      // length and lookahead
+      tags = 0;
+      if (entry.kind == inv_parse_pkg::HDR_L2) begin
+        for (int t = 0; t < 2; t++) begin
+          logic [15:0] word;
+          bit          found;
+          word  = be16(f, offset + 12 + 4 * t);
+          found = 1'b0;
+          for (int i = 0; i < 4; i++) begin
+            found |= g.tpid_enable[i] && (g.tpid[i] == word);
+          end
+          if (tags == t && found) tags++;
+        end
+        ether_type = be16(f, offset + 12 + 4 * tags);
+        look       = {ether_type, 16'h0000};
+        length     = 14 + 4 * tags;
+        if (stage == 1) first_tags = tags;
+      end else begin
+        look = {be16(f, offset + 2 * int'(entry.look_a)), be16(f, offset + 2 * int'(entry.look_b))};
+        length = int'(byte_at(f, offset + int'(entry.length_at)) & entry.length_mask) *
+            (entry.length_by_8 ? 8 : 4) + 2 * int'(entry.length_base);
+      end
+
+      // header checks
+      if (offset + length > len) begin
+        malformed = 1'b1;
+        break;
+      end
+      if (offset + length > 192) begin
+        incomplete = 1'b1;
+        break;
+      end
+      if (entry.kind == inv_parse_pkg::HDR_IPV4 && ((byte_at(
+              f, offset
+          ) >> 4) != 8'd4 || (byte_at(
+              f, offset
+          ) & 8'h0F) < 8'd5)) begin
+        malformed = 1'b1;
+        break;
+      end
+      if (entry.kind == inv_parse_pkg::HDR_IPV6 && (byte_at(f, offset) >> 4) != 8'd6) begin
+        malformed = 1'b1;
+        break;
+      end
+
+      // transition
+      match  = {5'(state), look};
+      winner = -1;
+      for (int index = 0; index < 64; index++) begin
+        if (winner < 0 && g.trans[index].valid
+            && ((match & g.trans[index].mask) == (g.trans[index].value & g.trans[index].mask))) begin
+          winner = index;
+        end
+      end
+      if (winner >= 0 && g.trans[winner].action.malformed) begin
+        user |= g.trans[winner].action.user;
+        malformed = 1'b1;
+        break;
+      end
+      headers.push_back('{kind: entry.kind, offset: offset, tags: tags});
+      if (winner < 0) break;
+      user |= g.trans[winner].action.user;
+      if (g.trans[winner].action.last) break;
+      state  = int'(g.trans[winner].action.next_state);
+      entry  = g.trans[winner].action.next;
+      offset = offset + length;
+    end
+
+    // innermost headers after the last tunnel header
+    tunnel_at = -1;
+    l2_at     = -1;
+    ip_at     = -1;
+    l4_at     = -1;
+    proto_at  = -1;
+    frag_at   = -1;
+    for (int i = 0; i < headers.size(); i++) begin
+      if (headers[i].kind == inv_parse_pkg::HDR_TUNNEL) tunnel_at = i;
+    end
+    for (int i = tunnel_at + 1; i < headers.size(); i++) begin
+      unique case (headers[i].kind)
+        inv_parse_pkg::HDR_L2: l2_at = i;
+        inv_parse_pkg::HDR_IPV4, inv_parse_pkg::HDR_IPV6: begin
+          ip_at    = i;
+          proto_at = -1;
+          frag_at  = -1;
+        end
+        inv_parse_pkg::HDR_SKIP: proto_at = i;
+        inv_parse_pkg::HDR_IPV6_FRAG: begin
+          proto_at = i;
+          frag_at  = i;
+        end
+        inv_parse_pkg::HDR_PORTS, inv_parse_pkg::HDR_ICMP: l4_at = i;
+        default: ;
+      endcase
+    end
+
+    if (tunnel_at >= 0) begin
+      int at;
+      at             = headers[tunnel_at].offset;
+      k.flags.tunnel = 1'b1;
+      k.tun_vni      = {byte_at(f, at + 4), byte_at(f, at + 5), byte_at(f, at + 6)};
+    end
+    if (l2_at >= 0) begin
+      int          at;
+      logic [15:0] tci;
+      at = headers[l2_at].offset;
+      for (int i = 0; i < 6; i++) begin
+        k.eth_dst[47-8*i-:8] = byte_at(f, at + i);
+        k.eth_src[47-8*i-:8] = byte_at(f, at + 6 + i);
+      end
+      k.eth_type = be16(f, at + 12 + 4 * headers[l2_at].tags);
+      if (headers[l2_at].tags > 0) begin
+        tci                 = be16(f, at + 14);
+        k.flags.vlan_tagged = 1'b1;
+        k.vlan_pcp          = tci[15:13];
+        k.vlan_id           = tci[11:0];
+      end
+    end
+    if (ip_at >= 0) begin
+      int at;
+      at = headers[ip_at].offset;
+      if (headers[ip_at].kind == inv_parse_pkg::HDR_IPV4) begin
+        k.ip_src = {80'h0, 16'hFFFF, be16(f, at + 12), be16(f, at + 14)};
+        k.ip_dst = {80'h0, 16'hFFFF, be16(f, at + 16), be16(f, at + 18)};
+        k.ip_tos = 6'(byte_at(f, at + 1) >> 2);
+        proto = byte_at(f, at + 9);
+        ttl = byte_at(f, at + 8);
+        k.flags.ip_fragment = byte_at(f, at + 6) [5] ||
+            ({byte_at(f, at + 6) [4:0], byte_at(f, at + 7)} != 0);
+        info.ip_kind = inv_parse_pkg::IP_V4;
+      end else begin
+        for (int i = 0; i < 16; i++) begin
+          k.ip_src[127-8*i-:8] = byte_at(f, at + 8 + i);
+          k.ip_dst[127-8*i-:8] = byte_at(f, at + 24 + i);
+        end
+        k.ip_tos   = {byte_at(f, at) [3:0], byte_at(f, at + 1) [7:6]};
+        k.ip_label = {byte_at(f, at + 1) [3:0], byte_at(f, at + 2), byte_at(f, at + 3)};
+        proto      = (proto_at >= 0) ? byte_at(f, headers[proto_at].offset) : byte_at(f, at + 6);
+        ttl        = byte_at(f, at + 7);
+        if (frag_at >= 0) begin
+          int fat;
+          fat = headers[frag_at].offset;
+          k.flags.ip_fragment = byte_at(f, fat + 3) [0] ||
+              ({byte_at(f, fat + 2), byte_at(f, fat + 3) [7:3]} != 0);
+        end
+        info.ip_kind = inv_parse_pkg::IP_V6;
+      end
+      k.ip_proto     = proto;
+      info.ip_offset = 7'(at / 2);
+      info.ttl_low   = ttl <= 8'd1;
+      if (l4_at >= 0) begin
+        int lat;
+        lat = headers[l4_at].offset;
+        if (headers[l4_at].kind == inv_parse_pkg::HDR_ICMP) begin
+          k.l4_src = {8'h00, byte_at(f, lat)};
+          k.l4_dst = {8'h00, byte_at(f, lat + 1)};
+        end else begin
+          k.l4_src = be16(f, lat);
+          k.l4_dst = be16(f, lat + 2);
+          if (proto == 8'd6 || proto == 8'd17) begin
+            info.l4_kind   = (proto == 8'd6) ? inv_parse_pkg::L4_TCP : inv_parse_pkg::L4_UDP;
+            info.l4_offset = 7'(lat / 2);
+          end
+        end
+      end
+    end
+    k.flags.user             = user;
+    k.flags.header_malformed = malformed;
+    k.flags.parse_incomplete = incomplete;
+    info.outer_tags          = 2'(first_tags);
+    info.tunnel              = tunnel_at >= 0;
+    key_out                  = k;
+    info_out                 = info;
+  endfunction
+
+  // ===========================================================================
   // Stimulus, one entry a cycle
   // ===========================================================================
   typedef struct packed {
@@ -327,10 +692,13 @@ module tb_ingress;
     logic [KEEP_W-1:0] keep;
     logic              last;
     logic              user;
+    logic              copy;
   } cycle_t;
 
   cycle_t stim[$];
   logic stim_enable = 1'b1;
+  logic stim_copy = 1'b0;
+  bit copy_is_reset[2] = '{1'b1, 1'b1};
 
   function automatic cycle_t idle_cycle();
     cycle_t item;
@@ -341,6 +709,7 @@ module tb_ingress;
     item.keep   = KEEP_W'({$urandom(), $urandom()});
     item.last   = 1'($urandom());
     item.user   = 1'($urandom());
+    item.copy   = stim_copy;
     return item;
   endfunction
 
@@ -351,10 +720,12 @@ module tb_ingress;
   endfunction
 
   // Bytes past tkeep and the data of idle cycles are random. first_gap idle
-  // cycles follow the first beat and up to gap idle cycles every later beat.
-  // Returns the cycle of the first beat.
+  // cycles follow the first beat, up to gap idle cycles every later beat,
+  // and up to tail_gap, when given, every beat from beat 2 on. Returns the
+  // cycle of the first beat.
   function automatic int push_frame(input frame_t f, input bit user = 1'b0, input int first_gap = 0,
-                                    input int gap = 0, input bit noisy_user = 1'b0);
+                                    input int gap = 0, input bit noisy_user = 1'b0,
+                                    input int tail_gap = -1);
     int beats;
     int start;
     int bytes;
@@ -379,6 +750,8 @@ module tb_ingress;
       if (!item.last) begin
         if (b == 0 && first_gap > 0) begin
           push_idle(first_gap);
+        end else if (b >= 2 && tail_gap >= 0) begin
+          push_idle($urandom_range(0, tail_gap));
         end else if (gap > 0) begin
           push_idle($urandom_range(0, gap));
         end
@@ -444,10 +817,7 @@ module tb_ingress;
   typedef struct {
     inv_key_req_t req;
     int           first_cycle;
-    int           second_cycle;
-    int           last_cycle;
     int           len;
-    int           deepest;
   } key_expect_t;
 
   model_state_e              m_state;
@@ -542,40 +912,44 @@ module tb_ingress;
   endfunction
 
   // the whole frame from its first beat on, as the stimulus will send it
+  int unsigned reference_agree;
+
   function automatic void model_key(input int at, input logic [SEQ_W-1:0] seq);
-    key_expect_t entry;
-    frame_t      f;
-    bit          ended;
-    int          beats;
-    inv_key_t    parsed;
+    key_expect_t                    entry;
+    frame_t                         f;
+    bit                             ended;
+    inv_key_t                       parsed;
+    inv_key_t                       release_key;
+    inv_parse_pkg::inv_parse_info_t info;
+    int                             deepest;
     entry.first_cycle = at;
-    entry.second_cycle = -1;
-    entry.last_cycle = -1;
     ended = 1'b0;
-    beats = 0;
     for (int i = at; i < stim.size() && stim[i].rst_n && !ended; i++) begin
       if (stim[i].valid) begin
-        beats++;
-        if (beats == 2) begin
-          entry.second_cycle = i;
-        end
         for (int b = 0; b < int'(BEAT_BYTES); b++) begin
           if (stim[i].keep[b]) begin
             f.push_back(stim[i].data[8*b+:8]);
           end
         end
         if (stim[i].last) begin
-          ended            = 1'b1;
-          entry.last_cycle = i;
+          ended = 1'b1;
         end
       end
     end
-    ref_parse(f, ended, parsed, entry.deepest);
-    entry.len     = f.size();
-    entry.req     = '0;
-    entry.req.src = PORT;
-    entry.req.seq = seq;
-    entry.req.key = parsed;
+    spec_parse(f, ended, graph[stim[at].copy], parsed, info);
+    // the release 1.0 parser and the graph reference agree on the reset graph
+    if (copy_is_reset[stim[at].copy]) begin
+      ref_parse(f, ended, release_key, deepest);
+      check(release_key == parsed, $sformatf(
+            "references differ on seq %0d\n  release %h\n  graph   %h", seq, release_key, parsed));
+      reference_agree++;
+    end
+    entry.len      = f.size();
+    entry.req      = '0;
+    entry.req.src  = PORT;
+    entry.req.seq  = seq;
+    entry.req.meta = META_W'(info);
+    entry.req.key  = parsed;
     key_expect.push_back(entry);
   endfunction
 
@@ -726,44 +1100,27 @@ module tb_ingress;
 
     check(!$isunknown(key_valid), "key_valid known");
     if (key_valid === 1'b1) begin
-      key_expect_t              entry;
-      int                       bound;
-      logic        [META_W-1:0] meta;
+      key_expect_t entry;
       d_keys++;
       e_keys++;
       if (key_expect.size() == 0) begin
         check(1'b0, "key without a frame");
       end else begin
         entry = key_expect.pop_front();
-        bound = entry.first_cycle + KEY_LAT_FIRST;
-        if (entry.deepest >= int'(BEAT_BYTES) && entry.second_cycle >= 0
-            && entry.second_cycle + int'(KEY_LAT_SECOND) > bound) begin
-          bound = entry.second_cycle + KEY_LAT_SECOND;
-        end
         if (int'(cycle) - entry.first_cycle > int'(d_max_key_lat)) begin
           d_max_key_lat = cycle - entry.first_cycle;
         end
-        check(int'(cycle) <= bound, $sformatf(
-              "key of seq %0d at %0d cycles after its first beat, bound %0d",
+        check(int'(cycle) == entry.first_cycle + int'(KEY_LAT), $sformatf(
+              "key of seq %0d at %0d cycles after its first beat, expected %0d",
               entry.req.seq,
               int'(cycle) - entry.first_cycle,
-              bound - entry.first_cycle
+              KEY_LAT
               ));
-        if (paced) begin
-          check(int'(cycle) - entry.first_cycle <= int'(INGRESS_KEY_LAT), $sformatf(
-                "paced key of seq %0d at %0d cycles after its first beat, above %0d",
-                entry.req.seq,
-                int'(cycle) - entry.first_cycle,
-                INGRESS_KEY_LAT
-                ));
-        end
-        // the length is given once the last beat has left on beat_o
-        meta = (entry.last_cycle >= 0 && entry.last_cycle + 2 <= int'(cycle))
-             ? META_W'(entry.len) : '0;
         check(key.src === entry.req.src, "key src");
         check(key.seq === entry.req.seq, $sformatf(
               "key seq %0d, expected %0d", key.seq, entry.req.seq));
-        check(key.meta === meta, $sformatf("key meta %0d, expected %0d", key.meta, meta));
+        check(key.meta === entry.req.meta, $sformatf(
+              "key meta of seq %0d %h, expected %h", key.seq, key.meta, entry.req.meta));
         check(key.key === entry.req.key, $sformatf(
               "key of seq %0d\n  got      %h\n  expected %h", key.seq, key.key, entry.req.key));
       end
@@ -1038,6 +1395,7 @@ module tb_ingress;
   function automatic void seq_gaps();
     for (int i = 0; i < 400; i++) begin
       hdr_t h;
+      int   first_gap;
       h = random_hdr();
       if (i % 2 == 0) begin
         h.tags     = 2'd2;
@@ -1045,8 +1403,21 @@ module tb_ingress;
         h.eth_type = 16'h0800;
         h.version  = 4'd4;
       end
+      // beats 1 and 2 come by the latest cycles of the stream rules, later
+      // beats with any gap
+      first_gap = $urandom_range(1, 2);
       void'(push_frame(
-          build_frame(h, $urandom_range(60, 400)), 1'b0, $urandom_range(0, 6), $urandom_range(0, 3)
+          build_frame(
+              h, $urandom_range(60, 400)
+          ),
+          1'b0,
+          first_gap,
+          $urandom_range(
+              0, 3 - first_gap
+          ),
+          1'b0,
+          $urandom_range(
+              0, 6)
       ));
       push_idle($urandom_range(0, 2));
     end
@@ -1079,11 +1450,13 @@ module tb_ingress;
         h.frag_offset = '0;
       end
       pick = $urandom_range(0, 9);
-      len  = (pick < 3) ? $urandom_range(60, 70)
-           : (pick < 7) ? $urandom_range(92, 160) : $urandom_range(161, 700);
+      len = (pick < 3) ?
+          $urandom_range(60, 70) : (pick < 7) ? $urandom_range(92, 160) : $urandom_range(161, 700);
       f = build_frame(h, len);
       beats = (len + BEAT_BYTES - 1) / BEAT_BYTES;
-      while (stim.size() < int'($floor(start))) begin
+      while (stim.size() < int'($floor(
+          start
+      ))) begin
         push_idle(1);
       end
       first = stim.size();
@@ -1138,12 +1511,14 @@ module tb_ingress;
           ($urandom_range(
               0, 9
           ) == 0) ? $urandom_range(
-              1, 4
+              1, 2
           ) : 0,
           ($urandom_range(
               0, 9
-          ) == 0) ? 2 : 0,
-          1'b1
+          ) == 0) ? 1 : 0,
+          1'b1,
+          ($urandom_range(
+              0, 9) == 0) ? 4 : -1
       );
       if ($urandom_range(0, 99) == 0) begin
         overlay_reset(at + $urandom_range(0, 3), $urandom_range(1, 3));
@@ -1176,6 +1551,9 @@ module tb_ingress;
     cycle         = 0;
     d_max_key_lat = 0;
     model_flush();
+    reference_agree = 0;
+    graph[0] = reset_graph();
+    graph[1] = reset_graph();
     for (int i = 0; i < 5; i++) begin
       m_drops[i] = 0;
       d_drops[i] = 0;
@@ -1247,6 +1625,7 @@ module tb_ingress;
     rx_keep  <= item.keep;
     rx_last  <= item.last;
     rx_user  <= item.user;
+    graph_copy <= item.copy;
     model_cycle(cycle, item);
     cycle++;
 
@@ -1287,6 +1666,7 @@ module tb_ingress;
     $display("frames %0d (runt %0d, mac error %0d, oversize %0d, not ready %0d)", d_frames,
              d_drops[1], d_drops[2], d_drops[3], d_drops[4]);
     $display("keys %0d, marked %0d, longest key latency %0d", d_keys, d_marked, d_max_key_lat);
+    $display("reset-graph keys checked against both references: %0d", reference_agree);
     report_verdict(checks, errors);
   endtask
 

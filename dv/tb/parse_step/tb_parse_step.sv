@@ -35,50 +35,56 @@ module tb_parse_step;
   // ---------------------------------------------------------------------------
   // The same inputs drive a step with input registers (two cycles) and a
   // chained step without them (one cycle).
-  logic                                        valid;
-  inv_parse_cursor_t                           cursor;
-  logic                   [8*WINDOW_BYTES-1:0] window;
-  logic                   [      USABLE_W-1:0] usable;
-  logic                   [         LEN_W-1:0] frame_len;
-  inv_parse_trans_table_t                      trans;
+  logic                                              valid;
+  inv_parse_cursor_t                                 cursor;
+  logic                   [8*WINDOW_BYTES-1:0]       window;
+  logic                   [      USABLE_W-1:0]       usable;
+  logic                   [         LEN_W-1:0]       frame_len;
+  inv_parse_trans_table_t                            trans;
+  logic                   [         TPIDS-1:0]       tpid_enable;
+  logic                   [         TPIDS-1:0][15:0] tpid;
 
-  logic                                        alone_valid;
-  inv_parse_cursor_t                           alone_cursor;
-  inv_parse_result_t                           alone_result;
-  logic                                        chained_valid;
-  inv_parse_cursor_t                           chained_cursor;
-  inv_parse_result_t                           chained_result;
+  logic                                              alone_valid;
+  inv_parse_cursor_t                                 alone_cursor;
+  inv_parse_result_t                                 alone_result;
+  logic                                              chained_valid;
+  inv_parse_cursor_t                                 chained_cursor;
+  inv_parse_result_t                                 chained_result;
 
   inv_parse_step #(
       .REGISTER_INPUTS(1'b1)
   ) u_alone (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .valid_i    (valid),
-      .cursor_i   (cursor),
-      .window_i   (window),
-      .usable_i   (usable),
-      .frame_len_i(frame_len),
-      .trans_i    (trans),
-      .valid_o    (alone_valid),
-      .cursor_o   (alone_cursor),
-      .result_o   (alone_result)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .valid_i      (valid),
+      .cursor_i     (cursor),
+      .window_i     (window),
+      .usable_i     (usable),
+      .frame_len_i  (frame_len),
+      .trans_i      (trans),
+      .tpid_enable_i(tpid_enable),
+      .tpid_i       (tpid),
+      .valid_o      (alone_valid),
+      .cursor_o     (alone_cursor),
+      .result_o     (alone_result)
   );
 
   inv_parse_step #(
       .REGISTER_INPUTS(1'b0)
   ) u_chained (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .valid_i    (valid),
-      .cursor_i   (cursor),
-      .window_i   (window),
-      .usable_i   (usable),
-      .frame_len_i(frame_len),
-      .trans_i    (trans),
-      .valid_o    (chained_valid),
-      .cursor_o   (chained_cursor),
-      .result_o   (chained_result)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .valid_i      (valid),
+      .cursor_i     (cursor),
+      .window_i     (window),
+      .usable_i     (usable),
+      .frame_len_i  (frame_len),
+      .trans_i      (trans),
+      .tpid_enable_i(tpid_enable),
+      .tpid_i       (tpid),
+      .valid_o      (chained_valid),
+      .cursor_o     (chained_cursor),
+      .result_o     (chained_result)
   );
 
   // ---------------------------------------------------------------------------
@@ -90,8 +96,11 @@ module tb_parse_step;
   // past the window ends the parse as incomplete. Otherwise the header
   // length in bytes is (field & mask) * (4 or 8) + 2 * base, a header past
   // the frame ends it as malformed and one past the window as incomplete.
-  // A header inside both is recorded, and the transitions pick the next
+  // A header inside both is recorded, an IPv4 or IPv6 header of the wrong
+  // version ends the parse as malformed, and the transitions pick the next
   // state: none matching, a last entry or a malformed marker ends the parse.
+  // An L2 header reads bytes up to 21, takes up to two tags by the TPID
+  // values and looks ahead with {EtherType, 0}.
   typedef struct {
     bit                valid;
     inv_parse_cursor_t cursor;
@@ -103,6 +112,9 @@ module tb_parse_step;
     bit                malformed;
     bit                past_frame;
     bit                past_window;
+    bit                read_past;
+    int unsigned       tags;
+    int unsigned       end_byte;
     int unsigned       hits;
   } expect_t;
 
@@ -111,15 +123,38 @@ module tb_parse_step;
     return (at < WINDOW_BYTES) ? int'(bytes[8*at+:8]) : 0;
   endfunction
 
+  function automatic bit tpid_hit(input int unsigned value);
+    for (int index = 0; index < TPIDS; index++) begin
+      if (tpid_enable[index] && int'(tpid[index]) == value) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int unsigned frame_word(input logic [8*WINDOW_BYTES-1:0] bytes,
+                                             input int unsigned at);
+    return 256 * frame_byte(bytes, at) + frame_byte(bytes, at + 1);
+  endfunction
+
+  function automatic int unsigned l2_tags(input int unsigned start,
+                                          input logic [8*WINDOW_BYTES-1:0] bytes);
+    if (!tpid_hit(frame_word(bytes, start + 12))) return 0;
+    if (!tpid_hit(frame_word(bytes, start + 16))) return 1;
+    return 2;
+  endfunction
+
   function automatic logic [PARSE_STATE_W+LOOKAHEAD_W-1:0] match_key(
       input inv_parse_cursor_t cur, input logic [8*WINDOW_BYTES-1:0] bytes);
     int unsigned start;
     logic [LOOKAHEAD_W-1:0] look;
     start = 2 * int'(cur.offset);
+    if (cur.entry.kind == HDR_L2) begin
+      look = {16'(frame_word(bytes, start + 12 + 4 * l2_tags(start, bytes))), 16'h0000};
+      return {cur.state, look};
+    end
     look[31:24] = 8'(frame_byte(bytes, start + 2 * int'(cur.entry.look_a)));
     look[23:16] = 8'(frame_byte(bytes, start + 2 * int'(cur.entry.look_a) + 1));
-    look[15:8] = 8'(frame_byte(bytes, start + 2 * int'(cur.entry.look_b)));
-    look[7:0] = 8'(frame_byte(bytes, start + 2 * int'(cur.entry.look_b) + 1));
+    look[15:8]  = 8'(frame_byte(bytes, start + 2 * int'(cur.entry.look_b)));
+    look[7:0]   = 8'(frame_byte(bytes, start + 2 * int'(cur.entry.look_b) + 1));
     return {cur.state, look};
   endfunction
 
@@ -149,20 +184,30 @@ module tb_parse_step;
     if (cur.entry.length_mask != 0 && start + int'(cur.entry.length_at) > last_byte) begin
       last_byte = start + int'(cur.entry.length_at);
     end
+    if (cur.entry.kind == HDR_L2) begin
+      last_byte = start + 21;
+    end
 
     if (last_byte >= WINDOW_BYTES) begin
       out.stepped = 1'b1;
       out.past_window = 1'b1;
+      out.read_past = 1'b1;
       out.cursor.live = 1'b0;
       return out;
     end
     if (last_byte >= 64 * beats) return out;
 
     out.stepped = 1'b1;
-    header_bytes = (frame_byte(bytes, start + int'(cur.entry.length_at)) &
-                    int'(cur.entry.length_mask)) * (cur.entry.length_by_8 ? 8 : 4) +
-        2 * int'(cur.entry.length_base);
-    header_end = start + header_bytes;
+    if (cur.entry.kind == HDR_L2) begin
+      out.tags = l2_tags(start, bytes);
+      header_bytes = 14 + 4 * out.tags;
+    end else begin
+      header_bytes = (frame_byte(bytes, start + int'(cur.entry.length_at)) &
+                      int'(cur.entry.length_mask)) * (cur.entry.length_by_8 ? 8 : 4) +
+          2 * int'(cur.entry.length_base);
+    end
+    header_end   = start + header_bytes;
+    out.end_byte = header_end;
     if (header_end > length) begin
       out.past_frame  = 1'b1;
       out.cursor.live = 1'b0;
@@ -175,6 +220,17 @@ module tb_parse_step;
     end
 
     out.recorded = 1'b1;
+    if ((cur.entry.kind == HDR_IPV4 && (frame_byte(
+            bytes, start
+        ) / 16 != 4 || frame_byte(
+            bytes, start
+        ) % 16 < 5)) || (cur.entry.kind == HDR_IPV6 && frame_byte(
+            bytes, start
+        ) / 16 != 6)) begin
+      out.malformed   = 1'b1;
+      out.cursor.live = 1'b0;
+      return out;
+    end
     key = match_key(cur, bytes);
     winner = -1;
     for (int index = PARSE_TRANSITIONS - 1; index >= 0; index--) begin
@@ -222,6 +278,14 @@ module tb_parse_step;
           "%s past_frame %0b, expected %0b", name, got.past_frame, want.past_frame));
     check(got.past_window == want.past_window, $sformatf(
           "%s past_window %0b, expected %0b", name, got.past_window, want.past_window));
+    check(got.read_past == want.read_past, $sformatf(
+          "%s read_past %0b, expected %0b", name, got.read_past, want.read_past));
+    check(int'(got.tags) == want.tags, $sformatf(
+          "%s tags %0d, expected %0d", name, got.tags, want.tags));
+    if (want.stepped && !want.read_past) begin
+      check(2 * int'(got.header_end) == want.end_byte, $sformatf(
+            "%s header end at byte %0d, expected %0d", name, 2 * got.header_end, want.end_byte));
+    end
     if (want.stepped) begin
       check(got.kind == want.kind, $sformatf(
             "%s kind %s, expected %s", name, got.kind.name(), want.kind.name()));
@@ -271,7 +335,7 @@ module tb_parse_step;
   function automatic inv_parse_state_t random_entry();
     inv_parse_state_t entry;
     entry = inv_parse_state_t'(ENTRY_BITS'({$urandom, $urandom}));
-    entry.kind = inv_header_kind_e'($urandom_range(6));
+    entry.kind = inv_header_kind_e'($urandom_range(7));
     entry.look_a = LOOK_AT_W'($urandom_range(($urandom_range(3) == 0) ? 31 : 4));
     entry.look_b = LOOK_AT_W'($urandom_range(($urandom_range(3) == 0) ? 31 : 4));
     case ($urandom_range(
@@ -340,6 +404,20 @@ module tb_parse_step;
       default:
       frame_len = LEN_W'($urandom_range(2 * int'(cursor.offset) + 80, 2 * int'(cursor.offset)));
     endcase
+    // TPID values, often at the words an L2 header reads
+    for (int index = 0; index < TPIDS; index++) begin
+      tpid_enable[index] = ($urandom_range(3) != 0);
+      tpid[index] = 16'($urandom);
+    end
+    if ($urandom_range(1) == 0) begin
+      int unsigned start;
+      start = 2 * int'(cursor.offset);
+      for (int t = 0; t < 2; t++) begin
+        if (start + 13 + 4 * t < WINDOW_BYTES && $urandom_range(3) != 0) begin
+          tpid[$urandom_range(TPIDS-1)] = 16'(frame_word(window, start + 12 + 4 * t));
+        end
+      end
+    end
     random_table($urandom_range(4));
   endtask
 
@@ -575,6 +653,8 @@ module tb_parse_step;
     usable = '0;
     frame_len = '0;
     trans = '0;
+    tpid_enable = 4'b0011;
+    tpid = {16'h0000, 16'h0000, 16'h88A8, 16'h8100};
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #0.1 rst_n = 1'b1;
