@@ -401,7 +401,10 @@ module inv_parser #(
       step_result[STAGES],
       step_cursor[STAGES].live
     );
-    book_last.incomplete = book_last.incomplete || !book_last.done;
+    if (!book_last.done) begin
+      book_last.incomplete = 1'b1;
+      book_last.done       = 1'b1;
+    end
     book_final = resolve(book_last, frame_now[STAGES].ended, frame_now[STAGES].length, 1'b1);
   end
 

@@ -871,6 +871,7 @@ module tb_ingress;
       exp_cnt[i]        = '0;
     end
     key_expect.delete();
+    frame_starts.delete();
     e_frames    = 0;
     e_drops     = 0;
     e_keys      = 0;
@@ -913,6 +914,11 @@ module tb_ingress;
 
   // the whole frame from its first beat on, as the stimulus will send it
   int unsigned reference_agree;
+  int          frame_starts    [$][2];
+  int unsigned key_tunnel;
+  int unsigned key_incomplete;
+  int unsigned key_malformed;
+  int unsigned key_ipv6;
 
   function automatic void model_key(input int at, input logic [SEQ_W-1:0] seq);
     key_expect_t                    entry;
@@ -944,6 +950,7 @@ module tb_ingress;
             "references differ on seq %0d\n  release %h\n  graph   %h", seq, release_key, parsed));
       reference_agree++;
     end
+    frame_starts.push_back('{at, int'(stim[at].copy)});
     entry.len      = f.size();
     entry.req      = '0;
     entry.req.src  = PORT;
@@ -1098,9 +1105,37 @@ module tb_ingress;
     exp_beat_valid[slot] = 1'b0;
     exp_cnt[slot]        = '0;
 
+    // A frame bound to a copy keeps it busy from the rx register to stage
+    // 10. Busy may also be set by any beat sampled with that copy.
+    check(!$isunknown(graph_busy), "graph_busy known");
+    while (frame_starts.size() > 0 && frame_starts[0][0] + 12 < int'(cycle)) begin
+      void'(frame_starts.pop_front());
+    end
+    for (int copy = 0; copy < 2; copy++) begin
+      bit must;
+      bit may;
+      must = 1'b0;
+      may  = 1'b0;
+      foreach (frame_starts[i]) begin
+        if (frame_starts[i][1] == copy && int'(cycle) >= frame_starts[i][0] + 1
+            && int'(cycle) <= frame_starts[i][0] + 10) begin
+          must = 1'b1;
+        end
+      end
+      for (int back = 1; back <= 10; back++) begin
+        if (int'(cycle) - back >= 0 && int'(cycle) - back < stim.size()) begin
+          may |= stim[cycle-back].valid && stim[cycle-back].rst_n && (stim[cycle-back].copy == copy);
+        end
+      end
+      check(!must || graph_busy[copy] === 1'b1, $sformatf(
+            "copy %0d not busy with a frame in the stages", copy));
+      check(!graph_busy[copy] || may || must, $sformatf("copy %0d busy without a frame", copy));
+    end
+
     check(!$isunknown(key_valid), "key_valid known");
     if (key_valid === 1'b1) begin
-      key_expect_t entry;
+      key_expect_t                    entry;
+      inv_parse_pkg::inv_parse_info_t got_info;
       d_keys++;
       e_keys++;
       if (key_expect.size() == 0) begin
@@ -1116,13 +1151,24 @@ module tb_ingress;
               int'(cycle) - entry.first_cycle,
               KEY_LAT
               ));
+        key_tunnel += key.key.flags.tunnel;
+        key_incomplete += key.key.flags.parse_incomplete;
+        key_malformed += key.key.flags.header_malformed;
+        got_info =
+            inv_parse_pkg::inv_parse_info_t'(key.meta[$bits(inv_parse_pkg::inv_parse_info_t)-1:0]);
+        key_ipv6 += (got_info.ip_kind == inv_parse_pkg::IP_V6);
         check(key.src === entry.req.src, "key src");
         check(key.seq === entry.req.seq, $sformatf(
               "key seq %0d, expected %0d", key.seq, entry.req.seq));
         check(key.meta === entry.req.meta, $sformatf(
               "key meta of seq %0d %h, expected %h", key.seq, key.meta, entry.req.meta));
         check(key.key === entry.req.key, $sformatf(
-              "key of seq %0d\n  got      %h\n  expected %h", key.seq, key.key, entry.req.key));
+              "key of seq %0d, %0d bytes\n  got      %h\n  expected %h",
+              key.seq,
+              entry.len,
+              key.key,
+              entry.req.key
+              ));
       end
     end
   endfunction
@@ -1531,6 +1577,318 @@ module tb_ingress;
   endfunction
 
   // ===========================================================================
+  // IPv6 and VXLAN frames
+  // ===========================================================================
+  function automatic void add_bytes(ref frame_t f, input int count);
+    for (int i = 0; i < count; i++) begin
+      f.push_back(8'($urandom()));
+    end
+  endfunction
+
+  function automatic void add_eth(ref frame_t f, input int tags, input logic [15:0] eth_type);
+    push_be(f, 64'(rand48()), 6);
+    push_be(f, 64'(rand48()), 6);
+    for (int t = 0; t < tags; t++) begin
+      push_be(f, 64'(rand_tpid()), 2);
+      push_be(f, 64'($urandom()), 2);
+    end
+    push_be(f, 64'(eth_type), 2);
+  endfunction
+
+  function automatic void add_ipv4(ref frame_t f, input int ihl, input logic [7:0] proto);
+    f.push_back({4'd4, 4'(ihl)});
+    f.push_back(8'($urandom()));
+    push_be(f, 64'($urandom()), 2);
+    push_be(f, 64'($urandom()), 2);
+    f.push_back(($urandom_range(0, 7) == 0) ? 8'($urandom()) : 8'h40);
+    f.push_back(8'h00);
+    f.push_back(8'($urandom_range(0, 3) == 0 ? $urandom_range(0, 2) : $urandom()));
+    f.push_back(proto);
+    add_bytes(f, 4 * ihl - 10);
+  endfunction
+
+  function automatic void add_ipv6(ref frame_t f, input logic [7:0] next_header,
+                                   input logic [3:0] version = 4'd6);
+    f.push_back({version, 4'($urandom())});
+    add_bytes(f, 5);
+    f.push_back(next_header);
+    f.push_back(8'($urandom_range(0, 3) == 0 ? $urandom_range(0, 2) : $urandom()));
+    add_bytes(f, 32);
+  endfunction
+
+  // extension header of the kind of next header code, size_units of its length byte
+  function automatic void add_extension(ref frame_t f, input int code,
+                                        input logic [7:0] next_header, input int size_units);
+    f.push_back(next_header);
+    if (code == 44) begin
+      f.push_back(8'h00);
+      if ($urandom_range(0, 3) == 0) begin
+        push_be(f, 64'($urandom()), 2);
+      end else begin
+        push_be(f, 64'($urandom_range(0, 1)), 2);
+      end
+      add_bytes(f, 4);
+    end else if (code == 51) begin
+      f.push_back(8'(size_units));
+      add_bytes(f, 4 * size_units + 6);
+    end else begin
+      f.push_back(8'(size_units));
+      add_bytes(f, 8 * size_units + 6);
+    end
+  endfunction
+
+  function automatic void add_l4(ref frame_t f, input logic [7:0] proto,
+                                 input logic [15:0] dst_port = 16'($urandom()));
+    if (proto == 8'd6) begin
+      push_be(f, 64'($urandom()), 2);
+      push_be(f, 64'(dst_port), 2);
+      add_bytes(f, 16);
+    end else if (proto == 8'd17) begin
+      push_be(f, 64'($urandom()), 2);
+      push_be(f, 64'(dst_port), 2);
+      add_bytes(f, 4);
+    end else if (proto == 8'd58 || proto == 8'd1) begin
+      add_bytes(f, 4);
+    end
+  endfunction
+
+  function automatic void add_vxlan(ref frame_t f, input bit i_flag);
+    f.push_back(i_flag ? 8'h08 : 8'h00);
+    add_bytes(f, 3);
+    push_be(f, 64'($urandom()), 3);
+    f.push_back(8'h00);
+  endfunction
+
+  // IPv6 with up to extensions extension headers, then an upper layer
+  function automatic void add_ipv6_chain(ref frame_t f, input int extensions);
+    int         codes [5] = '{0, 43, 60, 44, 51};
+    logic [7:0] uppers[6] = '{8'd6, 8'd17, 8'd58, 8'd59, 8'd50, 8'd6};
+    logic [7:0] upper;
+    int         chain [$];
+    logic [7:0] next;
+    for (int i = 0; i < extensions; i++) begin
+      chain.push_back(codes[$urandom_range(0, 4)]);
+    end
+    upper = uppers[$urandom_range(0, 5)];
+    next  = (chain.size() > 0) ? 8'(chain[0]) : upper;
+    add_ipv6(f, next, ($urandom_range(0, 19) == 0) ? 4'($urandom()) : 4'd6);
+    for (int i = 0; i < chain.size(); i++) begin
+      next = (i + 1 < chain.size()) ? 8'(chain[i+1]) : upper;
+      add_extension(f, chain[i], next, $urandom_range(0, 2));
+    end
+    add_l4(f, upper);
+  endfunction
+
+  // cut or pad a frame to its headers plus extra bytes, at least 60
+  function automatic void fit(ref frame_t f, input int extra);
+    int want;
+    want = f.size() + extra;
+    if (want < int'(FRAME_MIN_BYTES)) want = FRAME_MIN_BYTES;
+    while (f.size() < want) f.push_back(8'($urandom()));
+    while (f.size() > want) void'(f.pop_back());
+  endfunction
+
+  function automatic int pick_extra();
+    int choice;
+    choice = $urandom_range(0, 9);
+    if (choice < 2) return -$urandom_range(1, 24);
+    if (choice < 4) return 0;
+    if (choice < 8) return $urandom_range(1, 200);
+    return $urandom_range(200, 1500);
+  endfunction
+
+  function automatic void load_v6_graph();
+    graph[0]         = v6_graph();
+    graph[1]         = graph[0];
+    copy_is_reset[0] = 1'b0;
+    copy_is_reset[1] = 1'b0;
+  endfunction
+
+  // frames in the given pacing: 0 back to back, 1 at the latest beat times
+  function automatic void push_paced(input frame_t f, input int pacing);
+    if (pacing == 0) begin
+      void'(push_frame(f));
+    end else begin
+      int beats;
+      int first;
+      int prev;
+      beats = (f.size() + BEAT_BYTES - 1) / BEAT_BYTES;
+      first = stim.size();
+      prev  = first;
+      push_beat(f, 0);
+      for (int b = 1; b < beats; b++) begin
+        int bytes;
+        int latest;
+        bytes  = (BEAT_BYTES * (b + 1) < f.size()) ? BEAT_BYTES * (b + 1) : f.size();
+        latest = first + int'($ceil(real'(bytes - BEAT_BYTES) * WIRE_CYCLES_PER_BYTE));
+        if (latest < prev + 1) latest = prev + 1;
+        while (stim.size() < latest) push_idle(1);
+        push_beat(f, b);
+        prev = latest;
+      end
+    end
+  endfunction
+
+  function automatic void seq_ipv6();
+    load_v6_graph();
+    for (int i = 0; i < 1500; i++) begin
+      frame_t f;
+      int     tags;
+      tags = $urandom_range(0, 2);
+      if ($urandom_range(0, 4) == 0) begin
+        add_eth(f, tags, 16'h0800);
+        add_ipv4(f, $urandom_range(5, 15), ($urandom_range(0, 1) == 0) ? 8'd6 : 8'd17);
+        add_l4(f, 8'd6);
+      end else begin
+        add_eth(f, tags, 16'h86DD);
+        add_ipv6_chain(f, $urandom_range(0, 2));
+      end
+      fit(f, pick_extra());
+      push_paced(f, $urandom_range(0, 1));
+      push_idle($urandom_range(0, 3));
+    end
+  endfunction
+
+  function automatic void seq_vxlan();
+    load_v6_graph();
+    for (int i = 0; i < 1500; i++) begin
+      frame_t f;
+      add_eth(f, $urandom_range(0, 2), 16'h0800);
+      if ($urandom_range(0, 1) == 0) begin
+        void'(f.pop_back());
+        void'(f.pop_back());
+        push_be(f, 64'h0800, 2);
+        add_ipv4(f, $urandom_range(5, 15), 8'd17);
+      end else begin
+        void'(f.pop_back());
+        void'(f.pop_back());
+        push_be(f, 64'h86DD, 2);
+        if ($urandom_range(0, 2) == 0) begin
+          add_ipv6(f, 8'd60);
+          add_extension(f, 60, 8'd17, $urandom_range(0, 1));
+        end else begin
+          add_ipv6(f, 8'd17);
+        end
+      end
+      add_l4(f, 8'd17, ($urandom_range(0, 7) == 0) ? 16'($urandom()) : 16'd4789);
+      add_vxlan(f, $urandom_range(0, 7) != 0);
+      if ($urandom_range(0, 1) == 0) begin
+        add_eth(f, $urandom_range(0, 2), 16'h0800);
+        add_ipv4(f, $urandom_range(5, 8), ($urandom_range(0, 1) == 0) ? 8'd6 : 8'd1);
+        add_l4(f, 8'd6);
+      end else begin
+        add_eth(f, $urandom_range(0, 2), 16'h86DD);
+        add_ipv6_chain(f, $urandom_range(0, 1));
+      end
+      fit(f, pick_extra());
+      push_paced(f, $urandom_range(0, 1));
+      push_idle($urandom_range(0, 3));
+    end
+  endfunction
+
+  // the longest frame that must parse in full, paced and back to back
+  function automatic void seq_worst_frame();
+    load_v6_graph();
+    for (int i = 0; i < 200; i++) begin
+      frame_t f;
+      add_eth(f, 1 + $urandom_range(0, 1), 16'h86DD);
+      add_ipv6(f, 8'd17);
+      add_l4(f, 8'd17, 16'd4789);
+      add_vxlan(f, 1'b1);
+      add_eth(f, 1 + $urandom_range(0, 1), 16'h86DD);
+      add_ipv6(f, 8'd60);
+      add_extension(f, 60, ($urandom_range(0, 1) == 0) ? 8'd6 : 8'd17, 0);
+      add_l4(f, 8'd6);
+      fit(f, $urandom_range(0, 300));
+      push_paced(f, i % 2);
+    end
+  endfunction
+
+  // chains that need an eleventh stage, headers past the window, cut
+  // headers and wrong versions
+  function automatic void seq_parse_limits();
+    load_v6_graph();
+    for (int i = 0; i < 400; i++) begin
+      frame_t f;
+      int     choice;
+      choice = i % 4;
+      add_eth(f, $urandom_range(0, 2), 16'h86DD);
+      if (choice == 0) begin
+        // up to nine extension headers, most parses incomplete
+        add_ipv6_chain(f, $urandom_range(6, 9));
+        fit(f, $urandom_range(0, 100));
+      end else if (choice == 1) begin
+        // a hop-by-hop header ending past the window, frame ending before
+        // or after the header end, inside the first five beats
+        add_ipv6(f, 8'd0);
+        add_extension(f, 0, 8'd6, $urandom_range(15, 40));
+        fit(f, -$urandom_range(0, 250));
+        if (f.size() > 5 * int'(BEAT_BYTES)) begin
+          fit(f, $urandom_range(100, 5 * BEAT_BYTES) - f.size());
+        end
+      end else if (choice == 2) begin
+        // headers cut at every length near their end
+        add_ipv6_chain(f, $urandom_range(0, 2));
+        fit(f, -$urandom_range(0, 60));
+      end else begin
+        void'(f.pop_back());
+        void'(f.pop_back());
+        if ($urandom_range(0, 1) == 0) begin
+          push_be(f, 64'h0800, 2);
+          f.push_back({4'($urandom()), 4'($urandom())});
+        end else begin
+          push_be(f, 64'h86DD, 2);
+          f.push_back({4'($urandom()), 4'($urandom())});
+        end
+        fit(f, $urandom_range(60, 200));
+      end
+      push_paced(f, $urandom_range(0, 1));
+      push_idle($urandom_range(0, 2));
+    end
+  endfunction
+
+  // a header past the window in a frame longer than five beats whose end
+  // lies past the frame end
+  function automatic void seq_past_window_long();
+    load_v6_graph();
+    for (int i = 0; i < 20; i++) begin
+      frame_t f;
+      add_eth(f, 0, 16'h86DD);
+      add_ipv6(f, 8'd0);
+      add_extension(f, 0, 8'd6, 200);
+      fit(f, -$urandom_range(100, 1000));
+      push_paced(f, i % 2);
+      push_idle(2);
+    end
+  endfunction
+
+  // one-beat frames on every cycle, each bound to a random graph copy
+  function automatic void seq_copies();
+    graph[0]         = reset_graph();
+    graph[1]         = v6_graph();
+    copy_is_reset[0] = 1'b1;
+    copy_is_reset[1] = 1'b0;
+    for (int i = 0; i < 2000; i++) begin
+      frame_t f;
+      stim_copy = 1'($urandom());
+      if ($urandom_range(0, 1) == 0) begin
+        add_eth(f, $urandom_range(0, 1), 16'h86DD);
+        add_ipv6(f, 8'd17);
+        add_l4(f, 8'd17);
+      end else begin
+        add_eth(f, $urandom_range(0, 1), 16'h0800);
+        add_ipv4(f, 5, 8'd17);
+        add_l4(f, 8'd17);
+      end
+      fit(f, ($urandom_range(0, 3) == 0) ? $urandom_range(0, 200) : 0);
+      if (f.size() > 64 && $urandom_range(0, 1) == 0) fit(f, 64 - f.size());
+      void'(push_frame(f));
+      if ($urandom_range(0, 9) == 0) push_idle($urandom_range(1, 12));
+    end
+    stim_copy = 1'b0;
+  endfunction
+
+  // ===========================================================================
   // Main
   // ===========================================================================
   string test_name;
@@ -1589,6 +1947,18 @@ module tb_ingress;
       seq_back_to_back();
     end else if (test_name == "gaps") begin
       seq_gaps();
+    end else if (test_name == "ipv6") begin
+      seq_ipv6();
+    end else if (test_name == "vxlan") begin
+      seq_vxlan();
+    end else if (test_name == "worst_frame") begin
+      seq_worst_frame();
+    end else if (test_name == "parse_limits") begin
+      seq_parse_limits();
+    end else if (test_name == "past_window_long") begin
+      seq_past_window_long();
+    end else if (test_name == "copies") begin
+      seq_copies();
     end else if (test_name.substr(0, 4) == "paced") begin
       seq_paced();
     end else if (test_name.substr(0, 5) == "random") begin
@@ -1667,6 +2037,20 @@ module tb_ingress;
              d_drops[1], d_drops[2], d_drops[3], d_drops[4]);
     $display("keys %0d, marked %0d, longest key latency %0d", d_keys, d_marked, d_max_key_lat);
     $display("reset-graph keys checked against both references: %0d", reference_agree);
+    $display("keys with tunnel %0d, incomplete %0d, malformed %0d, IPv6 %0d", key_tunnel,
+             key_incomplete, key_malformed, key_ipv6);
+    if (test_name == "vxlan" || test_name == "worst_frame") begin
+      check(key_tunnel > d_keys / 2, "tunneled keys");
+    end
+    if (test_name == "worst_frame") begin
+      check(key_incomplete == 0 && key_malformed == 0, "worst frames parsed in full");
+    end
+    if (test_name == "parse_limits") begin
+      check(key_incomplete > 0 && key_malformed > 0, "incomplete and malformed keys");
+    end
+    if (test_name == "ipv6" || test_name == "copies") begin
+      check(key_ipv6 > d_keys / 5 && key_malformed > 0, "IPv6 and malformed keys");
+    end
     report_verdict(checks, errors);
   endtask
 
