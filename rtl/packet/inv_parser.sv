@@ -85,12 +85,12 @@ module inv_parser #(
   endfunction
 
   function automatic inv_parse_records_t commit(
-      input inv_parse_records_t records, input logic record, input inv_header_kind_e kind,
+      input inv_parse_records_t held, input logic record, input inv_header_kind_e kind,
       input logic [WORD_OFFSET_W-1:0] offset, input logic [1:0] tags,
       input logic [USER_FLAGS-1:0] user);
     inv_parse_records_t next;
-    next      = records;
-    next.user = records.user | user;
+    next      = held;
+    next.user = held.user | user;
     if (record) begin
       unique case (kind)
         HDR_L2: begin
@@ -195,9 +195,9 @@ module inv_parser #(
     return next;
   endfunction
 
-  function automatic logic [15:0] word_at(input window_t window, input int unsigned index);
+  function automatic logic [15:0] word_at(input window_t bytes_in, input int unsigned index);
     logic [8*WINDOW_BYTES-1:0] flat;
-    flat = window;
+    flat = (8 * WINDOW_BYTES)'(bytes_in);
     if (index >= WINDOW_WORDS) return 16'h0000;
     return {flat[16*index+:8], flat[16*index+8+:8]};
   endfunction
@@ -299,7 +299,7 @@ module inv_parser #(
           .rst_ni       (rst_ni),
           .valid_i      (step_valid[s-1]),
           .cursor_i     (step_cursor[s-1]),
-          .window_i     (window_now[s-1]),
+          .window_i     ((8 * WINDOW_BYTES)'(window_now[s-1])),
           .usable_i     (usable_beats(s)),
           .frame_len_i  (step_len),
           .trans_i      (graph.trans),
@@ -428,20 +428,20 @@ module inv_parser #(
 
   always_comb begin
     for (int unsigned index = 0; index < 6; index++) begin
-      mac_words[index] = word_at(window, int'(records.l2.offset) + index);
+      mac_words[index] = word_at(window, 32'(records.l2.offset) + index);
     end
     for (int unsigned index = 0; index < 3; index++) begin
-      type_words[index] = word_at(window, int'(records.l2.offset) + 6 + 2 * index);
+      type_words[index] = word_at(window, 32'(records.l2.offset) + 6 + 2 * index);
     end
-    tci = word_at(window, int'(records.l2.offset) + 7);
+    tci = word_at(window, 32'(records.l2.offset) + 7);
     for (int unsigned index = 0; index < 20; index++) begin
-      ip_words[index] = word_at(window, int'(records.ip.offset) + index);
+      ip_words[index] = word_at(window, 32'(records.ip.offset) + index);
     end
-    next_word = word_at(window, int'(records.next.offset));
-    frag_word = word_at(window, int'(records.frag.offset) + 1);
+    next_word = word_at(window, 32'(records.next.offset));
+    frag_word = word_at(window, 32'(records.frag.offset) + 1);
     for (int unsigned index = 0; index < 2; index++) begin
-      l4_words[index]  = word_at(window, int'(records.l4.offset) + index);
-      vni_words[index] = word_at(window, int'(records.tunnel.offset) + 2 + index);
+      l4_words[index]  = word_at(window, 32'(records.l4.offset) + index);
+      vni_words[index] = word_at(window, 32'(records.tunnel.offset) + 2 + index);
     end
   end
 
