@@ -7,11 +7,12 @@
 module inv_ctrl
   import inv_pkg::*;
 #(
-    parameter int unsigned NUM_BANKS       = 4,
-    parameter int unsigned BANK_ENTRIES    = 8192,
-    parameter int unsigned TCAM_ENTRIES    = 512,
-    parameter int unsigned TCAM_SLICE_BITS = 8,
-    parameter bit          LOOKUP_VARIANT  = 1'b0
+    parameter  int unsigned NUM_BANKS       = 4,
+    parameter  int unsigned BANK_ENTRIES    = 8192,
+    parameter  int unsigned TCAM_ENTRIES    = 512,
+    parameter  int unsigned TCAM_SLICE_BITS = 8,
+    parameter  bit          LOOKUP_VARIANT  = 1'b0,
+    localparam int unsigned ADDR_W          = inv_reg_pkg::ADDR_W
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -63,7 +64,16 @@ module inv_ctrl
     input  inv_evt_t                      age_evt_i,
     output logic                          age_evt_ready_o,
     // counters
-    input  inv_port_cnt_t [NUM_PORTS-1:0] cnt_i
+    input  inv_port_cnt_t [NUM_PORTS-1:0] cnt_i,
+    // parse graph registers
+    output logic                          graph_wr_valid_o,
+    output logic          [   ADDR_W-1:0] graph_wr_addr_o,
+    output logic          [         31:0] graph_wr_data_o,
+    input  logic                          graph_wr_error_i,
+    output logic          [   ADDR_W-1:0] graph_rd_addr_o,
+    input  logic          [         31:0] graph_rd_data_i,
+    input  logic                          graph_rd_error_i,
+    input  logic                          graph_irq_i
 );
 
   localparam int unsigned RULE_IDS = rule_ids(NUM_BANKS, BANK_ENTRIES, TCAM_ENTRIES);
@@ -72,7 +82,22 @@ module inv_ctrl
   localparam int unsigned LEVEL_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned NUM_BLOCKS = LOOKUP_VARIANT ? 1 : NUM_PORTS;
   localparam int unsigned BLOCK_W = clog2_min1(NUM_BLOCKS);
-  localparam int unsigned ADDR_W = inv_reg_pkg::ADDR_W;
+
+  // parse graph window of the nic: globals, state table, transition table
+  localparam int unsigned GRAPH_RANGES = 3;
+  localparam logic [GRAPH_RANGES-1:0][ADDR_W-1:0] GRAPH_FIRST = {
+    inv_reg_pkg::REG_TRANS0_VALUE, inv_reg_pkg::REG_STATE0_A, inv_reg_pkg::REG_GRAPH_CTRL
+  };
+  localparam logic [GRAPH_RANGES-1:0][ADDR_W-1:0] GRAPH_LAST = {12'hBFC, 12'h4FC, 12'h2FC};
+
+  function automatic logic in_graph(input logic [ADDR_W-1:0] addr);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned range = 0; range < GRAPH_RANGES; range++) begin
+      hit = hit || ((addr >= GRAPH_FIRST[range]) && (addr <= GRAPH_LAST[range]));
+    end
+    return hit && !LOOKUP_VARIANT;
+  endfunction
 
   // ===========================================================================
   // AXI4-Lite slave
@@ -115,6 +140,28 @@ module inv_ctrl
   );
 
   // ===========================================================================
+  // Parse graph window
+  // ===========================================================================
+
+  logic        wr_graph;
+  logic        rd_graph;
+  logic        regs_wr_error;
+  logic [31:0] regs_rd_data;
+  logic        regs_rd_error;
+
+  assign wr_graph         = in_graph(wr_addr);
+  assign rd_graph         = in_graph(rd_addr);
+
+  assign graph_wr_valid_o = wr_valid && wr_graph;
+  assign graph_wr_addr_o  = wr_addr;
+  assign graph_wr_data_o  = wr_data;
+  assign graph_rd_addr_o  = rd_addr;
+
+  assign wr_error         = wr_graph ? graph_wr_error_i : regs_wr_error;
+  assign rd_data          = rd_graph ? graph_rd_data_i : regs_rd_data;
+  assign rd_error         = rd_graph ? graph_rd_error_i : regs_rd_error;
+
+  // ===========================================================================
   // Registers
   // ===========================================================================
 
@@ -145,16 +192,17 @@ module inv_ctrl
   ) u_regs (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .wr_valid_i    (wr_valid),
+      .wr_valid_i    (wr_valid && !wr_graph),
       .wr_addr_i     (wr_addr),
       .wr_data_i     (wr_data),
-      .wr_error_o    (wr_error),
+      .wr_error_o    (regs_wr_error),
       .rd_addr_i     (rd_addr),
-      .rd_data_o     (rd_data),
-      .rd_error_o    (rd_error),
+      .rd_data_o     (regs_rd_data),
+      .rd_error_o    (regs_rd_error),
       .cfg_o         (cfg_o),
       .tables_ready_i(tables_ready_i),
       .irq_o         (irq_o),
+      .graph_irq_i   (graph_irq_i && !LOOKUP_VARIANT),
       .cmd_o         (staged_cmd),
       .doorbell_o    (doorbell),
       .cmd_full_i    (cmd_full),
@@ -260,6 +308,7 @@ module inv_ctrl
   `INV_ASSERT_INIT(ctrl_rule_ids, RULE_IDS <= MAX_RULE_IDS)
   `INV_ASSERT(ctrl_aw_known, s_axil_awvalid_i |-> !$isunknown({s_axil_awaddr_i, s_axil_awprot_i}))
   `INV_ASSERT(ctrl_w_known, s_axil_wvalid_i |-> !$isunknown({s_axil_wdata_i, s_axil_wstrb_i}))
+  `INV_ASSERT_NEVER(ctrl_graph_in_lookup, graph_wr_valid_o && LOOKUP_VARIANT)
   `INV_ASSERT(ctrl_ar_known, s_axil_arvalid_i |-> !$isunknown({s_axil_araddr_i, s_axil_arprot_i}))
 
 endmodule

@@ -32,6 +32,7 @@ module inv_ctrl_regs
     output inv_cfg_t               cfg_o,
     input  logic                   tables_ready_i,
     output logic                   irq_o,
+    input  logic                   graph_irq_i,
     // command staging and doorbell
     output inv_cmd_t               cmd_o,
     output logic                   doorbell_o,
@@ -99,13 +100,17 @@ module inv_ctrl_regs
   localparam word_t W_TOKEN_CFG0 = word(REG_TOKEN_CFG0);
   localparam word_t W_TOKEN_CFG1 = word(REG_TOKEN_CFG1);
 
+  // the graph cause exists in the nic only
+  localparam int unsigned IRQ_CAUSES = IRQ_GRAPH + 1;
+  localparam logic [IRQ_CAUSES-1:0] IRQ_MASK = LOOKUP_VARIANT ? 4'b0111 : 4'b1111;
+
   // reset values
   localparam logic [31:0] MISS_CFG_RESET = 32'h0100_0100;
   localparam logic [15:0] TOKEN_PERIOD_RESET = 16'd16;
   localparam logic [3:0] TOKEN_BURST_RESET = 4'd8;
   localparam logic [3:0] RESERVE_RESET = 4'd3;
 
-  // counter blocks: 16 words each from CNT_BASE, the last word unmapped
+  // counter blocks: 16 words each from CNT_BASE
   localparam int unsigned CNT_WORDS = 16;
   localparam int unsigned CNT_INDEX_W = 4;
   localparam word_t CNT_FIRST = W_CNT_BASE;
@@ -189,37 +194,38 @@ module inv_ctrl_regs
   // Registers
   // ===========================================================================
 
-  logic [          2:0]       irq_enable_q;
-  logic [          1:0]       error_q;
-  logic [         31:0]       db_refused_q;
-  logic [         31:0]       evt_drops_q;
-  logic [         31:0]       age_tick_q;
-  logic [          3:0]       reserve_q;
-  logic [         31:0]       miss_cfg_q;
-  logic [          1:0][15:0] token_period_q;
-  logic [          1:0][ 3:0] token_burst_q;
-  logic [NUM_PORTS-1:0]       token_write_q;
-  logic [         31:0]       cmd_ctrl_q;
-  logic [RULE_ID_W-1:0]       cmd_rule_q;
-  logic [         31:0]       cmd_prio_q;
-  logic [         31:0]       cmd_slot_q;
-  logic [         31:0]       cmd_prof_q;
-  logic [         31:0]       cmd_seed_q;
-  logic [KEY_WORDS-1:0][31:0] cmd_key_q;
-  logic [KEY_WORDS-1:0][31:0] cmd_mask_q;
-  logic [ACT_WORDS-1:0][31:0] cmd_act_q;
-  logic                       irq_q;
+  logic [IRQ_CAUSES-1:0]       irq_enable_q;
+  logic [           1:0]       error_q;
+  logic [          31:0]       db_refused_q;
+  logic [          31:0]       evt_drops_q;
+  logic [          31:0]       age_tick_q;
+  logic [           3:0]       reserve_q;
+  logic [          31:0]       miss_cfg_q;
+  logic [           1:0][15:0] token_period_q;
+  logic [           1:0][ 3:0] token_burst_q;
+  logic [ NUM_PORTS-1:0]       token_write_q;
+  logic [          31:0]       cmd_ctrl_q;
+  logic [ RULE_ID_W-1:0]       cmd_rule_q;
+  logic [          31:0]       cmd_prio_q;
+  logic [          31:0]       cmd_slot_q;
+  logic [          31:0]       cmd_prof_q;
+  logic [          31:0]       cmd_seed_q;
+  logic [ KEY_WORDS-1:0][31:0] cmd_key_q;
+  logic [ KEY_WORDS-1:0][31:0] cmd_mask_q;
+  logic [ ACT_WORDS-1:0][31:0] cmd_act_q;
+  logic                        irq_q;
 
-  logic                       wr_mapped;
-  logic                       doorbell_write;
-  logic                       doorbell_refused;
-  logic [          1:0]       error_set;
-  logic [          1:0]       error_clear;
-  logic [          2:0]       irq_cause;
+  logic                        wr_mapped;
+  logic                        doorbell_write;
+  logic                        doorbell_refused;
+  logic [           1:0]       error_set;
+  logic [           1:0]       error_clear;
+  logic [IRQ_CAUSES-1:0]       irq_cause;
 
   assign irq_cause[IRQ_CPL]   = cpl_valid_i;
   assign irq_cause[IRQ_EVT]   = evt_valid_i;
   assign irq_cause[IRQ_ERROR] = |error_q;
+  assign irq_cause[IRQ_GRAPH] = graph_irq_i && !LOOKUP_VARIANT;
 
   // reserved bits are never stored
   localparam logic [31:0] CTRL_MASK = 32'hFFFF_00FF;
@@ -279,7 +285,7 @@ module inv_ctrl_regs
 
       if (wr_valid_i) begin
         case (wr_word)
-          W_IRQ_ENABLE: irq_enable_q <= wr_data_i[2:0];
+          W_IRQ_ENABLE: irq_enable_q <= wr_data_i[IRQ_CAUSES-1:0] & IRQ_MASK;
           W_AGE_TICK:   age_tick_q <= wr_data_i;
           W_RESERVE:    reserve_q <= wr_data_i[3:0];
           W_MISS_CFG:   miss_cfg_q <= wr_data_i & MISS_MASK;

@@ -81,6 +81,14 @@ module inv_fce_lookup
   /* verilator lint_off UNUSEDSIGNAL */
   inv_cfg_t                      cfg;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // There is no parse graph, so its register window is never forwarded.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                          graph_wr_valid;
+  logic [11:0]                   graph_wr_addr;
+  logic [31:0]                   graph_wr_data;
+  logic [11:0]                   graph_rd_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                          lookup_ready;
   logic                          age_ready;
   logic                          tables_ready;
@@ -163,7 +171,15 @@ module inv_fce_lookup
       .age_evt_valid_i    (age_evt_valid),
       .age_evt_i          (age_evt),
       .age_evt_ready_o    (age_evt_ready),
-      .cnt_i              (port_cnt)
+      .cnt_i              (port_cnt),
+      .graph_wr_valid_o   (graph_wr_valid),
+      .graph_wr_addr_o    (graph_wr_addr),
+      .graph_wr_data_o    (graph_wr_data),
+      .graph_wr_error_i   (1'b1),
+      .graph_rd_addr_o    (graph_rd_addr),
+      .graph_rd_data_i    ('0),
+      .graph_rd_error_i   (1'b1),
+      .graph_irq_i        (1'b0)
   );
 
   // ===========================================================================
@@ -314,5 +330,7 @@ module inv_fce_lookup
   `INV_ASSERT_INIT(tcam_entries_in_range, TCAM_ENTRIES_OK)
   `INV_ASSERT_INIT(slice_bits_valid, (TCAM_SLICE_BITS == 8) || (TCAM_SLICE_BITS == 4))
   `INV_ASSERT_KNOWN(irq_known, irq_o, clk_i, rst_n)
+  `INV_ASSERT_NEVER(graph_window_closed, graph_wr_valid, clk_i, rst_n)
+  `INV_ASSERT_KNOWN(graph_forward_known, {graph_wr_addr, graph_wr_data, graph_rd_addr}, clk_i, rst_n)
 
 endmodule

@@ -162,6 +162,15 @@ module inv_fce_nic
 
   inv_port_cnt_t [NUM_PORTS-1:0] port_cnt;
 
+  logic                          graph_wr_valid;
+  logic [11:0]                   graph_wr_addr;
+  logic [31:0]                   graph_wr_data;
+  logic                          graph_wr_error;
+  logic [11:0]                   graph_rd_addr;
+  logic [31:0]                   graph_rd_data;
+  logic                          graph_rd_error;
+  logic                          graph_done;
+
   inv_ctrl #(
     .NUM_BANKS       (NUM_BANKS),
     .BANK_ENTRIES    (BANK_ENTRIES),
@@ -214,7 +223,38 @@ module inv_fce_nic
     .age_evt_valid_i     (age_evt_valid),
     .age_evt_i           (age_evt),
     .age_evt_ready_o     (age_evt_ready),
-    .cnt_i               (port_cnt)
+    .cnt_i               (port_cnt),
+    .graph_wr_valid_o    (graph_wr_valid),
+    .graph_wr_addr_o     (graph_wr_addr),
+    .graph_wr_data_o     (graph_wr_data),
+    .graph_wr_error_i    (graph_wr_error),
+    .graph_rd_addr_o     (graph_rd_addr),
+    .graph_rd_data_i     (graph_rd_data),
+    .graph_rd_error_i    (graph_rd_error),
+    .graph_irq_i         (graph_done)
+  );
+
+  // ===========================================================================
+  // Parse graph, shared by both ports
+  // ===========================================================================
+  logic [NUM_PORTS-1:0][inv_parse_pkg::GRAPH_COPIES-1:0] graph_busy;
+  logic                                                  graph_copy;
+  inv_parse_pkg::inv_parse_graph_t [inv_parse_pkg::GRAPH_COPIES-1:0] graph;
+
+  inv_parse_graph u_parse_graph (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .reg_wr_valid_i (graph_wr_valid),
+    .reg_wr_addr_i  (graph_wr_addr),
+    .reg_wr_data_i  (graph_wr_data),
+    .reg_wr_error_o (graph_wr_error),
+    .reg_rd_addr_i  (graph_rd_addr),
+    .reg_rd_data_o  (graph_rd_data),
+    .reg_rd_error_o (graph_rd_error),
+    .done_o         (graph_done),
+    .busy_i         (graph_busy),
+    .copy_o         (graph_copy),
+    .graph_o        (graph)
   );
 
   // ===========================================================================
@@ -246,7 +286,10 @@ module inv_fce_nic
       .beat_o          (beat[port]),
       .key_valid_o     (port_key_valid[port]),
       .key_o           (port_key[port]),
-      .cnt_o           (ingress_cnt[port])
+      .cnt_o           (ingress_cnt[port]),
+      .graph_i         (graph),
+      .graph_copy_i    (graph_copy),
+      .graph_busy_o    (graph_busy[port])
     );
   end
 
@@ -443,6 +486,7 @@ module inv_fce_nic
       port_cnt[port].drop_miss        = edit_cnt[port].drop_miss;
       port_cnt[port].exc_sent         = exc_sent[port];
       port_cnt[port].exc_refused      = exc_refused[port];
+      port_cnt[port].edit_host        = edit_cnt[port].edit_host;
     end
   end
 
