@@ -285,7 +285,7 @@ module inv_parse_graph
       if (!rst_ni) begin
         graph_q[copy] <= RESET_GRAPH;
       end else if (load) begin
-        graph_q[copy] <= graph_q[!shadow];
+        graph_q[copy] <= graph_q[copy_q];
       end else if (shadow_write && shadow) begin
         if (wr_tpid) begin
           graph_q[copy].tpid[wr_tpid_index]        <= reg_wr_data_i[TPID_VALUE+:16];
