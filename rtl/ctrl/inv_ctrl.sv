@@ -90,11 +90,13 @@ module inv_ctrl
   };
   localparam logic [GRAPH_RANGES-1:0][ADDR_W-1:0] GRAPH_LAST = {12'hBFC, 12'h4FC, 12'h2FC};
 
+  // address bits 1:0 are ignored, as everywhere in the map
   function automatic logic in_graph(input logic [ADDR_W-1:0] addr);
     logic hit;
     hit = 1'b0;
     for (int unsigned range = 0; range < GRAPH_RANGES; range++) begin
-      hit = hit || ((addr >= GRAPH_FIRST[range]) && (addr <= GRAPH_LAST[range]));
+      hit = hit || ((addr[ADDR_W-1:2] >= GRAPH_FIRST[range][ADDR_W-1:2])
+          && (addr[ADDR_W-1:2] <= GRAPH_LAST[range][ADDR_W-1:2]));
     end
     return hit && !LOOKUP_VARIANT;
   endfunction

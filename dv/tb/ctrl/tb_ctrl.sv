@@ -56,6 +56,23 @@ module tb_ctrl
   logic                          age_evt_valid;
   inv_evt_t                      age_evt;
   inv_port_cnt_t [NUM_PORTS-1:0] cnt;
+  logic                          graph_irq;
+
+  // ===========================================================================
+  // Parse graph responder: answers depend on the address and data only
+  // ===========================================================================
+
+  function automatic logic [31:0] graph_rd_data_of(input logic [11:0] addr);
+    return {addr[11:2], 2'b01, ~addr[11:2], 10'h2A5};
+  endfunction
+
+  function automatic logic graph_rd_error_of(input logic [11:0] addr);
+    return addr[4:2] == 3'd5;
+  endfunction
+
+  function automatic logic graph_wr_error_of(input logic [11:0] addr, input logic [31:0] data);
+    return addr[5:2] == 4'd9 || data[31:28] == 4'hE;
+  endfunction
 
   typedef struct packed {
     logic         awready;
@@ -76,6 +93,10 @@ module tb_ctrl
     logic         age_op_valid;
     inv_rule_op_t age_op;
     logic         age_evt_ready;
+    logic         graph_wr_valid;
+    logic [11:0]  graph_wr_addr;
+    logic [31:0]  graph_wr_data;
+    logic [11:0]  graph_rd_addr;
   } dut_out_t;
 
   dut_out_t out_nic;
@@ -142,7 +163,15 @@ module tb_ctrl
         .age_evt_valid_i    (age_evt_valid && sel),
         .age_evt_i          (age_evt),
         .age_evt_ready_o    (out.age_evt_ready),
-        .cnt_i              (sel ? cnt : '0)
+        .cnt_i              (sel ? cnt : '0),
+        .graph_wr_valid_o   (out.graph_wr_valid),
+        .graph_wr_addr_o    (out.graph_wr_addr),
+        .graph_wr_data_o    (out.graph_wr_data),
+        .graph_wr_error_i   (graph_wr_error_of(out.graph_wr_addr, out.graph_wr_data)),
+        .graph_rd_addr_o    (out.graph_rd_addr),
+        .graph_rd_data_i    (graph_rd_data_of(out.graph_rd_addr)),
+        .graph_rd_error_i   (graph_rd_error_of(out.graph_rd_addr)),
+        .graph_irq_i        (graph_irq && sel)
     );
 
     if (variant == 1) begin : g_lk
@@ -220,7 +249,17 @@ module tb_ctrl
     rready  = $urandom_range(99) < ready_percent;
   endfunction
 
+  int unsigned graph_forwards;
+  int unsigned graph_window_writes;
+
   function automatic void axi_sample();
+    if (dut.graph_wr_valid) begin
+      graph_forwards++;
+      check(op_busy && cur_op.write && aw_done && w_done && !lookup_sel && in_graph_window(
+            cur_op.addr), "graph write forwarded outside the window");
+      check(dut.graph_wr_addr[11:2] == cur_op.addr[11:2] && dut.graph_wr_data == cur_op.data,
+            "forwarded graph write differs from the access");
+    end
     if (awvalid && dut.awready) aw_done = 1'b1;
     if (wvalid && dut.wready) w_done = 1'b1;
     if (dut.bvalid && bready) begin
@@ -229,6 +268,7 @@ module tb_ctrl
       end else begin
         check_eq(64'(dut.bresp), 64'(cur_op.resp), $sformatf("write response of 0x%03h", cur_op.addr
                  ));
+        if (in_graph_window(cur_op.addr) && !lookup_sel) graph_window_writes++;
         op_busy = 1'b0;
       end
     end
@@ -505,7 +545,7 @@ module tb_ctrl
   // ===========================================================================
 
   bit              cnt_on;
-  longint unsigned cnt_model[NUM_PORTS][15];
+  longint unsigned cnt_model[NUM_PORTS][16];
 
   function automatic void cnt_drive();
     cnt = '0;
@@ -526,6 +566,7 @@ module tb_ctrl
       cnt[port].drop_miss        = $urandom_range(9) == 0;
       cnt[port].exc_sent         = $urandom_range(9) == 0;
       cnt[port].exc_refused      = $urandom_range(9) == 0;
+      cnt[port].edit_host        = $urandom_range(9) == 0;
     end
   endfunction
 
@@ -550,6 +591,7 @@ module tb_ctrl
       cnt_model[port][12] += longint'(pulse.drop_miss);
       cnt_model[port][13] += longint'(pulse.exc_sent);
       cnt_model[port][14] += longint'(pulse.exc_refused);
+      cnt_model[port][15] += longint'(pulse.edit_host);
     end
   endfunction
 
@@ -558,7 +600,7 @@ module tb_ctrl
   // ===========================================================================
 
   int unsigned token_pulses[NUM_PORTS];
-  logic [19:0] token_value [NUM_PORTS];
+  logic [19:0] token_value[NUM_PORTS];
 
   function automatic void token_sample();
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -636,11 +678,18 @@ module tb_ctrl
       '{first: 12'h040, last: 12'h058, nic_only: 1'b0},
       '{first: 12'h0A0, last: 12'h0D4, nic_only: 1'b0},
       '{first: 12'h0E0, last: 12'h0EC, nic_only: 1'b0},
-      '{first: 12'h100, last: 12'h138, nic_only: 1'b0},
-      '{first: 12'h140, last: 12'h178, nic_only: 1'b1},
+      '{first: 12'h100, last: 12'h13C, nic_only: 1'b0},
+      '{first: 12'h140, last: 12'h17C, nic_only: 1'b1},
       '{first: 12'h200, last: 12'h23C, nic_only: 1'b0},
       '{first: 12'h240, last: 12'h27C, nic_only: 1'b0}
   };
+
+  // the parse graph window, forwarded in the nic and unmapped in the lookup
+  // variant
+  function automatic bit in_graph_window(input logic [11:0] addr);
+    return (addr >= 12'h280 && addr <= 12'h2FF) || (addr >= 12'h400 && addr <= 12'h4FF)
+        || (addr >= 12'h800 && addr <= 12'hBFF);
+  endfunction
 
   function automatic bit mapped(input logic [11:0] addr, input bit lookup);
     foreach (MAP[idx]) begin
@@ -782,10 +831,9 @@ module tb_ctrl
   endfunction
 
   function automatic bit goes_to_lookup(input inv_cmd_t cmd);
-    return !reserved_action(cmd)
-        && (cmd.opcode inside {CMD_EXACT_INSERT, CMD_EXACT_DELETE, CMD_EXACT_MODIFY,
-                               CMD_TCAM_WRITE, CMD_TCAM_MODIFY, CMD_TCAM_DELETE,
-                               CMD_PROFILE_SET});
+    return !reserved_action(cmd) &&
+        (cmd.opcode inside {CMD_EXACT_INSERT, CMD_EXACT_DELETE, CMD_EXACT_MODIFY, CMD_TCAM_WRITE,
+                            CMD_TCAM_MODIFY, CMD_TCAM_DELETE, CMD_PROFILE_SET});
   endfunction
 
   function automatic inv_cpl_t expected_cpl(input inv_cmd_t cmd);
@@ -932,7 +980,7 @@ module tb_ctrl
     for (int idx = 0; idx < 6; idx++) q_read(REG_CPL_HEAD + 12'(4 * idx), 32'h0);
     for (int idx = 0; idx < 4; idx++) q_read(REG_EVT_HEAD + 12'(4 * idx), 32'h0);
     for (int block = 0; block < (lookup ? 1 : 2); block++) begin
-      for (int idx = 0; idx < 15; idx++) begin
+      for (int idx = 0; idx < 16; idx++) begin
         q_read(REG_CNT_BASE + 12'(64 * block + 4 * idx), 32'h0);
       end
     end
@@ -967,19 +1015,21 @@ module tb_ctrl
         12'h0F4,
         12'h0F8,
         12'h0FC,
-        12'h13C,
-        12'h17C,
         12'h180,
         12'h1C0,
         12'h1FC,
-        12'h280,
-        12'h2BC,
-        12'h2C0,
+        12'h300,
         12'h3FC,
-        12'h400,
+        12'h500,
+        12'h7FC,
+        12'hC00,
         12'hFFC
     };
     if (lookup) begin
+      addrs.push_back(12'h280);
+      addrs.push_back(12'h2BC);
+      addrs.push_back(12'h400);
+      addrs.push_back(12'hBFC);
       addrs.push_back(12'h140);
       addrs.push_back(12'h15C);
       addrs.push_back(12'h178);
@@ -990,11 +1040,24 @@ module tb_ctrl
     end
   endfunction
 
+  // a read and a write of the graph window get the graph's answers
+  localparam logic [11:0] GRAPH_EDGES[5] = '{12'h280, 12'h2FC, 12'h4FC, 12'h800, 12'hBFC};
+
+  function automatic void q_graph_access(input logic [11:0] addr);
+    logic [31:0] data;
+    data = $urandom;
+    if (graph_rd_error_of(addr)) q_read_resp(addr, 32'h0, 2'b10);
+    else q_read(addr, graph_rd_data_of(addr));
+    q_write_resp(addr, data, graph_wr_error_of(addr, data) ? 2'b10 : 2'b00);
+  endfunction
+
   // every offset of the address space: mapped ones answer OKAY, unmapped
   // ones SLVERR with read data 0, and a write to them is refused
   function automatic void q_map_sweep(input bit lookup);
     for (int unsigned addr = 0; addr < 4096; addr += 4) begin
-      if (mapped(12'(addr), lookup)) begin
+      if (in_graph_window(12'(addr)) && !lookup) begin
+        q_graph_access(12'(addr));
+      end else if (mapped(12'(addr), lookup)) begin
         ops.push_back('{write: 1'b0, addr: 12'(addr), data: '0, resp: 2'b00, check_data: 1'b0,
                       store: 1'b0});
       end else begin
@@ -1036,7 +1099,8 @@ module tb_ctrl
       q_write(REG_MISS_CFG, value[3]);
       q_write(REG_TOKEN_CFG0, value[4]);
       q_write(REG_TOKEN_CFG1, value[5]);
-      q_read(REG_IRQ_ENABLE, value[0] & 32'h7);
+      // the graph cause of the nic is bit 3
+      q_read(REG_IRQ_ENABLE, value[0] & 32'hF);
       q_read(REG_AGE_TICK, value[1]);
       q_read(REG_RESERVE, value[2] & 32'hF);
       q_read(REG_MISS_CFG, value[3] & 32'h01FF_01FF);
@@ -1101,8 +1165,8 @@ module tb_ctrl
       // prefix lengths at the edges of 0 to 128 and above, which the unit
       // passes on whole for the lookup side to check
       if (opcode == CMD_PROFILE_SET) begin
-        staging.prof[23:16] = prefixes[(round / 7) % 8];
-        staging.prof[31:24] = prefixes[(round / 7 + 3) % 8];
+        staging.prof[23:16] = prefixes[(round/7)%8];
+        staging.prof[31:24] = prefixes[(round/7+3)%8];
         q_write(REG_CMD_PROF, staging.prof);
       end
       q_doorbell();
@@ -1388,7 +1452,7 @@ module tb_ctrl
       cnt_on = 1'b0;
       run_cycles(4);
       for (int port = 0; port < (lookup_sel ? 1 : 2); port++) begin
-        for (int idx = 0; idx < 15; idx++) begin
+        for (int idx = 0; idx < 16; idx++) begin
           q_read(REG_CNT_BASE + 12'(64 * port + 4 * idx), 32'(cnt_model[port][idx]));
         end
       end
@@ -1535,7 +1599,7 @@ module tb_ctrl
       end
       for (int round = 0; round < 40; round++) begin
         int unsigned port;
-        port = $urandom_range(NUM_PORTS - 1);
+        port  = $urandom_range(NUM_PORTS - 1);
         // repeats of the last value are common
         value = ($urandom_range(2) == 0) ? $urandom : 32'(token_value[port]);
         if (round < 2) value = 32'h0008_0010;
@@ -1547,8 +1611,8 @@ module tb_ctrl
         if ($urandom_range(3) == 0) q_read(REG_TOKEN_CFG0 + 12'(4 * port), value & 32'h000F_FFFF);
         wait_ops();
         run_cycles(2);
-        check_eq(64'(token_pulses[port]), 64'(writes[port]), $sformatf(
-                 "TOKEN_CFG%0d strobes", port));
+        check_eq(64'(token_pulses[port]), 64'(writes[port]), $sformatf("TOKEN_CFG%0d strobes", port
+                 ));
         check_eq(64'(token_pulses[1-port]), 64'(writes[1-port]), $sformatf(
                  "TOKEN_CFG%0d strobes", 1 - port));
         check_eq(64'(token_value[port]), 64'(value[19:0]), "value with the strobe");
@@ -1563,6 +1627,65 @@ module tb_ctrl
     lookup_sel = 1'b0;
   endtask
 
+  // the nic forwards the graph window and its interrupt cause, the lookup
+  // variant has neither
+  task automatic test_graph_window();
+    for (int sel = 0; sel < 2; sel++) begin
+      int unsigned forwards;
+      lookup_sel          = (sel == 1);
+      graph_forwards      = 0;
+      graph_window_writes = 0;
+      for (int round = 0; round < 300; round++) begin
+        logic [11:0] addr;
+        addr = 12'($urandom_range(12'hC7F, 12'h260)) & 12'hFFC;
+        if (in_graph_window(addr) && !lookup_sel) begin
+          q_graph_access(addr);
+        end else if (in_graph_window(addr)) begin
+          q_read_resp(addr, 32'h0, 2'b10);
+          q_write_resp(addr, $urandom, 2'b10);
+        end
+        // the registers next to the window keep their own answers
+        if (round % 10 == 0) q_read(REG_CMD_MASK0 + 12'h3C, 32'h0);
+      end
+      // the first and last offset of each range
+      foreach (GRAPH_EDGES[idx]) begin
+        if (!lookup_sel) begin
+          q_graph_access(GRAPH_EDGES[idx]);
+        end else begin
+          q_read_resp(GRAPH_EDGES[idx], 32'h0, 2'b10);
+          q_write_resp(GRAPH_EDGES[idx], $urandom, 2'b10);
+        end
+      end
+      wait_ops();
+      forwards = graph_forwards;
+      check_eq(64'(forwards), 64'(graph_window_writes), "graph writes forwarded");
+      check(lookup_sel ? forwards == 0 : forwards > 100, "graph writes seen");
+
+      // graph interrupt cause, IRQ_STATUS bit 3
+      graph_irq = 1'b1;
+      run_cycles(2);
+      q_read(REG_IRQ_STATUS, lookup_sel ? 32'h0 : 32'h8);
+      q_write(REG_IRQ_ENABLE, 32'hF);
+      q_read(REG_IRQ_ENABLE, lookup_sel ? 32'h7 : 32'hF);
+      wait_ops();
+      run_cycles(2);
+      check(dut.irq == !lookup_sel, "graph interrupt");
+      q_write(REG_IRQ_ENABLE, 32'h7);
+      wait_ops();
+      run_cycles(2);
+      check(!dut.irq, "graph interrupt disabled");
+      q_write(REG_IRQ_ENABLE, 32'h8);
+      wait_ops();
+      graph_irq = 1'b0;
+      run_cycles(2);
+      check(!dut.irq, "graph interrupt after the cause fell");
+      q_read(REG_IRQ_STATUS, 32'h0);
+      q_write(REG_IRQ_ENABLE, 32'h0);
+      wait_ops();
+    end
+    lookup_sel = 1'b0;
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1572,31 +1695,34 @@ module tb_ctrl
     if (!$value$plusargs("test=%s", test)) test = "reg_reset";
     $display("tb_ctrl: test %s, %0d rule IDs", test, RULE_IDS);
 
-    lookup_sel        = 1'b0;
-    tables_ready      = 1'b0;
-    op_busy           = 1'b0;
-    ready_percent     = 80;
-    lk_state          = LK_IDLE;
-    lk_ready_percent  = 80;
-    lk_allow          = -1;
-    lk_commands       = 0;
-    lk_cpl            = '0;
-    lk_rule_op        = '0;
-    st_ready_percent  = 80;
-    st_busy           = 1'b0;
-    st_reads          = 0;
-    age_ready_percent = 80;
-    age_busy          = 1'b0;
-    evt_offered       = 0;
-    evt_taken         = 0;
-    evt_refused       = 0;
-    cnt_on            = 1'b0;
-    doorbells         = 0;
-    checks            = 0;
-    errors            = 0;
-    cycle             = 0;
-    release_reset     = 1'b0;
-    in_reset_checks   = 1'b1;
+    lookup_sel          = 1'b0;
+    tables_ready        = 1'b0;
+    op_busy             = 1'b0;
+    ready_percent       = 80;
+    lk_state            = LK_IDLE;
+    lk_ready_percent    = 80;
+    lk_allow            = -1;
+    lk_commands         = 0;
+    lk_cpl              = '0;
+    lk_rule_op          = '0;
+    st_ready_percent    = 80;
+    st_busy             = 1'b0;
+    st_reads            = 0;
+    age_ready_percent   = 80;
+    age_busy            = 1'b0;
+    evt_offered         = 0;
+    evt_taken           = 0;
+    evt_refused         = 0;
+    cnt_on              = 1'b0;
+    graph_irq           = 1'b0;
+    graph_forwards      = 0;
+    graph_window_writes = 0;
+    doorbells           = 0;
+    checks              = 0;
+    errors              = 0;
+    cycle               = 0;
+    release_reset       = 1'b0;
+    in_reset_checks     = 1'b1;
     foreach (cnt_model[port, idx]) cnt_model[port][idx] = 0;
     foreach (token_pulses[port]) begin
       token_pulses[port] = 0;
@@ -1623,6 +1749,7 @@ module tb_ctrl
       "rule_op_join":     test_rule_op_join();
       "reserved_kind":    test_reserved_kind();
       "token_write":      test_token_write();
+      "graph_window":     test_graph_window();
       default:            fail($sformatf("unknown test %s", test));
     endcase
     wait_ops();
