@@ -1225,12 +1225,18 @@ Offset          Name            Access  Reset        Description
 0x280           GRAPH_CTRL      WO      n/a          bit 0 commit
 0x284           GRAPH_STATUS    RO/W1C  0x0          commit state
 0x290 - 0x29C   TPID0-3         RW      section 3.5  TPID values
-0x400 - 0x4FC   STATEn_A/B      RW      section 3.5  state n at 0x400 + 8n (A), + 4 (B)
-0x800 - 0xBFC   TRANSn_*        RW      section 3.5  transition n at 0x800 + 16n
+0x400 - 0x4F8   STATEn_A        RW      section 3.5  state n at 0x400 + 8n
+0x404 - 0x4FC   STATEn_B        RW      section 3.5  state n at 0x404 + 8n
+0x800 - 0xBF0   TRANSn_VALUE    RW      section 3.5  transition n at 0x800 + 16n
+0x804 - 0xBF4   TRANSn_MASK     RW      section 3.5  transition n at 0x804 + 16n
+0x808 - 0xBF8   TRANSn_STATE    RW      section 3.5  transition n at 0x808 + 16n
+0x80C - 0xBFC   TRANSn_ACTION   RW      section 3.5  transition n at 0x80C + 16n
 ==============  ==============  ======  ===========  =======================================
 
 A write of 1 to GRAPH_CTRL bit 0 commits the shadow. A write of 0 has no
-effect. GRAPH_STATUS has the fields below.
+effect.
+
+GRAPH_STATUS has the fields below.
 
 ====  =======  ======  ============================================================
 Bit   Field    Access  Meaning
@@ -1257,12 +1263,12 @@ STATEn_A       27:24   length_at
 STATEn_A       28      length_by_8
 STATEn_B       7:0     length_mask
 STATEn_B       15:8    length_base
-TRANSn_VALUE   31:0    value         at 0x800 + 16n
-TRANSn_MASK    31:0    mask          at 0x804 + 16n
-TRANSn_STATE   4:0     state_value   at 0x808 + 16n
+TRANSn_VALUE   31:0    value         section 3.5
+TRANSn_MASK    31:0    mask
+TRANSn_STATE   4:0     state_value
 TRANSn_STATE   12:8    state_mask
 TRANSn_STATE   31      valid
-TRANSn_ACTION  4:0     next_state    at 0x80C + 16n
+TRANSn_ACTION  4:0     next_state
 TRANSn_ACTION  8       last
 TRANSn_ACTION  9       malformed
 TRANSn_ACTION  14:12   user

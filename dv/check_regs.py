@@ -33,6 +33,12 @@ FIELD_NAME = {
     "header_malformed": "MALFORMED",
 }
 
+# Header stems of register fields that differ from the derived name
+FIELD_MACRO = {
+    # the TPID value field repeats the register name
+    ("TPIDn", "tpid"): "INV_FCE_TPID_VALUE",
+}
+
 # Header prefix of the codes listed in a field's meaning
 CODE_PREFIX = {
     ("CPL_HEAD", "status"): "ST",
@@ -83,6 +89,15 @@ PROSE = [
      "INV_FCE_EXC_KEY_WIDTH", lambda high, low: int(high) - int(low) + 1),
     (r"metadata below \(``inv_exc_meta_t``\) in ``tdata\[(\d+):0\]``, with zeros above",
      "INV_FCE_EXC_META_BITS", lambda high: int(high) + 1),
+    # parse graph
+    (r"A write of 1 to GRAPH_CTRL bit (\d+) commits the shadow", "INV_FCE_GRAPH_CTRL_COMMIT",
+     lambda bit: 1 << int(bit)),
+    (r"It holds (\w+) TPID values, a state table of (\d+) entries and a transition table of "
+     r"(\d+) entries", "INV_FCE_GRAPH_TPIDS", lambda tpids, states, trans: COUNT_WORD.get(tpids, -1)),
+    (r"It holds (\w+) TPID values, a state table of (\d+) entries and a transition table of "
+     r"(\d+) entries", "INV_FCE_GRAPH_STATES", lambda tpids, states, trans: int(states)),
+    (r"It holds (\w+) TPID values, a state table of (\d+) entries and a transition table of "
+     r"(\d+) entries", "INV_FCE_GRAPH_TRANSITIONS", lambda tpids, states, trans: int(trans)),
 ]
 
 NUMBER = r"(?:0x[0-9A-F]+|\d+)"
@@ -211,22 +226,46 @@ def bit_mask(low, width):
 # Register map, section 8
 # =============================================================================
 
-def check_summary(check, table, counters, spec_registers):
+def check_summary(check, table, counters, spec_registers, nic_only=None):
+    """Rows of a register summary: section 8.2, or with nic_only the parse
+    graph registers of section 8.7, whose offsets go into that set."""
     family_counts = {}
+    section = table["section"]
+    windows = []
     for cells, line in table["rows"]:
         offset_text, name, access, reset = cells[:4]
         offsets = re.fullmatch(rf"({NUMBER})(?: - ({NUMBER}))?", offset_text)
         family = re.fullmatch(r"([A-Z][A-Z0-9_]*[A-Z_])(\d+)-(\d+)", name)
+        indexed = re.fullmatch(r"([A-Z]+)n_([A-Z]+)", name)
         counter_block = re.fullmatch(r"CNT port (\d+)", name)
-        if (not offsets or access not in ("RO", "RW", "W1C", "WO")
-                or not (re.fullmatch(NUMBER, reset) or reset in ("build", "n/a", "see 8.3"))
-                or not (family or counter_block or re.fullmatch(r"[A-Z][A-Z0-9_]*", name))):
-            check.error(f"section 8.2, line {line}: cannot parse '{' '.join(cells)}'")
+        if (not offsets or access not in ("RO", "RW", "W1C", "WO", "RO/W1C")
+                or not (re.fullmatch(NUMBER, reset)
+                        or reset in ("build", "n/a", "see 8.3", "see 8.7", "section 3.5"))
+                or not (family or indexed or counter_block
+                        or re.fullmatch(r"[A-Z][A-Z0-9_]*", name))):
+            check.error(f"section {section}, line {line}: cannot parse '{' '.join(cells)}'")
             continue
         start = int(offsets.group(1), 16)
         end = int(offsets.group(2), 16) if offsets.group(2) else start
 
-        if family:
+        # a window that another section lists register by register
+        if reset == "see 8.7":
+            windows.append((name, start, end, line))
+            continue
+
+        if indexed:
+            stem, suffix = indexed.groups()
+            at = re.fullmatch(rf".* at ({NUMBER}) \+ (\d+)n", cells[4])
+            if not at or int(at.group(1), 16) != start:
+                check.error(f"section {section}, line {line}: the description of {name} does not "
+                             f"give its offsets from 0x{start:03X}")
+                continue
+            stride = int(at.group(2))
+            members = [(f"{stem}{index}_{suffix}", start + stride * index,
+                        [f"INV_FCE_REG_{stem}_{suffix}({index})"])
+                       for index in range((end - start) // stride + 1)]
+            family_counts[f"{stem}_{suffix}"] = len(members)
+        elif family:
             stem, first, last = family.group(1), int(family.group(2)), int(family.group(3))
             members = [(f"{stem}{index}", start + 4 * (index - first), [f"INV_FCE_REG_{stem}({index})"])
                        for index in range(first, last + 1)]
@@ -243,15 +282,22 @@ def check_summary(check, table, counters, spec_registers):
             if port_index:
                 members[0][2].append(f"INV_FCE_REG_{port_index.group(1)}({port_index.group(2)})")
         if not members or members[-1][1] != end:
-            check.error(f"section 8.2, line {line}: offsets {offset_text} do not hold "
+            check.error(f"section {section}, line {line}: offsets {offset_text} do not hold "
                          f"the registers of {name}")
 
         for register, offset, computed in members:
             if offset % 4:
-                check.error(f"section 8.2, line {line}: {register} at 0x{offset:03X} is not aligned")
+                check.error(f"section {section}, line {line}: {register} at 0x{offset:03X} is not "
+                            "aligned")
             if register in spec_registers:
-                check.error(f"section 8.2, line {line}: {register} is listed twice")
+                check.error(f"section {section}, line {line}: {register} is listed twice")
+            if offset in [value for key, value in spec_registers.items()
+                          if not key.startswith(("reset ", "CNT port "))]:
+                check.error(f"section {section}, line {line}: {register} at 0x{offset:03X} "
+                            "shares its offset with another register")
             spec_registers[register] = offset
+            if nic_only is not None:
+                nic_only.add(offset)
             names = [f"INV_FCE_REG_{register}"] + computed
             found = [check.expect(macro, offset, f"offset of {register}") for macro in names]
             if any(found):
@@ -267,6 +313,17 @@ def check_summary(check, table, counters, spec_registers):
                     check.counts["resets"] += 1
                     break
             spec_registers[f"reset {name}"] = int(reset, 0)
+
+    if nic_only is not None:
+        for stem, macro in (("TPID", "INV_FCE_GRAPH_TPIDS"), ("STATE_A", "INV_FCE_GRAPH_STATES"),
+                            ("STATE_B", "INV_FCE_GRAPH_STATES"),
+                            ("TRANS_VALUE", "INV_FCE_GRAPH_TRANSITIONS"),
+                            ("TRANS_ACTION", "INV_FCE_GRAPH_TRANSITIONS")):
+            if stem not in family_counts:
+                check.error(f"section {section} has no {stem} registers")
+            else:
+                check.expect(macro, family_counts[stem], f"number of {stem} registers", "values")
+        return windows
 
     # depths of the staging register families
     for stem, macro in (("CMD_KEY", "INV_FCE_KEY_WORDS"), ("CMD_MASK", "INV_FCE_KEY_WORDS"),
@@ -285,25 +342,38 @@ def check_summary(check, table, counters, spec_registers):
                      "distance of the counter blocks", "values")
     else:
         check.error("section 8.2 does not give the counter blocks of both ports")
+    return windows
 
 
-def check_unmapped(check, flat, spec_registers):
+def check_unmapped(check, flat, spec_registers, nic_only, windows):
     """The offsets that section 8.2 lists as unmapped must be exactly those
-    that no register of its summary holds."""
+    that no register of its summary or of section 8.7 holds."""
     match = re.search(r"Every other offset is unmapped, including (.*?)\. In the lookup variant "
-                      rf"({NUMBER}) to ({NUMBER}) is unmapped as well", flat)
+                      rf"({NUMBER}) to ({NUMBER}) and the registers of section 8\.7 are unmapped "
+                      r"as well", flat)
     if not match:
         check.error("section 8.2 does not list the unmapped offsets")
         return
     listed = set()
     for item in re.split(r", | and ", match.group(1)):
-        span = re.fullmatch(rf"({NUMBER})(?: to ({NUMBER})| (upward))?", item.strip())
+        span = re.fullmatch(rf"({NUMBER})(?: to ({NUMBER})| (upward))?"
+                            r"( outside the registers of section 8\.7)?", item.strip())
         if not span:
             check.error(f"section 8.2: cannot parse unmapped offsets '{item}'")
             continue
         first = int(span.group(1), 16)
         last = 0xFFC if span.group(3) else int(span.group(2) or span.group(1), 16)
-        listed |= set(range(first, last + 1, 4))
+        offsets = set(range(first, last + 1, 4))
+        if span.group(4):
+            offsets -= nic_only
+        listed |= offsets
+
+    # the summary window of the graph holds every register of section 8.7
+    for name, first, last, line in windows:
+        outside = sorted(offset for offset in nic_only if not first <= offset <= last)
+        if outside:
+            check.error(f"section 8.2, line {line}: {name} window 0x{first:03X} to 0x{last:03X} "
+                        f"does not hold 0x{outside[0]:03X} of section 8.7")
     registers = {offset for name, offset in spec_registers.items()
                  if not name.startswith(("reset ", "CNT port "))}
     unmapped = set(range(0, 0x1000, 4)) - registers
@@ -313,13 +383,15 @@ def check_unmapped(check, flat, spec_registers):
         check.error(f"section 8.2 does not list 0x{offset:03X} as unmapped, and no register holds it")
     check.counts["values"] += 1
 
-    # the lookup variant has no counter block of port 1
+    # the lookup variant has no counter block of port 1 and no parse graph
     first, last = int(match.group(2), 16), int(match.group(3), 16)
     block = {offset for name, offset in spec_registers.items() if name.startswith("CNT1_")}
     lookup_extra = set(range(first, last + 1, 4)) - listed
     if block != lookup_extra:
         check.error(f"section 8.2: the offsets unmapped in the lookup variant, 0x{first:03X} to "
                     f"0x{last:03X}, are not those of the counter block of port 1")
+    if not nic_only:
+        check.error("section 8.7 gives no registers")
 
 
 def check_counters(check, table):
@@ -335,13 +407,31 @@ def check_counters(check, table):
     return counters
 
 
+def register_group(register):
+    """TOKEN_CFG0 and TOKEN_CFGn are TOKEN_CFG, STATEn_A is STATE_A."""
+    indexed = re.fullmatch(r"([A-Z_]+)n(_[A-Z]+)?", register)
+    if indexed:
+        return indexed.group(1) + (indexed.group(2) or "")
+    return re.sub(r"\d+$", "", register)
+
+
 def field_stem(register, field):
-    group = re.sub(r"\d+$", "", register)
+    if (register, field) in FIELD_MACRO:
+        return FIELD_MACRO[(register, field)], ""
+    group = register_group(register)
     prefix = GROUP_PREFIX.get(group, group)
     # a field that repeats the register name drops it, miss_queue0 in MISS_CFG
     repeated = prefix.split("_")[0].lower() + "_"
     if field.startswith(repeated):
         field = field[len(repeated):]
+    # a field of an indexed register that repeats its last word drops it,
+    # state_value in TRANSn_STATE
+    last_word = prefix.split("_")[-1].lower()
+    if re.fullmatch(r"[A-Z_]+n_[A-Z]+", register):
+        if field.startswith(last_word + "_"):
+            field = field[len(last_word) + 1:]
+        elif field == last_word:
+            return f"INV_FCE_{prefix}", ""
     index = ""
     port = re.fullmatch(r"(.*[a-z])(\d)", field)
     if port:
@@ -374,8 +464,9 @@ def check_register_fields(check, tables, spec_registers):
 
     compared = set()
     for register, register_fields in fields.items():
-        family = re.fullmatch(r"([A-Z_]+)n", register)
-        if register not in spec_registers and not (family and f"{family.group(1)}0" in spec_registers):
+        family = re.fullmatch(r"([A-Z_]+)n(_[A-Z]+)?", register)
+        if register not in spec_registers and not (
+                family and f"{family.group(1)}0{family.group(2) or ''}" in spec_registers):
             check.error(f"section 8: field table of {register}, which section 8.2 does not list")
         used_bits = 0
         reset = 0
@@ -390,7 +481,7 @@ def check_register_fields(check, tables, spec_registers):
             if width == 1:
                 expected[f"{stem}{index}"] = mask
             if not any(check.has(name) for name in expected) and len(register_fields) == 1:
-                expected = {f"INV_FCE_{register}_MASK": mask}
+                expected = {f"INV_FCE_{register_group(register)}_MASK": mask}
             for name, value in expected.items():
                 check.expect(name, value, f"{register}.{field}")
             if not any(check.has(name) for name in expected):
@@ -432,6 +523,8 @@ def check_register_fields(check, tables, spec_registers):
 
 
 def check_codes(check, prefix, text, line):
+    # a reference after the list, "(section 5.2)"
+    text = re.sub(r"\s*\(section [\d.]+\)$", "", text)
     items = [item.strip() for item in text.split(",")]
     found = 0
     for item in items:
@@ -530,6 +623,17 @@ def check_layout(check, table, group, prefix, size_macro=None, number_prefix=Non
         check.expect("INV_FCE_NUM_FIELDS", len(numbers), "number of key fields", "values")
 
 
+def check_kinds(check, table):
+    for cells, line in table["rows"]:
+        if not re.fullmatch(r"\d+", cells[0]) or not cells[1]:
+            check.error(f"section 3.3, line {line}: cannot parse '{' '.join(cells)}'")
+            continue
+        name = re.sub(r"[^A-Z0-9]+", "_", cells[1].upper())
+        if not check.expect(f"INV_FCE_KIND_{name}", int(cells[0]), f"header kind {cells[1]}",
+                            "codes"):
+            check.error(f"the header has no INV_FCE_KIND_{name}")
+
+
 def check_opcodes(check, table):
     for cells, line in table["rows"]:
         if not re.fullmatch(r"\d+", cells[0]) or not re.fullmatch(r"[A-Z][A-Z_]*", cells[1]):
@@ -582,6 +686,8 @@ def main():
             ("8.2", ("offset", "name", "access", "reset", "description")): "summary",
             ("8.6", ("offset", "name", "counts")): "counters",
             ("9.1", ("op", "name", "fields used", "effect")): "opcodes",
+            ("8.7", ("offset", "name", "access", "reset", "description")): "graph",
+            ("3.3", ("kind", "name", "header")): "kinds",
         }
         kind = kinds.get((section, header))
         if kind:
@@ -592,7 +698,7 @@ def main():
             register_tables.append(table)
         elif section.split(".")[0] == "8":
             check.error(f"section {section}, line {table['first_line']}: table of unknown form")
-    for kind in ("key", "action", "exception", "summary", "counters", "opcodes"):
+    for kind in ("key", "action", "exception", "summary", "counters", "opcodes", "graph", "kinds"):
         if kind not in chosen:
             check.error(f"no {kind} table found in the specification")
     if check.errors:
@@ -600,15 +706,18 @@ def main():
 
     spec_registers = {}
     counters = check_counters(check, chosen["counters"])
-    check_summary(check, chosen["summary"], counters, spec_registers)
+    windows = check_summary(check, chosen["summary"], counters, spec_registers)
+    nic_only = set()
+    check_summary(check, chosen["graph"], counters, spec_registers, nic_only)
     check_register_fields(check, register_tables, spec_registers)
+    check_kinds(check, chosen["kinds"])
     check_layout(check, chosen["key"], "key", "INV_FCE_KEY", "INV_FCE_KEY_BITS", "INV_FCE_FLD")
     check_layout(check, chosen["action"], "action", "INV_FCE_ACTION", "INV_FCE_ACTION_BITS")
     check_layout(check, chosen["exception"], "exception", "INV_FCE_EXC", "INV_FCE_EXC_META_BITS")
     check_opcodes(check, chosen["opcodes"])
 
     flat = " ".join(spec.split())
-    check_unmapped(check, flat, spec_registers)
+    check_unmapped(check, flat, spec_registers, nic_only, windows)
     for pattern, macro, convert in PROSE:
         matches = re.findall(pattern, flat)
         if len(matches) != 1:

@@ -81,6 +81,25 @@
 #define INV_FCE_CNT_DROP_MISS         0x030u
 #define INV_FCE_CNT_EXC_SENT          0x034u
 #define INV_FCE_CNT_EXC_REFUSED       0x038u
+#define INV_FCE_CNT_EDIT_HOST         0x03Cu
+
+// parse graph, nic only
+#define INV_FCE_REG_GRAPH_CTRL        0x280u
+#define INV_FCE_REG_GRAPH_STATUS      0x284u
+#define INV_FCE_REG_TPID0             0x290u
+#define INV_FCE_REG_TPID1             0x294u
+#define INV_FCE_REG_TPID2             0x298u
+#define INV_FCE_REG_TPID3             0x29Cu
+#define INV_FCE_REG_TPID(n)           (0x290u + 4u * (n))
+#define INV_FCE_REG_STATE_A(n)        (0x400u + 8u * (n))
+#define INV_FCE_REG_STATE_B(n)        (0x404u + 8u * (n))
+#define INV_FCE_REG_TRANS_VALUE(n)    (0x800u + 16u * (n))
+#define INV_FCE_REG_TRANS_MASK(n)     (0x804u + 16u * (n))
+#define INV_FCE_REG_TRANS_STATE(n)    (0x808u + 16u * (n))
+#define INV_FCE_REG_TRANS_ACTION(n)   (0x80Cu + 16u * (n))
+#define INV_FCE_GRAPH_TPIDS           4u
+#define INV_FCE_GRAPH_STATES          32u
+#define INV_FCE_GRAPH_TRANSITIONS     64u
 
 // queue depths
 #define INV_FCE_CMD_FIFO_DEPTH        8u
@@ -123,6 +142,7 @@
 #define INV_FCE_IRQ_CPL                       (1u << 0)
 #define INV_FCE_IRQ_EVT                       (1u << 1)
 #define INV_FCE_IRQ_ERROR                     (1u << 2)
+#define INV_FCE_IRQ_GRAPH                     (1u << 3)
 
 // ERROR, write one to clear
 #define INV_FCE_ERROR_DOORBELL_FULL           (1u << 0)
@@ -194,6 +214,58 @@
 #define INV_FCE_EVT_HEAD_KIND_SHIFT           4u
 #define INV_FCE_EVT_HEAD_KIND_MASK            0x000000F0u
 #define INV_FCE_EVT_RULE_MASK                 0x0003FFFFu
+
+// GRAPH_CTRL and GRAPH_STATUS
+#define INV_FCE_GRAPH_CTRL_COMMIT             (1u << 0)
+#define INV_FCE_GRAPH_STATUS_PENDING          (1u << 0)
+#define INV_FCE_GRAPH_STATUS_DONE             (1u << 1)
+#define INV_FCE_GRAPH_STATUS_COPY             (1u << 4)
+#define INV_FCE_GRAPH_STATUS_DEFAULT          0u
+
+// TPIDn
+#define INV_FCE_TPID_VALUE_SHIFT              0u
+#define INV_FCE_TPID_VALUE_MASK               0x0000FFFFu
+#define INV_FCE_TPID_ENABLE                   (1u << 16)
+
+// STATEn_A and STATEn_B, offsets and lengths in bytes
+#define INV_FCE_STATE_A_KIND_SHIFT            0u
+#define INV_FCE_STATE_A_KIND_MASK             0x00000007u
+#define INV_FCE_STATE_A_LOOK_A_SHIFT          8u
+#define INV_FCE_STATE_A_LOOK_A_MASK           0x00003F00u
+#define INV_FCE_STATE_A_LOOK_B_SHIFT          16u
+#define INV_FCE_STATE_A_LOOK_B_MASK           0x003F0000u
+#define INV_FCE_STATE_A_LENGTH_AT_SHIFT       24u
+#define INV_FCE_STATE_A_LENGTH_AT_MASK        0x0F000000u
+#define INV_FCE_STATE_A_LENGTH_BY_8           (1u << 28)
+#define INV_FCE_STATE_B_LENGTH_MASK_SHIFT     0u
+#define INV_FCE_STATE_B_LENGTH_MASK_MASK      0x000000FFu
+#define INV_FCE_STATE_B_LENGTH_BASE_SHIFT     8u
+#define INV_FCE_STATE_B_LENGTH_BASE_MASK      0x0000FF00u
+
+// header kinds of a state
+#define INV_FCE_KIND_SKIP                     0u
+#define INV_FCE_KIND_IPV4                     1u
+#define INV_FCE_KIND_IPV6                     2u
+#define INV_FCE_KIND_IPV6_FRAGMENT            3u
+#define INV_FCE_KIND_PORTS                    4u
+#define INV_FCE_KIND_ICMP_LIKE                5u
+#define INV_FCE_KIND_TUNNEL                   6u
+#define INV_FCE_KIND_L2                       7u
+
+// TRANSn_VALUE, TRANSn_MASK, TRANSn_STATE and TRANSn_ACTION
+#define INV_FCE_TRANS_VALUE_MASK              0xFFFFFFFFu
+#define INV_FCE_TRANS_MASK_MASK               0xFFFFFFFFu
+#define INV_FCE_TRANS_STATE_VALUE_SHIFT       0u
+#define INV_FCE_TRANS_STATE_VALUE_MASK        0x0000001Fu
+#define INV_FCE_TRANS_STATE_MASK_SHIFT        8u
+#define INV_FCE_TRANS_STATE_MASK_MASK         0x00001F00u
+#define INV_FCE_TRANS_STATE_VALID             (1u << 31)
+#define INV_FCE_TRANS_ACTION_NEXT_STATE_SHIFT 0u
+#define INV_FCE_TRANS_ACTION_NEXT_STATE_MASK  0x0000001Fu
+#define INV_FCE_TRANS_ACTION_LAST             (1u << 8)
+#define INV_FCE_TRANS_ACTION_MALFORMED        (1u << 9)
+#define INV_FCE_TRANS_ACTION_USER_SHIFT       12u
+#define INV_FCE_TRANS_ACTION_USER_MASK        0x00007000u
 
 // =============================================================================
 // Commands, statuses and events
@@ -342,6 +414,8 @@
 #define INV_FCE_EXC_MISS              1u
 #define INV_FCE_EXC_TO_HOST           2u
 #define INV_FCE_EXC_TTL               3u
+#define INV_FCE_EXC_TUNNEL_EDIT       4u
+#define INV_FCE_EXC_REACH             5u
 
 #define INV_FCE_EXC_HDR_BEATS         2u
 #define INV_FCE_EXC_MAX_BEATS         4u
@@ -354,7 +428,7 @@
 
 // metadata beat, bits of tdata, zeros above
 #define INV_FCE_EXC_META_BEAT         1u
-#define INV_FCE_EXC_META_BITS         44u
+#define INV_FCE_EXC_META_BITS         45u
 #define INV_FCE_EXC_LENGTH_LSB        0u
 #define INV_FCE_EXC_LENGTH_WIDTH      14u
 #define INV_FCE_EXC_RULE_ID_LSB       14u
@@ -364,6 +438,6 @@
 #define INV_FCE_EXC_SEQ_WIDTH         8u
 #define INV_FCE_EXC_PORT_BIT          41u
 #define INV_FCE_EXC_REASON_LSB        42u
-#define INV_FCE_EXC_REASON_WIDTH      2u
+#define INV_FCE_EXC_REASON_WIDTH      3u
 
 #endif
