@@ -235,6 +235,48 @@ module inv_cover_ctrl_seq (
 endmodule
 
 // =============================================================================
+// Parse graph: commits, refusals and the done flag
+// =============================================================================
+module inv_cover_parse_graph (
+    input logic                                                                  clk_i,
+    input logic                                                                  rst_ni,
+    input logic                                                                  reg_wr_valid_i,
+    input logic [inv_reg_pkg::ADDR_W-1:0]                                        reg_wr_addr_i,
+    input logic [31:0]                                                           reg_wr_data_i,
+    input logic                                                                  reg_wr_error_o,
+    input logic                                                                  done_o,
+    input logic [inv_pkg::NUM_PORTS-1:0][inv_parse_pkg::GRAPH_COPIES-1:0]        busy_i,
+    input logic                                                                  copy_o
+);
+
+  logic commit_write;
+  logic clear_write;
+  logic table_write;
+  logic old_busy_port0;
+  logic old_busy_port1;
+
+  assign commit_write = reg_wr_valid_i && (reg_wr_addr_i[11:2] == 10'h0A0) && reg_wr_data_i[0];
+  assign clear_write = reg_wr_valid_i && (reg_wr_addr_i[11:2] == 10'h0A1) && reg_wr_data_i[1];
+  assign table_write = reg_wr_valid_i && ((reg_wr_addr_i[11:4] == 8'h29)
+                                          || (reg_wr_addr_i[11:8] == 4'h4)
+                                          || (reg_wr_addr_i[11:10] == 2'b10));
+  assign old_busy_port0 = busy_i[0][!copy_o];
+  assign old_busy_port1 = busy_i[1][!copy_o];
+
+  `INV_COVER(graph_commit, commit_write && !reg_wr_error_o)
+  `INV_COVER(graph_second_commit_refused, commit_write && reg_wr_error_o)
+  `INV_COVER(graph_table_write_refused, table_write && reg_wr_error_o)
+  // the frame bound in the last cycle of the old graph holds the commit
+  `INV_COVER(graph_flip_port0_busy, $changed(copy_o) && old_busy_port0)
+  `INV_COVER(graph_flip_port1_busy, $changed(copy_o) && old_busy_port1)
+  `INV_COVER(graph_flip_idle, $changed(copy_o) && !old_busy_port0 && !old_busy_port1)
+  `INV_COVER(graph_done_cleared, $fell(done_o))
+  // a clear that meets a completion leaves done set
+  `INV_COVER(graph_clear_meets_done, $past(clear_write && done_o) && done_o)
+
+endmodule
+
+// =============================================================================
 // Reset snapshot
 // =============================================================================
 // The counts are written to a second file on the falling clock edge after
@@ -342,6 +384,18 @@ bind inv_ctrl_seq inv_cover_ctrl_seq cover_points (
 );
 
 // the unit under test of every testbench
+bind inv_parse_graph inv_cover_parse_graph cover_points (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .reg_wr_valid_i(reg_wr_valid_i),
+    .reg_wr_addr_i (reg_wr_addr_i),
+    .reg_wr_data_i (reg_wr_data_i),
+    .reg_wr_error_o(reg_wr_error_o),
+    .done_o        (done_o),
+    .busy_i        (busy_i),
+    .copy_o        (copy_o)
+);
+
 bind inv_fce_nic    inv_cover_reset cover_reset (
     .clk_i (clk_i),
     .rst_ni(rst_ni)
