@@ -137,7 +137,7 @@ module inv_parse_graph
     return (addr >= REG_TRANS0_VALUE) && (32'(addr) < 32'(REG_TRANS0_VALUE) + TRANS_SPAN);
   endfunction
 
-  // every entries starts on a multiple of its size, so the index is a bit field
+  // every table starts on a multiple of its size, so the index is a bit field
   localparam bit TABLES_ALIGNED = ((32'(REG_TPID0) % (4 * TPID_REGS)) == 0)
       && ((32'(REG_STATE0_A) % STATE_SPAN) == 0) && ((32'(REG_TRANS0_VALUE) % TRANS_SPAN) == 0);
 
@@ -177,7 +177,7 @@ module inv_parse_graph
   assign commit         = reg_wr_valid_i && commit_request && !pending_q;
 
   // ===========================================================================
-  // State entries of the registers
+  // State table of the registers
   // ===========================================================================
 
   inv_parse_state_t [PARSE_STATES-1:1] state_q;
@@ -436,7 +436,7 @@ module inv_parse_graph
   end
 
   // the folded entry of every transition of the register copy matches the
-  // state entries
+  // state table
   for (genvar index = 0; index < PARSE_TRANSITIONS; index++) begin : g_fold_checks
     `INV_ASSERT(
         graph_fold_matches,
