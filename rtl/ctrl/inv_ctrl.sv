@@ -91,12 +91,12 @@ module inv_ctrl
   localparam logic [GRAPH_RANGES-1:0][ADDR_W-1:0] GRAPH_LAST = {12'hBFC, 12'h4FC, 12'h2FC};
 
   // address bits 1:0 are ignored, as everywhere in the map
-  function automatic logic in_graph(input logic [ADDR_W-1:0] addr);
+  function automatic logic in_graph(input logic [ADDR_W-1:2] word);
     logic hit;
     hit = 1'b0;
     for (int unsigned range = 0; range < GRAPH_RANGES; range++) begin
-      hit = hit || ((addr[ADDR_W-1:2] >= GRAPH_FIRST[range][ADDR_W-1:2])
-          && (addr[ADDR_W-1:2] <= GRAPH_LAST[range][ADDR_W-1:2]));
+      hit = hit || ((word >= GRAPH_FIRST[range][ADDR_W-1:2])
+          && (word <= GRAPH_LAST[range][ADDR_W-1:2]));
     end
     return hit && !LOOKUP_VARIANT;
   endfunction
@@ -151,8 +151,8 @@ module inv_ctrl
   logic [31:0] regs_rd_data;
   logic        regs_rd_error;
 
-  assign wr_graph         = in_graph(wr_addr);
-  assign rd_graph         = in_graph(rd_addr);
+  assign wr_graph         = in_graph(wr_addr[ADDR_W-1:2]);
+  assign rd_graph         = in_graph(rd_addr[ADDR_W-1:2]);
 
   assign graph_wr_valid_o = wr_valid && wr_graph;
   assign graph_wr_addr_o  = wr_addr;
