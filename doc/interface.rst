@@ -791,12 +791,14 @@ requirement is at most 48 cycles, constant for a port while its sink is
 ready.
 
 A frame is cut through when its last beat arrives at most W_CT cycles
-after its first beat. W_CT is 34 cycles, so every frame whose beats arrive
-within 16 cycles is cut through, and with input within line rate every
-frame of up to 508 bytes is. A longer frame is held in the output FIFO
-until its last beat has arrived (store-and-forward), so a MAC error or
-oversize drop still removes it whole. The constant latency holds for
-cut-through frames that find their port's output FIFO empty.
+after its first beat. W_CT is 34 cycles, so a frame whose beats come back
+to back is cut through up to 35 beats (2,240 bytes). With input within
+line rate every frame of up to 1,008 bytes is cut through, because rule 1
+of section 2.3 then delivers its last beat by t + ceil((1,008 - 64) x
+0.036) = t + 34. A longer frame is held in the output FIFO until its last
+beat has arrived (store-and-forward), so a MAC error or oversize drop
+still removes it whole. The constant latency holds for cut-through frames
+that find their port's output FIFO empty.
 
 With input within line rate (section 2.3) on both ports and every sink
 ready, no frame is dropped as late or output-full.

@@ -43,14 +43,13 @@ module inv_edit
   // ===========================================================================
   // Delay line
   // ===========================================================================
-  logic         [SEQ_W-1:0] start_seq;
-  header_info_t             start_info;
-  logic                     end_valid;
-  frame_end_t               frame_end;
-  logic                     end_pop;
-  logic                     due;
-  logic                     read_valid;
-  line_beat_t               read_beat;
+  logic       [SEQ_W-1:0] start_seq;
+  logic                   end_valid;
+  frame_end_t             frame_end;
+  logic                   end_pop;
+  logic                   due;
+  logic                   read_valid;
+  line_beat_t             read_beat;
 
   inv_edit_line u_line (
       .clk_i       (clk_i),
@@ -58,7 +57,6 @@ module inv_edit
       .beat_valid_i(beat_valid_i),
       .beat_i      (beat_i),
       .start_seq_o (start_seq),
-      .start_info_o(start_info),
       .end_valid_o (end_valid),
       .end_o       (frame_end),
       .end_pop_i   (end_pop),
@@ -94,7 +92,6 @@ module inv_edit
       .res_i           (res_i),
       .due_i           (due),
       .start_seq_i     (start_seq),
-      .start_info_i    (start_info),
       .end_valid_i     (end_valid),
       .end_i           (frame_end),
       .end_pop_o       (end_pop),

@@ -6,13 +6,15 @@
 
 module inv_edit_disp
   import inv_pkg::*;
+  import inv_parse_pkg::*;
   import inv_edit_pkg::*;
 (
     input  logic                            clk_i,
     input  logic                            rst_ni,
     input  logic                            miss_to_queue_i,
     input  logic          [    QUEUE_W-1:0] miss_queue_i,
-    // results of this port; source, metadata and priority are not used
+    // results of this port; source and priority are not used, and the
+    // metadata carries the parse summary
     input  logic                            res_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
     input  inv_result_t                     res_i,
@@ -20,7 +22,6 @@ module inv_edit_disp
     // delay-line head
     input  logic                            due_i,
     input  logic          [      SEQ_W-1:0] start_seq_i,
-    input  header_info_t                    start_info_i,
     input  logic                            end_valid_i,
     input  frame_end_t                      end_i,
     output logic                            end_pop_o,
@@ -50,6 +51,82 @@ module inv_edit_disp
 );
 
   // ===========================================================================
+  // Headers and edit checks of a result
+  // ===========================================================================
+  localparam int unsigned POS_W = 8;
+  localparam logic [POS_W-1:0] LAST_WORD = POS_W'(REACH_WORD);
+
+  // Word offsets of the IPv4 fields from the header start, of the IPv6 hop
+  // limit and of the L4 checksums from the ports header start
+  localparam logic [POS_W-1:0] V4_CHECK = 8'd5;
+  localparam logic [POS_W-1:0] V4_SRC_LAST = 8'd7;
+  localparam logic [POS_W-1:0] V4_DST_LAST = 8'd9;
+  localparam logic [POS_W-1:0] V6_HOP = 8'd3;
+  localparam logic [POS_W-1:0] UDP_CHECK = 8'd3;
+  localparam logic [POS_W-1:0] TCP_CHECK = 8'd8;
+  localparam logic [WORD_OFFSET_W-1:0] TAG_WORDS = WORD_OFFSET_W'(2);
+
+  // Only the edit flags of the action are read, and the tunnel flag is
+  // taken from the key.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic result_facts_t decide(input inv_result_t res);
+    result_facts_t                       facts;
+    inv_parse_info_t                     parse;
+    inv_action_t                         act;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic                                ipv6;
+    logic                                ip_edit;
+    logic                                l4_check_edit;
+    logic            [        POS_W-1:0] ip_at;
+    logic            [        POS_W-1:0] check_at;
+    logic            [WORD_OFFSET_W-1:0] shift;
+
+    parse = inv_parse_info_t'(res.meta[$bits(inv_parse_info_t)-1:0]);
+    act = res.action;
+
+    // IP and L4 headers
+    facts.ip        = ((parse.ip_kind == IP_V4) || (parse.ip_kind == IP_V6))
+                   && !res.key.flags.header_malformed;
+    facts.info.ipv4 = facts.ip && (parse.ip_kind == IP_V4);
+    ipv6 = facts.ip && (parse.ip_kind == IP_V6);
+    facts.info.ipv6 = ipv6;
+    facts.info.l4 = facts.ip && ((parse.l4_kind == L4_TCP) || (parse.l4_kind == L4_UDP));
+    facts.info.udp = (parse.l4_kind == L4_UDP);
+    facts.info.tags = parse.outer_tags;
+
+    // offsets in the edited frame
+    if (act.vlan_op == VLAN_PUSH) begin
+      shift = TAG_WORDS;
+    end else if ((act.vlan_op == VLAN_POP) && (parse.outer_tags != '0)) begin
+      shift = -TAG_WORDS;
+    end else begin
+      shift = '0;
+    end
+    facts.info.ip_word = parse.ip_offset + shift;
+    facts.info.l4_word = parse.l4_offset + shift;
+
+    // disposition checks
+    ip_edit = act.set_ip_src || act.set_ip_dst || act.set_dscp || act.dec_ttl;
+    facts.tunnel_edit = res.key.flags.tunnel && (ip_edit || act.set_l4_src || act.set_l4_dst);
+    facts.ttl_expired = act.dec_ttl && facts.ip && parse.ttl_low;
+
+    // last word written by each edit that applies
+    ip_at = POS_W'(parse.ip_offset);
+    check_at = POS_W'(parse.l4_offset) + (facts.info.udp ? UDP_CHECK : TCP_CHECK);
+    l4_check_edit     = facts.info.l4
+                     && (act.set_l4_src || act.set_l4_dst
+                         || (facts.info.ipv4 && (act.set_ip_src || act.set_ip_dst)));
+    facts.past_reach  = (facts.info.ipv4 && (act.set_dscp || act.dec_ttl)
+                         && (ip_at + V4_CHECK > LAST_WORD))
+                     || (facts.info.ipv4 && act.set_ip_src && (ip_at + V4_SRC_LAST > LAST_WORD))
+                     || (facts.info.ipv4 && act.set_ip_dst && (ip_at + V4_DST_LAST > LAST_WORD))
+                     || (ipv6 && act.set_dscp && (ip_at > LAST_WORD))
+                     || (ipv6 && act.dec_ttl && (ip_at + V6_HOP > LAST_WORD))
+                     || (l4_check_edit && (check_at > LAST_WORD));
+    return facts;
+  endfunction
+
+  // ===========================================================================
   // Result FIFO
   // ===========================================================================
   result_word_t                              res_word;
@@ -62,6 +139,7 @@ module inv_edit_disp
   assign res_word.seq     = res_i.seq;
   assign res_word.hit     = res_i.hit;
   assign res_word.rule_id = res_i.rule_id;
+  assign res_word.facts   = decide(res_i);
   assign res_word.action  = res_i.action;
   assign res_word.key     = res_i.key;
 
@@ -124,8 +202,10 @@ module inv_edit_disp
   logic                            fop_room;
   logic                            late;
   logic                            classify;
-  logic                            ip_ok;
   logic                            to_host;
+  logic                            tunnel_edit;
+  logic                            past_reach;
+  logic                            edit_host;
   logic                            forward;
   logic                            drop_miss;
   logic                            drop_action;
@@ -146,7 +226,6 @@ module inv_edit_disp
   assign fop_room    = !fop_queue_full && !owed_high;
   assign late        = !seq_match || !fop_room || !(push_op ? room_push_i : room_plain_i);
   assign classify    = due_i && !in_drop && !late;
-  assign ip_ok       = start_info_i.ipv4 && !head.key.flags.header_malformed;
   assign to_host     = (head.action.kind == ACT_TO_HOST);
 
   // Kind 3 is reserved and handled as DROP, so an unknown action never
@@ -154,27 +233,48 @@ module inv_edit_disp
   always_comb begin
     drop_miss   = 1'b0;
     drop_action = 1'b0;
+    tunnel_edit = 1'b0;
     drop_ttl    = 1'b0;
+    past_reach  = 1'b0;
     forward     = 1'b0;
     if (!head.hit) begin
       drop_miss = !miss_to_queue_i;
       forward   = miss_to_queue_i;
     end else if ((head.action.kind != ACT_FORWARD) && !to_host) begin
       drop_action = 1'b1;
-    end else if (head.action.dec_ttl && ip_ok && start_info_i.ttl_low) begin
+    end else if (head.facts.tunnel_edit) begin
+      tunnel_edit = 1'b1;
+    end else if (head.facts.ttl_expired) begin
       drop_ttl = 1'b1;
+    end else if (head.facts.past_reach) begin
+      past_reach = 1'b1;
     end else begin
       forward = 1'b1;
     end
   end
 
+  assign edit_host  = tunnel_edit || past_reach;
+
   assign need       = cut_through ? end_i.beats + BEATS_W'(push_op) : BEATS_W'(SF_RESERVE);
   assign fits       = (OUT_LEVEL_W'(need) <= out_free_i);
   assign admit      = classify && forward && fits;
   assign out_full   = classify && forward && !fits;
-  assign has_record = classify && (!head.hit || drop_ttl || to_host);
-  assign reason     = !head.hit ? EXC_MISS : (drop_ttl ? EXC_TTL : EXC_TO_HOST);
-  assign rule_id    = head.hit ? head.rule_id : '0;
+  assign has_record = classify && (!head.hit || drop_ttl || edit_host || to_host);
+
+  always_comb begin
+    if (!head.hit) begin
+      reason = EXC_MISS;
+    end else if (tunnel_edit) begin
+      reason = EXC_TUNNEL_EDIT;
+    end else if (drop_ttl) begin
+      reason = EXC_TTL;
+    end else if (past_reach) begin
+      reason = EXC_REACH;
+    end else begin
+      reason = EXC_TO_HOST;
+    end
+  end
+  assign rule_id = head.hit ? head.rule_id : '0;
 
   // ===========================================================================
   // Store-and-forward frame awaiting its last beat
@@ -187,6 +287,7 @@ module inv_edit_disp
   logic                 sf_drop_miss_q;
   logic                 sf_drop_action_q;
   logic                 sf_drop_ttl_q;
+  logic                 sf_edit_host_q;
   logic                 sf_out_full_q;
   logic                 resolve;
 
@@ -203,6 +304,7 @@ module inv_edit_disp
       sf_drop_miss_q   <= 1'b0;
       sf_drop_action_q <= 1'b0;
       sf_drop_ttl_q    <= 1'b0;
+      sf_edit_host_q   <= 1'b0;
       sf_out_full_q    <= 1'b0;
     end else if (due_i && !cut_through) begin
       sf_open_q        <= 1'b1;
@@ -213,6 +315,7 @@ module inv_edit_disp
       sf_drop_miss_q   <= drop_miss;
       sf_drop_action_q <= drop_action;
       sf_drop_ttl_q    <= drop_ttl;
+      sf_edit_host_q   <= edit_host;
       sf_out_full_q    <= out_full;
     end else if (resolve) begin
       sf_open_q <= 1'b0;
@@ -290,6 +393,7 @@ module inv_edit_disp
   // ===========================================================================
   // Admitted frame
   // ===========================================================================
+  // IP and L4 edits are passed on only where their header is present
   always_comb begin
     frame_o = '0;
     if (head.hit) begin
@@ -299,21 +403,24 @@ module inv_edit_disp
       frame_o.op.eth_src     = head.action.eth_src;
       frame_o.op.set_eth_dst = head.action.set_eth_dst;
       frame_o.op.eth_dst     = head.action.eth_dst;
-      frame_o.op.set_ip_src  = head.action.set_ip_src;
+      frame_o.op.set_ip_src  = head.action.set_ip_src && head.facts.info.ipv4;
       frame_o.op.ip_src      = head.action.ip_src;
-      frame_o.op.set_ip_dst  = head.action.set_ip_dst;
+      frame_o.op.set_ip_dst  = head.action.set_ip_dst && head.facts.info.ipv4;
       frame_o.op.ip_dst      = head.action.ip_dst;
-      frame_o.op.set_dscp    = head.action.set_dscp;
+      frame_o.op.set_dscp    = head.action.set_dscp && head.facts.ip;
       frame_o.op.dscp        = head.action.dscp;
-      frame_o.op.set_l4_src  = head.action.set_l4_src;
+      frame_o.op.set_l4_src  = head.action.set_l4_src && head.facts.info.l4;
       frame_o.op.l4_src      = head.action.l4_src;
-      frame_o.op.set_l4_dst  = head.action.set_l4_dst;
+      frame_o.op.set_l4_dst  = head.action.set_l4_dst && head.facts.info.l4;
       frame_o.op.l4_dst      = head.action.l4_dst;
-      frame_o.op.dec_ttl     = head.action.dec_ttl;
+      frame_o.op.dec_ttl     = head.action.dec_ttl && head.facts.ip;
     end
-    frame_o.info        = start_info_i;
-    frame_o.info.ipv4   = ip_ok;
-    frame_o.info.l4     = ip_ok && start_info_i.l4;
+    frame_o.info        = head.facts.info;
+    frame_o.old.dscp    = head.key.ip_tos;
+    frame_o.old.ip_src  = head.key.ip_src[31:0];
+    frame_o.old.ip_dst  = head.key.ip_dst[31:0];
+    frame_o.old.l4_src  = head.key.l4_src;
+    frame_o.old.l4_dst  = head.key.l4_dst;
     frame_o.tag.tdest   = head.hit ? head.action.queue : miss_queue_i;
     frame_o.tag.tuser   = {head.hit, rule_id};
     frame_o.tag.sf      = !cut_through;
@@ -371,6 +478,7 @@ module inv_edit_disp
       cnt_d.drop_miss        = classify && drop_miss;
       cnt_d.drop_action      = classify && drop_action;
       cnt_d.drop_ttl         = classify && drop_ttl;
+      cnt_d.edit_host        = classify && edit_host;
       cnt_d.drop_output_full = out_full;
     end else if (resolve_count) begin
       cnt_d.hit              = sf_classified_q && sf_hit_q;
@@ -379,6 +487,7 @@ module inv_edit_disp
       cnt_d.drop_miss        = sf_drop_miss_q;
       cnt_d.drop_action      = sf_drop_action_q;
       cnt_d.drop_ttl         = sf_drop_ttl_q;
+      cnt_d.edit_host        = sf_edit_host_q;
       cnt_d.drop_output_full = sf_out_full_q;
     end
   end
@@ -403,6 +512,9 @@ module inv_edit_disp
   `INV_ASSERT_NEVER(owed_wrap, owed_up && !owed_send && (owed_q == '1))
   `INV_ASSERT(owed_bounded, 32'(owed_q) <= OWED_BOUND)
   `INV_ASSERT_NEVER(stale_after_due, due_pop && stale)
+  `INV_ASSERT_NEVER(edit_host_admitted, admit && edit_host)
+  `INV_ASSERT(one_fate, classify |-> $onehot({drop_miss, drop_action, tunnel_edit, drop_ttl,
+                                              past_reach, forward}))
 
 `ifndef SYNTHESIS
   // Sequence numbers wrap, so results are compared only when they are close

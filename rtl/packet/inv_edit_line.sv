@@ -8,91 +8,20 @@ module inv_edit_line
   import inv_pkg::*;
   import inv_edit_pkg::*;
 (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  logic                     beat_valid_i,
-    input  inv_beat_t                beat_i,
-    output logic         [SEQ_W-1:0] start_seq_o,
-    output header_info_t             start_info_o,
-    output logic                     end_valid_o,
-    output frame_end_t               end_o,
-    input  logic                     end_pop_i,
-    output logic                     due_o,
-    output logic                     read_valid_o,
-    output line_beat_t               read_o
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   beat_valid_i,
+    input  inv_beat_t              beat_i,
+    output logic       [SEQ_W-1:0] start_seq_o,
+    output logic                   end_valid_o,
+    output frame_end_t             end_o,
+    input  logic                   end_pop_i,
+    output logic                   due_o,
+    output logic                   read_valid_o,
+    output line_beat_t             read_o
 );
 
-  localparam logic [15:0] ETH_IPV4 = 16'h0800;
-  localparam logic [15:0] ETH_VLAN = 16'h8100;
-  localparam logic [15:0] ETH_QINQ = 16'h88A8;
-  localparam logic [7:0] PROTO_TCP = 8'd6;
-  localparam logic [7:0] PROTO_UDP = 8'd17;
   localparam int unsigned QUEUE_CNT_W = $clog2(LINE_DEPTH + 3) + 1;
-
-  // ===========================================================================
-  // Header facts of a first beat
-  // ===========================================================================
-  function automatic logic [7:0] frame_byte(input logic [BEAT_W-1:0] data,
-                                            input int unsigned offset);
-    return data[8*offset+:8];
-  endfunction
-
-  function automatic logic [15:0] frame_word(input logic [BEAT_W-1:0] data,
-                                             input int unsigned offset);
-    return {data[8*offset+:8], data[8*(offset+1)+:8]};
-  endfunction
-
-  function automatic logic is_tag(input logic [15:0] ether_type);
-    return (ether_type == ETH_VLAN) || (ether_type == ETH_QINQ);
-  endfunction
-
-  function automatic header_info_t parse_header(input logic [BEAT_W-1:0] data);
-    header_info_t        info;
-    logic                outer;
-    logic                inner;
-    logic         [15:0] ether_type;
-    logic         [ 7:0] version_ihl;
-    logic         [ 7:0] ttl;
-    logic         [ 7:0] proto;
-    logic         [12:0] fragment;
-
-    outer = is_tag(frame_word(data, 12));
-    inner = outer && is_tag(frame_word(data, 16));
-
-    case ({
-      outer, inner
-    })
-      2'b10: begin
-        ether_type  = frame_word(data, 16);
-        version_ihl = frame_byte(data, 18);
-        ttl         = frame_byte(data, 26);
-        proto       = frame_byte(data, 27);
-        fragment    = 13'(frame_word(data, 24));
-      end
-      2'b11: begin
-        ether_type  = frame_word(data, 20);
-        version_ihl = frame_byte(data, 22);
-        ttl         = frame_byte(data, 30);
-        proto       = frame_byte(data, 31);
-        fragment    = 13'(frame_word(data, 28));
-      end
-      default: begin
-        ether_type  = frame_word(data, 12);
-        version_ihl = frame_byte(data, 14);
-        ttl         = frame_byte(data, 22);
-        proto       = frame_byte(data, 23);
-        fragment    = 13'(frame_word(data, 20));
-      end
-    endcase
-
-    info.tags    = {1'b0, outer} + {1'b0, inner};
-    info.ipv4    = (ether_type == ETH_IPV4) && (version_ihl[7:4] == 4'd4);
-    info.ihl     = version_ihl[3:0];
-    info.l4      = info.ipv4 && (fragment == '0) && ((proto == PROTO_TCP) || (proto == PROTO_UDP));
-    info.udp     = (proto == PROTO_UDP);
-    info.ttl_low = (ttl <= 8'd1);
-    return info;
-  endfunction
 
   // ===========================================================================
   // Write side
@@ -141,10 +70,9 @@ module inv_edit_line
   frame_start_t                   start_head;
   logic         [QUEUE_CNT_W-1:0] start_count;
 
-  assign start_push      = beat_valid_i && beat_i.first;
-  assign start_word.seq  = beat_i.seq;
-  assign start_word.due  = now_q + STAMP_W'(HEAD_DELAY);
-  assign start_word.info = parse_header(beat_i.data);
+  assign start_push     = beat_valid_i && beat_i.first;
+  assign start_word.seq = beat_i.seq;
+  assign start_word.due = now_q + STAMP_W'(HEAD_DELAY);
 
   inv_fifo #(
       .DEPTH(LINE_DEPTH),
@@ -257,7 +185,6 @@ module inv_edit_line
 
   assign read_valid_o = read_q;
   assign start_seq_o  = start_head.seq;
-  assign start_info_o = start_head.info;
 
   // ===========================================================================
   // Assertions

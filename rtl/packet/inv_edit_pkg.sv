@@ -39,6 +39,8 @@ package inv_edit_pkg;
   localparam int unsigned RECORD_DEPTH = 4;
   localparam int unsigned CAPTURE_DEPTH = 4;
   localparam int unsigned SUM_W = 21;
+  // last word of the received frame that an edit may write
+  localparam int unsigned REACH_WORD = 63;
 
   // ===========================================================================
   // Beats
@@ -61,8 +63,8 @@ package inv_edit_pkg;
     logic               drop;
   } edit_beat_t;
 
-  // beat on the rewrite pipeline, in output alignment; index 2 stands for
-  // every beat after the second
+  // beat on the rewrite pipeline, in output alignment; index 3 stands for
+  // every beat after the third
   typedef struct packed {
     logic [BEAT_W-1:0]  data;
     logic [BYTES_W-1:0] bytes;
@@ -75,20 +77,32 @@ package inv_edit_pkg;
   // Frame records
   // ===========================================================================
 
-  // header facts taken from the first beat
+  // headers of an admitted frame; word offsets count 16-bit words of the
+  // edited frame, after a push or pop
   typedef struct packed {
-    logic [1:0] tags;
-    logic       ipv4;
-    logic [3:0] ihl;
-    logic       l4;
-    logic       udp;
-    logic       ttl_low;
+    logic [1:0]                              tags;
+    logic                                    ipv4;
+    logic                                    ipv6;
+    logic [inv_parse_pkg::WORD_OFFSET_W-1:0] ip_word;
+    logic                                    l4;
+    logic                                    udp;
+    logic [inv_parse_pkg::WORD_OFFSET_W-1:0] l4_word;
   } header_info_t;
+
+  // Old values of the edited fields, taken from the key because the key
+  // fields come from the same headers. An IPv4 checksum can lie in the beat
+  // before the addresses, so the beats cannot supply them in time.
+  typedef struct packed {
+    logic [5:0]  dscp;
+    logic [31:0] ip_src;
+    logic [31:0] ip_dst;
+    logic [15:0] l4_src;
+    logic [15:0] l4_dst;
+  } old_fields_t;
 
   typedef struct packed {
     logic [SEQ_W-1:0]   seq;
     logic [STAMP_W-1:0] due;
-    header_info_t       info;
   } frame_start_t;
 
   typedef struct packed {
@@ -130,14 +144,25 @@ package inv_edit_pkg;
   typedef struct packed {
     edit_op_t     op;
     header_info_t info;
+    old_fields_t  old;
     frame_tag_t   tag;
   } frame_edit_t;
+
+  // headers and disposition facts, decided as a result enters the FIFO
+  typedef struct packed {
+    header_info_t info;
+    logic         ip;
+    logic         tunnel_edit;
+    logic         ttl_expired;
+    logic         past_reach;
+  } result_facts_t;
 
   // result FIFO word
   typedef struct packed {
     logic [SEQ_W-1:0]     seq;
     logic                 hit;
     logic [RULE_ID_W-1:0] rule_id;
+    result_facts_t        facts;
     inv_action_t          action;
     inv_key_t             key;
   } result_word_t;

@@ -6,6 +6,8 @@
 
 // Offsets here count 16-bit words from the start of the edited frame. Every
 // rewritten field starts on an even byte, so no word straddles two beats.
+// The checksum terms come from the old field values in the frame record,
+// so a checksum never waits for a later beat.
 module inv_edit_rewrite
   import inv_pkg::*;
   import inv_edit_pkg::*;
@@ -21,175 +23,217 @@ module inv_edit_rewrite
 );
 
   localparam int unsigned TERM_W = 17;
-  localparam int unsigned IP_TERMS = 6;
-  localparam int unsigned WORD_W = 6;
+  localparam int unsigned PAIR_W = 18;
+  localparam int unsigned POS_W = inv_parse_pkg::WORD_OFFSET_W;
+  localparam int unsigned SLOT_W = 5;
 
-  // checksum terms of the IPv4 header words
-  localparam int unsigned T_TOS = 0;
-  localparam int unsigned T_TTL = 1;
-  localparam int unsigned T_SRC_HI = 2;
-  localparam int unsigned T_SRC_LO = 3;
-  localparam int unsigned T_DST_HI = 4;
-  localparam int unsigned T_DST_LO = 5;
+  // words from the start of the IP header
+  localparam logic [POS_W-1:0] V4_TTL = POS_W'(4);
+  localparam logic [POS_W-1:0] V6_HOP = POS_W'(3);
+  localparam logic [POS_W-1:0] V4_CHECK = POS_W'(5);
+  localparam logic [POS_W-1:0] V4_SRC = POS_W'(6);
+  localparam logic [POS_W-1:0] V4_DST = POS_W'(8);
+  localparam logic [POS_W-1:0] NEXT_WORD = POS_W'(1);
 
-  // IPv4 header words from the start of the header
-  localparam logic [4:0] W_TTL = 5'd4;
-  localparam logic [4:0] W_CHECK = 5'd5;
-  localparam logic [4:0] W_SRC_HI = 5'd6;
-  localparam logic [4:0] W_SRC_LO = 5'd7;
-  localparam logic [4:0] W_DST_HI = 5'd8;
-  localparam logic [4:0] W_DST_LO = 5'd9;
+  // words from the start of the ports header
+  localparam logic [POS_W-1:0] UDP_CHECK = POS_W'(3);
+  localparam logic [POS_W-1:0] TCP_CHECK = POS_W'(8);
+
+  // term of an unchanged word, and of a TTL of 2 or more decremented
+  localparam logic [TERM_W-1:0] TERM_SAME = 17'h0FFFF;
+  localparam logic [TERM_W-1:0] TERM_TTL = 17'h0FEFF;
 
   function automatic logic [TERM_W-1:0] term(input logic [15:0] old_word,
                                              input logic [15:0] new_word);
     return {1'b0, ~old_word} + {1'b0, new_word};
   endfunction
 
+  function automatic logic [PAIR_W-1:0] pair(input logic [TERM_W-1:0] left,
+                                             input logic [TERM_W-1:0] right);
+    return {1'b0, left} + {1'b0, right};
+  endfunction
+
   // ===========================================================================
-  // Stage 1: field offsets, old words and checksum terms
+  // Stage 1: field positions, old words and checksum terms
   // ===========================================================================
   typedef struct packed {
-    pipe_beat_t                      beat;
-    frame_tag_t                      tag;
-    logic                            eth_dst_write;
-    logic [47:0]                     eth_dst;
-    logic                            eth_src_write;
-    logic [47:0]                     eth_src;
-    logic                            vlan_write;
-    logic [15:0]                     vlan_tci;
-    logic                            ip_write;
-    logic                            ip_update;
-    logic [4:0]                      ip_word;
-    logic [15:0]                     tos_word;
-    logic [15:0]                     ttl_word;
-    logic [31:0]                     ip_src;
-    logic [31:0]                     ip_dst;
-    logic [IP_TERMS-1:0][TERM_W-1:0] ip_terms;
-    logic [15:0]                     old_hc;
-    logic                            src_port_write;
-    logic [4:0]                      src_port_pos;
-    logic [15:0]                     src_port;
-    logic [TERM_W-1:0]               src_port_term;
-    logic                            dst_port_write;
-    logic [4:0]                      dst_port_pos;
-    logic [15:0]                     dst_port;
-    logic [TERM_W-1:0]               dst_port_term;
-    logic                            check_write;
-    logic [4:0]                      check_pos;
-    logic [15:0]                     old_check;
-    logic                            udp;
+    logic              write;
+    logic [SLOT_W-1:0] slot;
+    logic [15:0]       value;
+  } word_write_t;
+
+  // rewritten words, one write each
+  localparam int unsigned F_TOS = 0;
+  localparam int unsigned F_TTL = 1;
+  localparam int unsigned F_SRC_HI = 2;
+  localparam int unsigned F_SRC_LO = 3;
+  localparam int unsigned F_DST_HI = 4;
+  localparam int unsigned F_DST_LO = 5;
+  localparam int unsigned F_L4_SRC = 6;
+  localparam int unsigned F_L4_DST = 7;
+  localparam int unsigned FIELDS = 8;
+
+  typedef struct packed {
+    pipe_beat_t               beat;
+    frame_tag_t               tag;
+    logic                     eth_dst_write;
+    logic [47:0]              eth_dst;
+    logic                     eth_src_write;
+    logic [47:0]              eth_src;
+    logic                     vlan_write;
+    logic [15:0]              vlan_tci;
+    word_write_t [FIELDS-1:0] fields;
+    logic                     ip_check_write;
+    logic [SLOT_W-1:0]        ip_check_slot;
+    logic [15:0]              old_ip_check;
+    logic                     l4_check_write;
+    logic [SLOT_W-1:0]        l4_check_slot;
+    logic [15:0]              old_l4_check;
+    logic                     udp;
+    logic [PAIR_W-1:0]        tos_ttl_pair;
+    logic [PAIR_W-1:0]        src_pair;
+    logic [PAIR_W-1:0]        dst_pair;
+    logic [PAIR_W-1:0]        port_pair;
   } stage1_t;
 
-  stage1_t              one_d;
-  stage1_t              one_q;
-  logic                 one_valid_q;
+  stage1_t                   one_d;
+  stage1_t                   one_q;
+  logic                      one_valid_q;
 
-  logic                 first;
-  logic                 pushing;
-  logic                 popping;
-  logic    [       1:0] tags_out;
-  logic    [WORD_W-1:0] ip_word;
-  logic    [WORD_W-1:0] l4_word;
-  logic    [WORD_W-1:0] src_port_at;
-  logic    [WORD_W-1:0] dst_port_at;
-  logic    [WORD_W-1:0] check_at;
-  logic                 src_port_here;
-  logic                 dst_port_here;
-  logic                 check_here;
-  logic                 l4_update;
-  logic    [      15:0] old_tos;
-  logic    [      15:0] old_ttl;
-  logic    [      15:0] src_hi;
-  logic    [      15:0] src_lo;
-  logic    [      15:0] dst_hi;
-  logic    [      15:0] dst_lo;
-  logic    [      15:0] old_src_port;
-  logic    [      15:0] old_dst_port;
+  header_info_t              info;
+  edit_op_t                  op;
+  old_fields_t               old;
+  logic                      first;
+  logic         [ POS_W-1:0] at            [FIELDS];
+  logic         [ POS_W-1:0] ip_check_at;
+  logic         [ POS_W-1:0] l4_check_at;
+  logic         [FIELDS-1:0] wanted;
+  logic                      ip_update;
+  logic                      l4_update;
+  logic         [      15:0] old_tos;
+  logic         [      15:0] old_ttl;
+  logic         [      15:0] new_tos;
+  logic         [      15:0] new_ttl;
+  logic         [      15:0] new_src_hi;
+  logic         [      15:0] new_src_lo;
+  logic         [      15:0] new_dst_hi;
+  logic         [      15:0] new_dst_lo;
+  logic         [      15:0] new_l4_src;
+  logic         [      15:0] new_l4_dst;
+  logic         [      15:0] old_dscp_word;
+  logic         [      15:0] new_dscp_word;
 
+  assign info = in_frame_i.info;
+  assign op = in_frame_i.op;
+  assign old = in_frame_i.old;
   assign first = (in_beat_i.index == 2'd0);
-  assign pushing = (in_frame_i.op.vlan_op == VLAN_PUSH);
-  assign popping = (in_frame_i.op.vlan_op == VLAN_POP) && (in_frame_i.info.tags != '0);
-  assign tags_out = in_frame_i.info.tags + 2'(pushing) - 2'(popping);
 
-  assign ip_word = 6'd7 + {3'd0, tags_out, 1'b0};
-  assign l4_word = ip_word + {1'b0, in_frame_i.info.ihl, 1'b0};
-  assign src_port_at = l4_word;
-  assign dst_port_at = l4_word + 6'd1;
-  assign check_at = l4_word + (in_frame_i.info.udp ? 6'd3 : 6'd8);
+  // positions in the edited frame
+  assign at[F_TOS] = info.ip_word;
+  assign at[F_TTL] = info.ip_word + (info.ipv6 ? V6_HOP : V4_TTL);
+  assign at[F_SRC_HI] = info.ip_word + V4_SRC;
+  assign at[F_SRC_LO] = info.ip_word + V4_SRC + NEXT_WORD;
+  assign at[F_DST_HI] = info.ip_word + V4_DST;
+  assign at[F_DST_LO] = info.ip_word + V4_DST + NEXT_WORD;
+  assign at[F_L4_SRC] = info.l4_word;
+  assign at[F_L4_DST] = info.l4_word + NEXT_WORD;
+  assign ip_check_at = info.ip_word + V4_CHECK;
+  assign l4_check_at = info.l4_word + (info.udp ? UDP_CHECK : TCP_CHECK);
 
-  // L4 words lie in the first or the second beat
-  assign src_port_here = in_frame_i.info.l4 && (in_beat_i.index == {1'b0, src_port_at[5]});
-  assign dst_port_here = in_frame_i.info.l4 && (in_beat_i.index == {1'b0, dst_port_at[5]});
-  assign check_here = in_frame_i.info.l4 && (in_beat_i.index == {1'b0, check_at[5]});
-  assign l4_update     = in_frame_i.op.set_ip_src || in_frame_i.op.set_ip_dst
-                      || in_frame_i.op.set_l4_src || in_frame_i.op.set_l4_dst;
+  // The disposition has kept only the edits whose header is present.
+  assign wanted[F_TOS] = op.set_dscp;
+  assign wanted[F_TTL] = op.dec_ttl;
+  assign wanted[F_SRC_HI] = op.set_ip_src;
+  assign wanted[F_SRC_LO] = op.set_ip_src;
+  assign wanted[F_DST_HI] = op.set_ip_dst;
+  assign wanted[F_DST_LO] = op.set_ip_dst;
+  assign wanted[F_L4_SRC] = op.set_l4_src;
+  assign wanted[F_L4_DST] = op.set_l4_dst;
+  assign ip_update = info.ipv4 && (op.set_dscp || op.dec_ttl || op.set_ip_src || op.set_ip_dst);
+  assign l4_update = info.l4 && (op.set_ip_src || op.set_ip_dst || op.set_l4_src || op.set_l4_dst);
 
-  assign old_tos = beat_word(in_beat_i.data, ip_word[4:0]);
-  assign old_ttl = beat_word(in_beat_i.data, ip_word[4:0] + W_TTL);
-  assign src_hi = beat_word(in_beat_i.data, ip_word[4:0] + W_SRC_HI);
-  assign src_lo = beat_word(in_beat_i.data, ip_word[4:0] + W_SRC_LO);
-  assign dst_hi = beat_word(in_beat_i.data, ip_word[4:0] + W_DST_HI);
-  assign dst_lo = beat_word(in_beat_i.data, ip_word[4:0] + W_DST_LO);
-  assign old_src_port = beat_word(in_beat_i.data, src_port_at[4:0]);
-  assign old_dst_port = beat_word(in_beat_i.data, dst_port_at[4:0]);
+  logic beyond_reach;
 
   always_comb begin
-    one_d = '0;
-    one_d.beat = in_beat_i;
-    one_d.tag = in_frame_i.tag;
+    beyond_reach = (ip_update && (ip_check_at[POS_W-1:SLOT_W] == 2'd3))
+                || (l4_update && (l4_check_at[POS_W-1:SLOT_W] == 2'd3));
+    for (int unsigned field = 0; field < FIELDS; field++) begin
+      beyond_reach = beyond_reach || (wanted[field] && (at[field][POS_W-1:SLOT_W] == 2'd3));
+    end
+  end
+
+  // read-modify-write fields
+  assign old_tos = beat_word(in_beat_i.data, at[F_TOS][SLOT_W-1:0]);
+  assign old_ttl = beat_word(in_beat_i.data, at[F_TTL][SLOT_W-1:0]);
+
+  always_comb begin
+    new_tos = old_tos;
+    new_ttl = old_ttl;
+    if (info.ipv6) begin
+      new_tos[11:6] = op.dscp;
+      new_ttl[7:0]  = old_ttl[7:0] - 8'd1;
+    end else begin
+      new_tos[7:2]  = op.dscp;
+      new_ttl[15:8] = old_ttl[15:8] - 8'd1;
+    end
+  end
+
+  assign new_src_hi    = op.set_ip_src ? op.ip_src[31:16] : old.ip_src[31:16];
+  assign new_src_lo    = op.set_ip_src ? op.ip_src[15:0] : old.ip_src[15:0];
+  assign new_dst_hi    = op.set_ip_dst ? op.ip_dst[31:16] : old.ip_dst[31:16];
+  assign new_dst_lo    = op.set_ip_dst ? op.ip_dst[15:0] : old.ip_dst[15:0];
+  assign new_l4_src    = op.set_l4_src ? op.l4_src : old.l4_src;
+  assign new_l4_dst    = op.set_l4_dst ? op.l4_dst : old.l4_dst;
+
+  // Only the DSCP bits of the TOS word change, so the word is taken with
+  // the other bits zero. The difference, and so the term, is the same.
+  assign old_dscp_word = {8'h00, old.dscp, 2'b00};
+  assign new_dscp_word = {8'h00, op.set_dscp ? op.dscp : old.dscp, 2'b00};
+
+  always_comb begin
+    one_d               = '0;
+    one_d.beat          = in_beat_i;
+    one_d.tag           = in_frame_i.tag;
 
     // MAC and VLAN
-    one_d.eth_dst_write = first && in_frame_i.op.set_eth_dst;
-    one_d.eth_dst = in_frame_i.op.eth_dst;
-    one_d.eth_src_write = first && in_frame_i.op.set_eth_src;
-    one_d.eth_src = in_frame_i.op.eth_src;
-    one_d.vlan_write = first && (in_frame_i.op.vlan_op == VLAN_SET) && (in_frame_i.info.tags != '0);
-    one_d.vlan_tci = in_frame_i.op.vlan_tci;
+    one_d.eth_dst_write = first && op.set_eth_dst;
+    one_d.eth_dst       = op.eth_dst;
+    one_d.eth_src_write = first && op.set_eth_src;
+    one_d.eth_src       = op.eth_src;
+    one_d.vlan_write    = first && (op.vlan_op == VLAN_SET) && (info.tags != '0);
+    one_d.vlan_tci      = op.vlan_tci;
 
-    // IPv4 header, first beat only
-    one_d.ip_write = first && in_frame_i.info.ipv4;
-    one_d.ip_update = one_d.ip_write
-                   && (in_frame_i.op.set_dscp || in_frame_i.op.dec_ttl
-                       || in_frame_i.op.set_ip_src || in_frame_i.op.set_ip_dst);
-    one_d.ip_word = ip_word[4:0];
-    one_d.tos_word = old_tos;
-    if (in_frame_i.op.set_dscp) begin
-      one_d.tos_word[7:2] = in_frame_i.op.dscp;
+    // IP and L4 fields of this beat
+    for (int unsigned field = 0; field < FIELDS; field++) begin
+      one_d.fields[field].write = wanted[field] && (at[field][POS_W-1:SLOT_W] == in_beat_i.index);
+      one_d.fields[field].slot  = at[field][SLOT_W-1:0];
     end
-    one_d.ttl_word = old_ttl;
-    if (in_frame_i.op.dec_ttl) begin
-      one_d.ttl_word[15:8] = old_ttl[15:8] - 8'd1;
-    end
-    one_d.ip_src             = in_frame_i.op.set_ip_src ? in_frame_i.op.ip_src : {src_hi, src_lo};
-    one_d.ip_dst             = in_frame_i.op.set_ip_dst ? in_frame_i.op.ip_dst : {dst_hi, dst_lo};
-    one_d.old_hc             = beat_word(in_beat_i.data, ip_word[4:0] + W_CHECK);
+    one_d.fields[F_TOS].value = new_tos;
+    one_d.fields[F_TTL].value = new_ttl;
+    one_d.fields[F_SRC_HI].value = new_src_hi;
+    one_d.fields[F_SRC_LO].value = new_src_lo;
+    one_d.fields[F_DST_HI].value = new_dst_hi;
+    one_d.fields[F_DST_LO].value = new_dst_lo;
+    one_d.fields[F_L4_SRC].value = new_l4_src;
+    one_d.fields[F_L4_DST].value = new_l4_dst;
 
-    one_d.ip_terms[T_TOS]    = term(old_tos, one_d.tos_word);
-    one_d.ip_terms[T_TTL]    = term(old_ttl, one_d.ttl_word);
-    one_d.ip_terms[T_SRC_HI] = term(src_hi, one_d.ip_src[31:16]);
-    one_d.ip_terms[T_SRC_LO] = term(src_lo, one_d.ip_src[15:0]);
-    one_d.ip_terms[T_DST_HI] = term(dst_hi, one_d.ip_dst[31:16]);
-    one_d.ip_terms[T_DST_LO] = term(dst_lo, one_d.ip_dst[15:0]);
+    // checksums of this beat
+    one_d.ip_check_write = ip_update && (ip_check_at[POS_W-1:SLOT_W] == in_beat_i.index);
+    one_d.ip_check_slot = ip_check_at[SLOT_W-1:0];
+    one_d.old_ip_check = beat_word(in_beat_i.data, ip_check_at[SLOT_W-1:0]);
+    one_d.l4_check_slot = l4_check_at[SLOT_W-1:0];
+    one_d.old_l4_check = beat_word(in_beat_i.data, l4_check_at[SLOT_W-1:0]);
+    one_d.udp = info.udp;
+    // over IPv4 a UDP checksum of zero means none and stays zero
+    one_d.l4_check_write = l4_update && (l4_check_at[POS_W-1:SLOT_W] == in_beat_i.index)
+                        && !(info.udp && info.ipv4 && (one_d.old_l4_check == '0));
 
-    // L4 ports and checksum
-    one_d.src_port_write     = src_port_here && in_frame_i.op.set_l4_src;
-    one_d.src_port_pos       = src_port_at[4:0];
-    one_d.src_port           = in_frame_i.op.l4_src;
-    if (src_port_here) begin
-      one_d.src_port_term =
-          term(old_src_port, one_d.src_port_write ? in_frame_i.op.l4_src : old_src_port);
-    end
-    one_d.dst_port_write = dst_port_here && in_frame_i.op.set_l4_dst;
-    one_d.dst_port_pos   = dst_port_at[4:0];
-    one_d.dst_port       = in_frame_i.op.l4_dst;
-    if (dst_port_here) begin
-      one_d.dst_port_term =
-          term(old_dst_port, one_d.dst_port_write ? in_frame_i.op.l4_dst : old_dst_port);
-    end
-    one_d.check_pos = check_at[4:0];
-    one_d.old_check = beat_word(in_beat_i.data, check_at[4:0]);
-    one_d.udp = in_frame_i.info.udp;
-    one_d.check_write = check_here && l4_update && !(in_frame_i.info.udp && (one_d.old_check == '0));
+    // checksum terms in pairs
+    one_d.tos_ttl_pair =
+        pair(term(old_dscp_word, new_dscp_word), op.dec_ttl ? TERM_TTL : TERM_SAME);
+    one_d.src_pair = pair(term(old.ip_src[31:16], new_src_hi), term(old.ip_src[15:0], new_src_lo));
+    one_d.dst_pair = pair(term(old.ip_dst[31:16], new_dst_hi), term(old.ip_dst[15:0], new_dst_lo));
+    one_d.port_pair = pair(term(old.l4_src, new_l4_src), term(old.l4_dst, new_l4_dst));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -207,27 +251,21 @@ module inv_edit_rewrite
   // ===========================================================================
   // Stage 2: field writes and checksum sums
   // ===========================================================================
-  // A frame's L4 sum carries over from its first beat to its second, where
-  // the ports or the checksum may lie.
   typedef struct packed {
-    pipe_beat_t       beat;
-    frame_tag_t       tag;
-    logic             ip_update;
-    logic [4:0]       ip_word;
-    logic [SUM_W-1:0] ip_sum;
-    logic             check_write;
-    logic             udp;
-    logic [4:0]       check_pos;
-    logic [SUM_W-1:0] l4_sum;
+    pipe_beat_t        beat;
+    frame_tag_t        tag;
+    logic              ip_check_write;
+    logic [SLOT_W-1:0] ip_check_slot;
+    logic [SUM_W-1:0]  ip_sum;
+    logic              l4_check_write;
+    logic [SLOT_W-1:0] l4_check_slot;
+    logic              udp;
+    logic [SUM_W-1:0]  l4_sum;
   } stage2_t;
 
   stage2_t              two_d;
   stage2_t              two_q;
   logic                 two_valid_q;
-  logic    [ SUM_W-1:0] l4_acc_q;
-  logic    [ SUM_W-1:0] l4_acc;
-  logic    [ SUM_W-1:0] l4_start;
-  logic    [ SUM_W-1:0] ip_sum;
   logic    [BEAT_W-1:0] data;
 
   always_comb begin
@@ -245,57 +283,37 @@ module inv_edit_rewrite
     if (one_q.vlan_write) begin
       data = put_word(data, 5'd7, one_q.vlan_tci);
     end
-    if (one_q.ip_write) begin
-      data = put_word(data, one_q.ip_word, one_q.tos_word);
-      data = put_word(data, one_q.ip_word + W_TTL, one_q.ttl_word);
-      data = put_word(data, one_q.ip_word + W_SRC_HI, one_q.ip_src[31:16]);
-      data = put_word(data, one_q.ip_word + W_SRC_LO, one_q.ip_src[15:0]);
-      data = put_word(data, one_q.ip_word + W_DST_HI, one_q.ip_dst[31:16]);
-      data = put_word(data, one_q.ip_word + W_DST_LO, one_q.ip_dst[15:0]);
-    end
-    if (one_q.src_port_write) begin
-      data = put_word(data, one_q.src_port_pos, one_q.src_port);
-    end
-    if (one_q.dst_port_write) begin
-      data = put_word(data, one_q.dst_port_pos, one_q.dst_port);
+    for (int unsigned field = 0; field < FIELDS; field++) begin
+      if (one_q.fields[field].write) begin
+        data = put_word(data, one_q.fields[field].slot, one_q.fields[field].value);
+      end
     end
   end
 
   always_comb begin
-    ip_sum = {5'd0, ~one_q.old_hc};
-    for (int unsigned index = 0; index < IP_TERMS; index++) begin
-      ip_sum = ip_sum + SUM_W'(one_q.ip_terms[index]);
-    end
-    l4_start = SUM_W'(one_q.ip_terms[T_SRC_HI]) + SUM_W'(one_q.ip_terms[T_SRC_LO])
-             + SUM_W'(one_q.ip_terms[T_DST_HI]) + SUM_W'(one_q.ip_terms[T_DST_LO]);
-    l4_acc   = ((one_q.beat.index == 2'd0) ? l4_start : l4_acc_q)
-             + SUM_W'(one_q.src_port_term) + SUM_W'(one_q.dst_port_term);
-  end
-
-  always_comb begin
-    two_d             = '0;
-    two_d.beat        = one_q.beat;
-    two_d.beat.data   = data;
-    two_d.tag         = one_q.tag;
-    two_d.ip_update   = one_q.ip_update;
-    two_d.ip_word     = one_q.ip_word;
-    two_d.ip_sum      = ip_sum;
-    two_d.check_write = one_q.check_write;
-    two_d.udp         = one_q.udp;
-    two_d.check_pos   = one_q.check_pos;
-    two_d.l4_sum      = {5'd0, ~one_q.old_check} + l4_acc;
+    two_d = '0;
+    two_d.beat = one_q.beat;
+    two_d.beat.data = data;
+    two_d.tag = one_q.tag;
+    two_d.ip_check_write = one_q.ip_check_write;
+    two_d.ip_check_slot = one_q.ip_check_slot;
+    two_d.ip_sum         = ({{(SUM_W - 16) {1'b0}}, ~one_q.old_ip_check} + SUM_W'(one_q.tos_ttl_pair))
+                         + (SUM_W'(one_q.src_pair) + SUM_W'(one_q.dst_pair));
+    two_d.l4_check_write = one_q.l4_check_write;
+    two_d.l4_check_slot = one_q.l4_check_slot;
+    two_d.udp = one_q.udp;
+    two_d.l4_sum         = ({{(SUM_W - 16) {1'b0}}, ~one_q.old_l4_check} + SUM_W'(one_q.port_pair))
+                         + (SUM_W'(one_q.src_pair) + SUM_W'(one_q.dst_pair));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       two_valid_q <= 1'b0;
       two_q       <= '0;
-      l4_acc_q    <= '0;
     end else begin
       two_valid_q <= one_valid_q;
       if (one_valid_q) begin
-        two_q    <= two_d;
-        l4_acc_q <= l4_acc;
+        two_q <= two_d;
       end
     end
   end
@@ -322,11 +340,11 @@ module inv_edit_rewrite
 
   always_comb begin
     three_d = two_q.beat;
-    if (two_q.ip_update) begin
-      three_d.data = put_word(three_d.data, two_q.ip_word + W_CHECK, ip_check);
+    if (two_q.ip_check_write) begin
+      three_d.data = put_word(three_d.data, two_q.ip_check_slot, ip_check);
     end
-    if (two_q.check_write) begin
-      three_d.data = put_word(three_d.data, two_q.check_pos, l4_check);
+    if (two_q.l4_check_write) begin
+      three_d.data = put_word(three_d.data, two_q.l4_check_slot, l4_check);
     end
   end
 
@@ -352,7 +370,13 @@ module inv_edit_rewrite
   // Assertions
   // ===========================================================================
   `INV_ASSERT_KNOWN(out_valid_known, out_valid_o)
-  `INV_ASSERT(ip_header_complete,
-              in_valid_i && in_frame_i.info.ipv4 |-> (in_frame_i.info.ihl >= 4'd5))
+  `INV_ASSERT_NEVER(ip_edit_without_header,
+                    in_valid_i && (op.set_dscp || op.dec_ttl) && !info.ipv4 && !info.ipv6)
+  `INV_ASSERT_NEVER(address_edit_off_ipv4,
+                    in_valid_i && (op.set_ip_src || op.set_ip_dst) && !info.ipv4)
+  `INV_ASSERT_NEVER(port_edit_without_header,
+                    in_valid_i && (op.set_l4_src || op.set_l4_dst) && !info.l4)
+  // the reach check keeps every write within the first three beats
+  `INV_ASSERT_NEVER(write_past_reach, in_valid_i && first && beyond_reach)
 
 endmodule

@@ -117,7 +117,7 @@ module inv_edit_shift
                 && (next_beat.bytes <= BYTES_W'(TAG_BYTES));
   assign load = next_valid && (!held_valid_q || (emit && !grow));
   assign load_first = load && !swallow && (frame_start_q || (emit && held_q.last));
-  assign next_index = (held_index_q == 2'd2) ? 2'd2 : held_index_q + 1'b1;
+  assign next_index = (held_index_q == 2'd3) ? 2'd3 : held_index_q + 1'b1;
 
   assign debt_up = frame_valid_i && (frame_i.op.vlan_op == VLAN_PUSH);
   assign debt_down = tail_q || (emit && pushing && held_q.last && !grow);

@@ -7,6 +7,13 @@
 module tb_edit;
 
   import inv_pkg::*;
+  import inv_parse_pkg::inv_parse_info_t;
+  import inv_parse_pkg::IP_NONE;
+  import inv_parse_pkg::IP_V4;
+  import inv_parse_pkg::IP_V6;
+  import inv_parse_pkg::L4_NONE;
+  import inv_parse_pkg::L4_TCP;
+  import inv_parse_pkg::L4_UDP;
   import inv_tb_pkg::*;
 
   localparam logic [SRC_W-1:0] PORT = 1'b1;
@@ -119,6 +126,25 @@ module tb_edit;
     return result;
   endfunction
 
+  // TCP or UDP checksum over IPv6, the addresses taken from the frame
+  function automatic bit [15:0] l4_checksum6(bytes_t segment, bytes_t data, int ip_at,
+                                             bit [7:0] proto);
+    bytes_t copy;
+    bit [31:0] sum;
+    int check_at;
+    bit [15:0] result;
+    copy = segment;
+    check_at = (proto == 8'd6) ? 16 : 6;
+    copy[check_at] = 0;
+    copy[check_at+1] = 0;
+    sum = add_bytes(data, ip_at + 8, 32, 0) + {24'h0, proto} + 32'(copy.size());
+    result = ~fold(add_bytes(copy, 0, copy.size(), sum));
+    if ((proto == 8'd17) && (result == 0)) begin
+      result = 16'hFFFF;
+    end
+    return result;
+  endfunction
+
   function automatic bit is_tag(int ether_type);
     return (ether_type == 'h8100) || (ether_type == 'h88A8);
   endfunction
@@ -181,6 +207,40 @@ module tb_edit;
     return result;
   endfunction
 
+  // Headers as the parser reports them to the editor in the parse summary.
+  // The IP and L4 headers are those whose fields are in the key, and the
+  // L4 header is one with TCP or UDP ports only.
+  typedef struct {
+    int tags;
+    bit tunnel;
+    int ip_version;
+    int ip_at;
+    int ip_end;
+    int l4_proto;
+    int l4_at;
+    bit malformed;
+  } hdrs_t;
+
+  // headers of a frame of the release 1.0 graph
+  function automatic hdrs_t headers_of(bytes_t data);
+    parse_t info;
+    hdrs_t  hdrs;
+    info = parse(data);
+    hdrs = '{default: 0};
+    hdrs.tags = info.tags;
+    hdrs.malformed = info.malformed;
+    if (info.ether_type == 'h0800) begin
+      hdrs.ip_version = 4;
+      hdrs.ip_at      = info.ip_at;
+      hdrs.ip_end     = info.ip_at + info.total_length;
+      if (((info.proto == 6) || (info.proto == 17)) && (info.fragment_offset == 0)) begin
+        hdrs.l4_proto = info.proto;
+        hdrs.l4_at    = info.l4_at;
+      end
+    end
+    return hdrs;
+  endfunction
+
   // ===========================================================================
   // Frames
   // ===========================================================================
@@ -199,6 +259,7 @@ module tb_edit;
     bit              [RULE_ID_W-1:0] rule_id;
     inv_action_t                     action;
     inv_key_t                        key;
+    hdrs_t                           hdrs;
     bit                              may_late;
     bit                              may_full;
     bit                              measure;
@@ -213,6 +274,7 @@ module tb_edit;
     bit                              drop_action;
     bit                              drop_ttl;
     bit                              drop_miss;
+    bit                              edit_host;
     // expected frame written by scapy, when the case comes from a file
     bytes_t                          scapy_out;
     // observed
@@ -364,6 +426,83 @@ module tb_edit;
     frame.data = data;
   endfunction
 
+  // ===========================================================================
+  // Parse summary and key of a frame
+  // ===========================================================================
+  function automatic bit has_ip(hdrs_t hdrs);
+    return (hdrs.ip_version != 0) && !hdrs.malformed;
+  endfunction
+
+  function automatic bit has_l4(hdrs_t hdrs);
+    return has_ip(hdrs) && (hdrs.l4_proto != 0);
+  endfunction
+
+  function automatic int hop_byte(Frame frame);
+    return frame.data[frame.hdrs.ip_at+((frame.hdrs.ip_version == 6) ? 7 : 8)];
+  endfunction
+
+  // Offsets of a header that the frame does not have are left at random,
+  // and so are the IP and L4 kinds of a malformed frame, because the
+  // editor must not use them.
+  function automatic inv_parse_info_t summary_of(Frame frame);
+    inv_parse_info_t info;
+    hdrs_t           hdrs;
+    hdrs             = frame.hdrs;
+    info             = inv_parse_info_t'(rnd());
+    info.outer_tags  = 2'(hdrs.tags);
+    info.tunnel      = hdrs.tunnel;
+    info.ip_kind     = (hdrs.ip_version == 4) ? IP_V4 : ((hdrs.ip_version == 6) ? IP_V6 : IP_NONE);
+    info.l4_kind     = (hdrs.l4_proto == 6) ? L4_TCP : ((hdrs.l4_proto == 17) ? L4_UDP : L4_NONE);
+    if (hdrs.ip_version != 0) begin
+      info.ip_offset = 7'(hdrs.ip_at / 2);
+    end
+    if (hdrs.l4_proto != 0) begin
+      info.l4_offset = 7'(hdrs.l4_at / 2);
+    end
+    info.ttl_low = (hdrs.ip_version != 0) && (hop_byte(frame) <= 1);
+    return info;
+  endfunction
+
+  // The key's IP and L4 fields are those of the parse, its other fields
+  // random.
+  function automatic void fill_key(Frame frame);
+    hdrs_t hdrs;
+    int    at;
+    hdrs = frame.hdrs;
+    at   = hdrs.ip_at;
+    frame.key = random_key();
+    frame.key.flags.header_malformed = hdrs.malformed;
+    frame.key.flags.tunnel = hdrs.tunnel;
+    frame.key.ip_src = '0;
+    frame.key.ip_dst = '0;
+    frame.key.ip_tos = '0;
+    if (has_ip(hdrs) && (hdrs.ip_version == 4)) begin
+      frame.key.ip_src = {
+        IPV4_MAPPED_PREFIX, frame.data[at+12], frame.data[at+13], frame.data[at+14], frame.data[at+15]
+      };
+      frame.key.ip_dst = {
+        IPV4_MAPPED_PREFIX, frame.data[at+16], frame.data[at+17], frame.data[at+18], frame.data[at+19]
+      };
+      frame.key.ip_tos = frame.data[at+1][7:2];
+    end else if (has_ip(hdrs)) begin
+      for (int index = 0; index < 16; index++) begin
+        frame.key.ip_src[127-8*index-:8] = frame.data[at+8+index];
+        frame.key.ip_dst[127-8*index-:8] = frame.data[at+24+index];
+      end
+      frame.key.ip_tos = {frame.data[at][3:0], frame.data[at+1][7:6]};
+    end
+    if (has_l4(hdrs)) begin
+      frame.key.l4_src = 16'(get16(frame.data, hdrs.l4_at));
+      frame.key.l4_dst = 16'(get16(frame.data, hdrs.l4_at + 2));
+    end
+  endfunction
+
+  // headers and key of a frame of the release 1.0 graph
+  function automatic void parse_frame(Frame frame);
+    frame.hdrs = headers_of(frame.data);
+    fill_key(frame);
+  endfunction
+
   // a random shape of about the given length
   function automatic shape_t random_shape(int length);
     shape_t shape;
@@ -414,22 +553,60 @@ module tb_edit;
   logic               cfg_miss_to_queue;
   logic [QUEUE_W-1:0] cfg_miss_queue;
 
+  // Received checksum right, so the model recomputes it in full. A wrong
+  // one is updated by equation 3 of RFC 1624, word by word.
+  function automatic bit [15:0] update_check(bit [15:0] check, bytes_t received, bytes_t edited,
+                                             int from, int count);
+    bit [31:0] sum;
+    sum = {16'h0, ~check};
+    for (int at = from; at < from + count; at += 2) begin
+      sum += {16'h0, ~16'(get16(received, at))} + 32'(get16(edited, at));
+    end
+    return ~fold(sum);
+  endfunction
+
+  // bytes of the L4 segment as received, for a first fragment the whole one
+  function automatic bytes_t l4_segment(Frame frame);
+    bytes_t segment;
+    if (frame.segment.size() != 0) begin
+      return frame.segment;
+    end
+    for (int index = frame.hdrs.l4_at; index < frame.hdrs.ip_end; index++) begin
+      segment.push_back(frame.data[index]);
+    end
+    return segment;
+  endfunction
+
+  function automatic bit [15:0] segment_check(bytes_t segment, bytes_t data, int ip_at,
+                                              int version, int proto);
+    bit [31:0] src;
+    bit [31:0] dst;
+    if (version == 6) begin
+      return l4_checksum6(segment, data, ip_at, 8'(proto));
+    end
+    src = {data[ip_at+12], data[ip_at+13], data[ip_at+14], data[ip_at+15]};
+    dst = {data[ip_at+16], data[ip_at+17], data[ip_at+18], data[ip_at+19]};
+    return l4_checksum(segment, src, dst, 8'(proto));
+  endfunction
+
   function automatic bytes_t edit_frame(Frame frame);
     bytes_t             out;
-    parse_t             info;
+    hdrs_t              hdrs;
     inv_action_t        action;
     int                 ip_at;
+    int                 l4_at;
+    int                 ihl;
     bit                 ip_changed;
     bit                 l4_changed;
-    bit          [31:0] src;
-    bit          [31:0] dst;
     int                 check_at;
+    bit                 check_right;
     bytes_t             segment;
 
     out    = frame.data;
-    info   = parse(frame.data);
+    hdrs   = frame.hdrs;
     action = frame.action;
-    ip_at  = info.ip_at;
+    ip_at  = hdrs.ip_at;
+    l4_at  = hdrs.l4_at;
 
     if (action.set_eth_dst) begin
       for (int index = 0; index < 6; index++) begin
@@ -442,7 +619,8 @@ module tb_edit;
       end
     end
 
-    if (info.ipv4 && !info.malformed) begin
+    if (has_ip(hdrs) && (hdrs.ip_version == 4)) begin
+      ihl = frame.data[ip_at] & 15;
       ip_changed = action.set_dscp || action.dec_ttl || action.set_ip_src || action.set_ip_dst;
       if (action.set_dscp) begin
         out[ip_at+1] = {action.dscp, out[ip_at+1][1:0]};
@@ -457,39 +635,56 @@ module tb_edit;
         put32(out, ip_at + 16, action.ip_dst);
       end
       if (ip_changed) begin
-        put16(out, ip_at + 10, ip_checksum(out, ip_at, 4 * info.ihl));
+        put16(out, ip_at + 10, ip_checksum(out, ip_at, 4 * ihl));
       end
+    end else if (has_ip(hdrs)) begin
+      // IPv6 has no header checksum and takes no IPv4 address
+      if (action.set_dscp) begin
+        out[ip_at]   = {out[ip_at][7:4], action.dscp[5:2]};
+        out[ip_at+1] = {action.dscp[1:0], out[ip_at+1][5:0]};
+      end
+      if (action.dec_ttl) begin
+        out[ip_at+7] = out[ip_at+7] - 1;
+      end
+    end
 
-      if (((info.proto == 6) || (info.proto == 17)) && (info.fragment_offset == 0)) begin
-        l4_changed = action.set_ip_src || action.set_ip_dst || action.set_l4_src || action.set_l4_dst;
-        if (action.set_l4_src) begin
-          put16(out, info.l4_at, action.l4_src);
-        end
-        if (action.set_l4_dst) begin
-          put16(out, info.l4_at + 2, action.l4_dst);
-        end
-        check_at = info.l4_at + ((info.proto == 6) ? 16 : 6);
-        if (l4_changed && !((info.proto == 17) && (get16(frame.data, check_at) == 0))) begin
-          if (frame.segment.size() != 0) begin
-            segment = frame.segment;
-          end else begin
-            segment = {};
-            for (int index = info.l4_at; index < ip_at + info.total_length; index++) begin
-              segment.push_back(out[index]);
-            end
+    if (has_l4(hdrs)) begin
+      l4_changed = action.set_l4_src || action.set_l4_dst
+                || ((hdrs.ip_version == 4) && (action.set_ip_src || action.set_ip_dst));
+      if (action.set_l4_src) begin
+        put16(out, l4_at, action.l4_src);
+      end
+      if (action.set_l4_dst) begin
+        put16(out, l4_at + 2, action.l4_dst);
+      end
+      check_at = l4_at + ((hdrs.l4_proto == 6) ? 16 : 6);
+      if (l4_changed && !((hdrs.l4_proto == 17) && (hdrs.ip_version == 4)
+                          && (get16(frame.data, check_at) == 0))) begin
+        segment = l4_segment(frame);
+        check_right = (get16(frame.data, check_at) == int'(segment_check(
+            segment, frame.data, ip_at, hdrs.ip_version, hdrs.l4_proto)));
+        if (check_right) begin
+          put16(segment, 0, 16'(get16(out, l4_at)));
+          put16(segment, 2, 16'(get16(out, l4_at + 2)));
+          put16(out, check_at, segment_check(segment, out, ip_at, hdrs.ip_version,
+                                             hdrs.l4_proto));
+        end else begin
+          bit [15:0] updated;
+          updated = update_check(16'(get16(frame.data, check_at)), frame.data, out, l4_at, 4);
+          if (hdrs.ip_version == 4) begin
+            updated = update_check(updated, frame.data, out, ip_at + 12, 8);
           end
-          put16(segment, 0, 16'(get16(out, info.l4_at)));
-          put16(segment, 2, 16'(get16(out, info.l4_at + 2)));
-          src = {out[ip_at+12], out[ip_at+13], out[ip_at+14], out[ip_at+15]};
-          dst = {out[ip_at+16], out[ip_at+17], out[ip_at+18], out[ip_at+19]};
-          put16(out, check_at, l4_checksum(segment, src, dst, 8'(info.proto)));
+          if ((hdrs.l4_proto == 17) && (updated == 0)) begin
+            updated = 16'hFFFF;
+          end
+          put16(out, check_at, updated);
         end
       end
     end
 
     case (action.vlan_op)
       VLAN_SET: begin
-        if (info.tags != 0) begin
+        if (hdrs.tags != 0) begin
           put16(out, 14, action.vlan_tci);
         end
       end
@@ -500,7 +695,7 @@ module tb_edit;
         out.insert(12, 8'h81);
       end
       VLAN_POP: begin
-        if (info.tags != 0) begin
+        if (hdrs.tags != 0) begin
           for (int index = 0; index < 4; index++) begin
             out.delete(12);
           end
@@ -512,15 +707,62 @@ module tb_edit;
     return out;
   endfunction
 
+  // Last byte that an edit of the action writes, checksums included, or -1.
+  // The L4 checksum counts for every port edit and every IPv4 address edit
+  // on a frame with an L4 header.
+  function automatic int last_written(Frame frame);
+    hdrs_t       hdrs;
+    inv_action_t action;
+    int          last;
+    int          ip_at;
+    int          check_end;
+    bit          l4_check;
+    hdrs   = frame.hdrs;
+    action = frame.action;
+    ip_at  = hdrs.ip_at;
+    last   = -1;
+    if (has_ip(hdrs) && (hdrs.ip_version == 4)) begin
+      if (action.set_dscp || action.dec_ttl || action.set_ip_src || action.set_ip_dst) begin
+        last = greater(last, ip_at + 11);
+      end
+      if (action.set_ip_src) begin
+        last = greater(last, ip_at + 15);
+      end
+      if (action.set_ip_dst) begin
+        last = greater(last, ip_at + 19);
+      end
+    end else if (has_ip(hdrs)) begin
+      if (action.set_dscp) begin
+        last = greater(last, ip_at + 1);
+      end
+      if (action.dec_ttl) begin
+        last = greater(last, ip_at + 7);
+      end
+    end
+    if (has_l4(hdrs)) begin
+      check_end = hdrs.l4_at + ((hdrs.l4_proto == 6) ? 17 : 7);
+      l4_check  = action.set_l4_src || action.set_l4_dst
+               || ((hdrs.ip_version == 4) && (action.set_ip_src || action.set_ip_dst));
+      if (l4_check) begin
+        last = greater(last, check_end);
+      end
+    end
+    return last;
+  endfunction
+
   // fate of a classified frame
   function automatic void model(Frame frame);
-    parse_t info;
-    info              = parse(frame.data);
+    hdrs_t hdrs;
+    bit    inner_edit;
+    hdrs              = frame.hdrs;
+    inner_edit        = frame.action.set_ip_src || frame.action.set_ip_dst || frame.action.set_dscp
+                     || frame.action.set_l4_src || frame.action.set_l4_dst || frame.action.dec_ttl;
     frame.forward     = 0;
     frame.record      = 0;
     frame.drop_action = 0;
     frame.drop_ttl    = 0;
     frame.drop_miss   = 0;
+    frame.edit_host   = 0;
     if (!frame.hit) begin
       frame.record     = 1;
       frame.reason     = EXC_MISS;
@@ -531,10 +773,18 @@ module tb_edit;
       frame.tuser      = '0;
     end else if ((frame.action.kind != ACT_FORWARD) && (frame.action.kind != ACT_TO_HOST)) begin
       frame.drop_action = 1;
-    end else if (frame.action.dec_ttl && info.ipv4 && !info.malformed && (info.ttl <= 1)) begin
+    end else if (frame.key.flags.tunnel && inner_edit) begin
+      frame.edit_host = 1;
+      frame.record    = 1;
+      frame.reason    = EXC_TUNNEL_EDIT;
+    end else if (frame.action.dec_ttl && has_ip(hdrs) && (hop_byte(frame) <= 1)) begin
       frame.drop_ttl = 1;
       frame.record   = 1;
       frame.reason   = EXC_TTL;
+    end else if (last_written(frame) > 127) begin
+      frame.edit_host = 1;
+      frame.record    = 1;
+      frame.reason    = EXC_REACH;
     end else begin
       frame.forward    = 1;
       frame.expect_out = edit_frame(frame);
@@ -729,8 +979,7 @@ module tb_edit;
     frame.hit = hit_only ? 1'b1 : chance(85);
     frame.rule_id = frame.hit ? RULE_ID_W'(rnd()) : '0;
     frame.action = frame.hit ? random_action() : '0;
-    frame.key = random_key();
-    frame.key.flags.header_malformed = parse(frame.data).malformed;
+    parse_frame(frame);
     return frame;
   endfunction
 
@@ -782,7 +1031,7 @@ module tb_edit;
       res_valid   <= 1'b1;
       res.src     <= PORT;
       res.seq     <= frame.seq;
-      res.meta    <= rnd();
+      res.meta    <= META_W'(summary_of(frame));
       res.hit     <= frame.hit;
       res.rule_id <= frame.rule_id;
       res.prio    <= frame.hit ? 16'(rnd()) : '0;
@@ -858,6 +1107,7 @@ module tb_edit;
     int drop_action;
     int drop_ttl;
     int drop_miss;
+    int edit_host;
   } totals_t;
 
   totals_t totals;
@@ -959,6 +1209,7 @@ module tb_edit;
       totals.drop_action += int'(cnt.drop_action);
       totals.drop_ttl += int'(cnt.drop_ttl);
       totals.drop_miss += int'(cnt.drop_miss);
+      totals.edit_host += int'(cnt.edit_host);
       check(
           (cnt.frame_in == 0) && (cnt.exc_sent == 0) && (cnt.exc_refused == 0)
             && (cnt.drop_runt == 0) && (cnt.drop_mac_err == 0),
@@ -1144,6 +1395,7 @@ module tb_edit;
     int   want_ttl;
     int   want_miss_drop;
     int   want_full;
+    int   want_edit_host;
     Frame frame;
 
     // Completions. Hit and miss ops come in sequence order, and every other
@@ -1306,6 +1558,7 @@ module tb_edit;
     want_action    = 0;
     want_ttl       = 0;
     want_miss_drop = 0;
+    want_edit_host = 0;
     foreach (frames[index]) begin
       frame = frames[index];
       if (frame.classified) begin
@@ -1314,6 +1567,7 @@ module tb_edit;
         want_action += frame.drop_action;
         want_ttl += frame.drop_ttl;
         want_miss_drop += frame.drop_miss;
+        want_edit_host += frame.edit_host;
       end else if (!frame.drop_mark) begin
         want_late++;
       end
@@ -1330,10 +1584,11 @@ module tb_edit;
           "miss drops %0d, want %0d", totals.drop_miss, want_miss_drop));
     check(totals.drop_output_full == want_full, $sformatf(
           "output-full drops %0d, want %0d", totals.drop_output_full, want_full));
-    $display(
-        "frames %0d: hits %0d misses %0d late %0d output-full %0d action %0d ttl %0d miss-drop %0d records %0d",
-        frames.size(), want_hit, want_miss, want_late, want_full, want_action, want_ttl,
-        want_miss_drop, records.size());
+    check(totals.edit_host == want_edit_host, $sformatf(
+          "edit-host frames %0d, want %0d", totals.edit_host, want_edit_host));
+    $display("frames %0d: hits %0d misses %0d late %0d output-full %0d action %0d ttl %0d miss-drop %0d edit-host %0d records %0d",
+             frames.size(), want_hit, want_miss, want_late, want_full, want_action, want_ttl,
+             want_miss_drop, want_edit_host, records.size());
   endtask
 
   // ===========================================================================
@@ -1486,8 +1741,7 @@ module tb_edit;
       frame.action.set_ip_dst          = 0;
       frame.action.set_l4_src          = 0;
       frame.action.set_l4_dst          = 0;
-      frame.key                        = '0;
-      frame.key.flags.header_malformed = parse(frame.data).malformed;
+      parse_frame(frame);
       place(frame, t0, 0, RES_ON_TIME, 20, DEADLINE);
       t0 = line_rate_next(frame);
     end
@@ -1535,8 +1789,7 @@ module tb_edit;
       frame.rule_id = RULE_ID_W'(rnd());
       frame.action = random_action();
       frame.action.dec_ttl = chance(80);
-      frame.key = random_key();
-      frame.key.flags.header_malformed = parse(frame.data).malformed;
+      parse_frame(frame);
       place(frame, t0, 0, RES_ON_TIME, 16, DEADLINE);
       t0 = line_rate_next(frame);
     end
@@ -1683,8 +1936,7 @@ module tb_edit;
         frame.action.set_l4_src = 1;
         frame.action.l4_src = ~fold(add_bytes(segment, 0, segment.size(), sum));
       end
-      frame.key = random_key();
-      frame.key.flags.header_malformed = parse(frame.data).malformed;
+      parse_frame(frame);
       place(frame, t0, 0, RES_ON_TIME, 16, DEADLINE);
       t0 = line_rate_next(frame);
     end
@@ -1744,8 +1996,7 @@ module tb_edit;
       frame.hit = 1;
       frame.rule_id = RULE_ID_W'(rnd());
       frame.action = inv_action_t'(action_word[ACTION_W-1:0]);
-      frame.key = random_key();
-      frame.key.flags.header_malformed = parse(frame.data).malformed;
+      parse_frame(frame);
       place(frame, t0, 0, RES_ON_TIME, 16, DEADLINE);
       t0 = line_rate_next(frame);
     end
@@ -1842,6 +2093,468 @@ module tb_edit;
     wait_idle(800);
   endtask
 
+  // ===========================================================================
+  // Header stacks of the IPv6, tunnel, reach and malformed cases
+  // ===========================================================================
+  localparam int ETH_SKIP = 'h88B5;
+  localparam int UDP_VXLAN = 4789;
+
+  // A skip header of the testbench's graph may stand between the Ethernet
+  // header and the IP header, so that the IP header can start at any even
+  // byte.
+  typedef struct {
+    int tags;
+    int skip;
+    int version;
+    int ihl;
+    int ext;
+    int proto;
+    int payload;
+    bit udp_zero;
+    int hop;
+  } stack_t;
+
+  function automatic stack_t random_stack();
+    stack_t stack;
+    int     pick;
+    stack.tags     = below(3);
+    stack.skip     = 0;
+    stack.version  = chance(50) ? 4 : 6;
+    stack.ihl      = chance(70) ? 5 : range(6, 15);
+    stack.ext      = chance(50) ? 0 : range(1, 2);
+    pick           = below(100);
+    stack.proto    = pick < 45 ? 6 : (pick < 90 ? 17 : (pick < 95 ? 58 : 59));
+    stack.payload  = range(0, 200);
+    stack.udp_zero = chance(10);
+    stack.hop      = chance(15) ? below(2) : range(2, 255);
+    return stack;
+  endfunction
+
+  function automatic bytes_t l4_bytes(int proto, int payload);
+    bytes_t segment;
+    case (proto)
+      6: begin
+        push16(segment, 16'(rnd()));
+        push16(segment, 16'(rnd()));
+        push32(segment, rnd());
+        push32(segment, rnd());
+        segment.push_back(8'h50);
+        segment.push_back(8'h18);
+        push16(segment, 16'(rnd()));
+        push16(segment, 16'h0);
+        push16(segment, 16'h0);
+      end
+      17: begin
+        push16(segment, 16'(rnd()));
+        push16(segment, 16'(rnd()));
+        push16(segment, 16'h0);
+        push16(segment, 16'h0);
+      end
+      58: begin
+        segment.push_back(8'd128);
+        segment.push_back(8'd0);
+        push16(segment, 16'(rnd()));
+        push32(segment, rnd());
+      end
+      default: begin
+      end
+    endcase
+    for (int index = 0; index < payload; index++) begin
+      segment.push_back(8'(rnd()));
+    end
+    if (proto == 17) begin
+      put16(segment, 4, 16'(segment.size()));
+    end
+    return segment;
+  endfunction
+
+  // a frame of one header stack and the headers that the parser reports
+  function automatic bytes_t stack_bytes(stack_t stack, output hdrs_t hdrs);
+    bytes_t data;
+    bytes_t segment;
+    int     ip_at;
+    int     l4_at;
+    int     next;
+    hdrs = '{default: 0};
+    for (int index = 0; index < 12; index++) begin
+      data.push_back(8'(rnd()));
+    end
+    for (int tag = 0; tag < stack.tags; tag++) begin
+      push16(data, chance(50) ? 16'h8100 : 16'h88A8);
+      push16(data, 16'(rnd()));
+    end
+    hdrs.tags = stack.tags;
+    if (stack.skip > 0) begin
+      push16(data, 16'(ETH_SKIP));
+      for (int index = 0; index < stack.skip; index++) begin
+        data.push_back(8'(rnd()));
+      end
+    end else begin
+      push16(data, (stack.version == 4) ? 16'h0800 : 16'h86DD);
+    end
+    ip_at   = data.size();
+    segment = l4_bytes(stack.proto, stack.payload);
+
+    if (stack.version == 4) begin
+      data.push_back(8'(8'h40 | stack.ihl));
+      data.push_back(8'(rnd()));
+      push16(data, 16'(4 * stack.ihl + segment.size()));
+      push16(data, 16'(rnd()));
+      push16(data, chance(50) ? 16'h4000 : 16'h0000);
+      data.push_back(8'(stack.hop));
+      data.push_back(8'(stack.proto));
+      push16(data, 16'h0);
+      push32(data, rnd());
+      push32(data, rnd());
+      while (data.size() < ip_at + 4 * stack.ihl) begin
+        data.push_back(8'(rnd()));
+      end
+      put16(data, ip_at + 10, ip_checksum(data, ip_at, 4 * stack.ihl));
+    end else begin
+      int ext_bytes[$];
+      int total;
+      total = 0;
+      for (int index = 0; index < stack.ext; index++) begin
+        ext_bytes.push_back(8 * range(1, 3));
+        total += ext_bytes[index];
+      end
+      push32(data, {4'h6, 8'(rnd()), 20'(rnd())});
+      push16(data, 16'(total + segment.size()));
+      data.push_back((stack.ext != 0) ? 8'd0 : 8'(stack.proto));
+      data.push_back(8'(stack.hop));
+      for (int index = 0; index < 32; index++) begin
+        data.push_back(8'(rnd()));
+      end
+      for (int index = 0; index < stack.ext; index++) begin
+        next = (index + 1 < stack.ext) ? (chance(50) ? 43 : 60) : stack.proto;
+        data.push_back(8'(next));
+        data.push_back(8'(ext_bytes[index] / 8 - 1));
+        for (int fill = 2; fill < ext_bytes[index]; fill++) begin
+          data.push_back(8'(rnd()));
+        end
+      end
+    end
+    l4_at = data.size();
+    foreach (segment[index]) begin
+      data.push_back(segment[index]);
+    end
+    if ((stack.proto == 6) || ((stack.proto == 17) && !stack.udp_zero)) begin
+      put16(data, l4_at + ((stack.proto == 6) ? 16 : 6), segment_check(
+            segment, data, ip_at, stack.version, stack.proto));
+    end
+    while (data.size() < 60) begin
+      data.push_back(8'h00);
+    end
+
+    hdrs.ip_version = stack.version;
+    hdrs.ip_at      = ip_at;
+    hdrs.ip_end     = l4_at + segment.size();
+    if ((stack.proto == 6) || (stack.proto == 17)) begin
+      hdrs.l4_proto = stack.proto;
+      hdrs.l4_at    = l4_at;
+    end
+    return data;
+  endfunction
+
+  function automatic void build_stack(Frame frame, stack_t stack);
+    frame.data = stack_bytes(stack, frame.hdrs);
+    fill_key(frame);
+  endfunction
+
+  // VXLAN over IPv4 or IPv6 around a frame of the given stack; the key and
+  // the IP and L4 headers are those of the inner frame
+  function automatic void build_tunnel(Frame frame, int outer_tags, int outer_version,
+                                       stack_t inner);
+    bytes_t data;
+    bytes_t inner_data;
+    hdrs_t  inner_hdrs;
+    bytes_t udp;
+    int     ip_at;
+    int     outer;
+    inner_data = stack_bytes(inner, inner_hdrs);
+    push16(udp, 16'(rnd()));
+    push16(udp, 16'(UDP_VXLAN));
+    push16(udp, 16'(8 + 8 + inner_data.size()));
+    push16(udp, 16'h0);
+    push32(udp, 32'h0800_0000);
+    push32(udp, {24'(rnd()), 8'h00});
+    foreach (inner_data[index]) begin
+      udp.push_back(inner_data[index]);
+    end
+    for (int index = 0; index < 12; index++) begin
+      data.push_back(8'(rnd()));
+    end
+    for (int tag = 0; tag < outer_tags; tag++) begin
+      push16(data, 16'h8100);
+      push16(data, 16'(rnd()));
+    end
+    push16(data, (outer_version == 4) ? 16'h0800 : 16'h86DD);
+    ip_at = data.size();
+    if (outer_version == 4) begin
+      push32(data, {8'h45, 8'(rnd()), 16'(20 + udp.size())});
+      push32(data, {16'(rnd()), 16'h4000});
+      push32(data, {8'(range(0, 255)), 8'd17, 16'h0});
+      push32(data, rnd());
+      push32(data, rnd());
+      put16(data, ip_at + 10, ip_checksum(data, ip_at, 20));
+    end else begin
+      push32(data, {4'h6, 8'(rnd()), 20'(rnd())});
+      push16(data, 16'(udp.size()));
+      data.push_back(8'd17);
+      data.push_back(8'(range(0, 255)));
+      for (int index = 0; index < 32; index++) begin
+        data.push_back(8'(rnd()));
+      end
+    end
+    outer = data.size();
+    foreach (udp[index]) begin
+      data.push_back(udp[index]);
+    end
+    if (outer_version == 6) begin
+      put16(data, outer + 6, segment_check(udp, data, ip_at, 6, 17));
+    end
+    frame.data = data;
+    frame.hdrs = inner_hdrs;
+    frame.hdrs.tags = outer_tags;
+    frame.hdrs.tunnel = 1;
+    frame.hdrs.ip_at += outer + 16;
+    frame.hdrs.ip_end += outer + 16;
+    if (inner_hdrs.l4_proto != 0) begin
+      frame.hdrs.l4_at += outer + 16;
+    end
+    fill_key(frame);
+  endfunction
+
+  function automatic inv_action_t edit_action();
+    inv_action_t action;
+    action = random_action();
+    action.kind = chance(80) ? ACT_FORWARD : ACT_TO_HOST;
+    return action;
+  endfunction
+
+  function automatic inv_action_t clear_edits(inv_action_t action);
+    action.vlan_op     = VLAN_KEEP;
+    action.set_eth_src = 0;
+    action.set_eth_dst = 0;
+    action.set_ip_src  = 0;
+    action.set_ip_dst  = 0;
+    action.set_dscp    = 0;
+    action.set_l4_src  = 0;
+    action.set_l4_dst  = 0;
+    action.dec_ttl     = 0;
+    return action;
+  endfunction
+
+  // the one edit numbered pick: 0 to 5 are L2 edits, 6 to 11 IP and L4 edits
+  function automatic inv_action_t one_edit(inv_action_t action, int pick);
+    action = clear_edits(action);
+    case (pick)
+      0: action.set_eth_src = 1;
+      1: action.set_eth_dst = 1;
+      2: action.vlan_op = VLAN_SET;
+      3: action.vlan_op = VLAN_PUSH;
+      4: action.vlan_op = VLAN_POP;
+      5: begin
+        action.set_eth_src = 1;
+        action.set_eth_dst = 1;
+        action.vlan_op     = inv_vlan_op_e'(below(4));
+      end
+      6: action.set_ip_src = 1;
+      7: action.set_ip_dst = 1;
+      8: action.set_dscp = 1;
+      9: action.set_l4_src = 1;
+      10: action.set_l4_dst = 1;
+      default: action.dec_ttl = 1;
+    endcase
+    return action;
+  endfunction
+
+  // new source port that makes the computed UDP checksum 0
+  function automatic void zero_udp_sum(Frame frame);
+    bytes_t    segment;
+    bytes_t    edited;
+    bit [31:0] sum;
+    int        ip_at;
+    ip_at   = frame.hdrs.ip_at;
+    segment = l4_segment(frame);
+    edited  = frame.data;
+    if (frame.action.set_ip_src && (frame.hdrs.ip_version == 4)) begin
+      put32(edited, ip_at + 12, frame.action.ip_src);
+    end
+    if (frame.action.set_ip_dst && (frame.hdrs.ip_version == 4)) begin
+      put32(edited, ip_at + 16, frame.action.ip_dst);
+    end
+    if (frame.action.set_l4_dst) begin
+      put16(segment, 2, frame.action.l4_dst);
+    end
+    put16(segment, 0, 16'h0);
+    put16(segment, 6, 16'h0);
+    if (frame.hdrs.ip_version == 6) begin
+      sum = add_bytes(edited, ip_at + 8, 32, 0);
+    end else begin
+      sum = add_bytes(edited, ip_at + 12, 8, 0);
+    end
+    sum += 32'd17 + 32'(segment.size());
+    frame.action.set_l4_src = 1;
+    frame.action.l4_src = ~fold(add_bytes(segment, 0, segment.size(), sum));
+  endfunction
+
+  function automatic Frame hit_frame();
+    Frame frame;
+    frame         = new();
+    frame.hit     = 1;
+    frame.rule_id = RULE_ID_W'(rnd());
+    frame.action  = edit_action();
+    return frame;
+  endfunction
+
+  // IPv6 with extension headers: DSCP, hop limit, TCP and UDP ports with
+  // their checksums, UDP sums of zero, received zero sums, and the IPv4
+  // address edits that do not apply
+  task automatic test_ipv6();
+    Frame frame;
+    int   t0;
+    t0 = cyc + 40;
+    for (int index = 0; index < 600; index++) begin
+      stack_t stack;
+      int     kind;
+      kind          = below(8);
+      stack         = random_stack();
+      stack.version = 6;
+      frame         = hit_frame();
+      case (kind)
+        0: begin
+          stack.proto    = 17;
+          stack.udp_zero = 0;
+        end
+        1: begin
+          stack.proto    = 17;
+          stack.udp_zero = 1;
+        end
+        2: stack.hop = below(2);
+        default: begin
+        end
+      endcase
+      build_stack(frame, stack);
+      if (kind == 3) begin
+        frame.action = clear_edits(frame.action);
+        frame.action.set_ip_src = chance(70);
+        frame.action.set_ip_dst = !frame.action.set_ip_src || chance(50);
+      end
+      if (kind <= 2) begin
+        frame.action.dec_ttl = chance(70);
+        frame.action.set_dscp = chance(70);
+      end
+      if (kind == 0) begin
+        zero_udp_sum(frame);
+      end
+      if ((kind == 1) && chance(50)) begin
+        frame.action.set_l4_src = 1;
+      end
+      place(frame, t0, 0, RES_ON_TIME, 16, DEADLINE);
+      t0 = line_rate_next(frame);
+    end
+    wait_idle(500);
+  endtask
+
+  // VXLAN frames: every L2 edit on the outer header, every IP and L4 edit to
+  // the host
+  task automatic test_tunnel();
+    Frame frame;
+    int   t0;
+    t0 = cyc + 40;
+    for (int index = 0; index < 480; index++) begin
+      stack_t stack;
+      stack         = random_stack();
+      stack.tags    = below(2);
+      stack.payload = range(0, 120);
+      frame         = hit_frame();
+      build_tunnel(frame, below(3), chance(50) ? 4 : 6, stack);
+      if (index < 240) begin
+        frame.action = one_edit(frame.action, index % 12);
+      end
+      place(frame, t0, 0, RES_ON_TIME, 16, DEADLINE);
+      t0 = line_rate_next(frame);
+    end
+    wait_idle(500);
+  endtask
+
+  // IP headers at every even offset: fields and checksums in the first,
+  // second and, after a push, third beat, and edits past byte 127
+  task automatic test_reach();
+    Frame frame;
+    int   t0;
+    t0 = cyc + 40;
+    // named cases: TCP at 112 and UDP at 122 reach past byte 127, TCP at 110
+    // and UDP at 120 do not
+    for (int index = 0; index < 8; index++) begin
+      stack_t stack;
+      stack         = random_stack();
+      stack.tags    = 0;
+      stack.version = 4;
+      stack.ihl     = 5;
+      stack.proto   = (index % 4 < 2) ? 6 : 17;
+      stack.hop     = 64;
+      stack.payload = 40;
+      stack.udp_zero = 0;
+      case (index % 4)
+        0: stack.skip = 112 - 20 - 14;
+        1: stack.skip = 110 - 20 - 14;
+        2: stack.skip = 122 - 20 - 14;
+        default: stack.skip = 120 - 20 - 14;
+      endcase
+      frame = hit_frame();
+      build_stack(frame, stack);
+      frame.action = clear_edits(frame.action);
+      if (index < 4) begin
+        frame.action.set_l4_dst = 1;
+      end else begin
+        frame.action.set_l4_src = 1;
+        frame.action.vlan_op    = VLAN_PUSH;
+      end
+      check((frame.hdrs.l4_at == 112) == (index % 4 == 0), "TCP at byte 112 placed");
+      place(frame, t0, 0, RES_ON_TIME, 16, DEADLINE);
+      t0 = line_rate_next(frame);
+    end
+    for (int index = 0; index < 800; index++) begin
+      stack_t stack;
+      int     ip_at;
+      stack         = random_stack();
+      stack.ext     = 0;
+      ip_at         = 2 * range(8 + 2 * stack.tags, 63);
+      stack.skip    = ip_at - 14 - 4 * stack.tags;
+      stack.payload = range(0, 80);
+      frame         = hit_frame();
+      build_stack(frame, stack);
+      place(frame, t0, 0, RES_ON_TIME, 16, DEADLINE);
+      t0 = line_rate_next(frame);
+    end
+    wait_idle(500);
+  endtask
+
+  // header_malformed in the key with IP and L4 headers in the summary: MAC
+  // and VLAN edits only, no TTL drop
+  task automatic test_malformed();
+    Frame frame;
+    int   t0;
+    t0 = cyc + 40;
+    for (int index = 0; index < 400; index++) begin
+      stack_t stack;
+      stack = random_stack();
+      if (chance(30)) begin
+        stack.hop = below(2);
+      end
+      frame = hit_frame();
+      frame.data = stack_bytes(stack, frame.hdrs);
+      frame.hdrs.malformed = chance(80);
+      fill_key(frame);
+      frame.action.dec_ttl = chance(50);
+      place(frame, t0, 0, RES_ON_TIME, 16, DEADLINE);
+      t0 = line_rate_next(frame);
+    end
+    wait_idle(500);
+  endtask
+
   task automatic test_random();
     sink_percent     = 35;
     fop_full_percent = 10;
@@ -1909,6 +2622,10 @@ module tb_edit;
       "scapy":         test_scapy();
       "reset_mid":     test_reset_mid();
       "random":        test_random();
+      "ipv6":          test_ipv6();
+      "tunnel":        test_tunnel();
+      "reach":         test_reach();
+      "malformed":     test_malformed();
       default:         $fatal(1, "unknown test %s", test_name);
     endcase
     if (test_name != "miss_policy") begin
