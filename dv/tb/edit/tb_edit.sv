@@ -275,6 +275,11 @@ module tb_edit;
     bit                              drop_ttl;
     bit                              drop_miss;
     bit                              edit_host;
+    // outcome a directed case is built for: delivered, or the record reason
+    bit                              intent;
+    bit                              intent_deliver;
+    inv_exc_reason_e                 intent_reason;
+    bit                              intent_sum_ones;
     // expected frame written by scapy, when the case comes from a file
     bytes_t                          scapy_out;
     // observed
@@ -2399,6 +2404,40 @@ module tb_edit;
     frame.action.l4_src = ~fold(add_bytes(segment, 0, segment.size(), sum));
   endfunction
 
+  function automatic void intend(Frame frame, bit deliver, inv_exc_reason_e reason = EXC_MISS);
+    frame.intent         = 1;
+    frame.intent_deliver = deliver;
+    frame.intent_reason  = reason;
+  endfunction
+
+  // Directed frames must come out as built, so that a case cannot pass
+  // untested through another branch of the model.
+  function automatic void check_intents();
+    int directed;
+    directed = 0;
+    foreach (frames[index]) begin
+      Frame frame;
+      frame = frames[index];
+      if (!frame.intent) begin
+        continue;
+      end
+      directed++;
+      check(frame.classified, {"directed frame not classified: ", describe(frame)});
+      if (frame.intent_deliver) begin
+        check(frame.forward, {"directed frame not delivered: ", describe(frame)});
+      end else begin
+        check(frame.record && !frame.forward && (frame.reason == frame.intent_reason), $sformatf(
+              "directed frame without its %0s record: %s", frame.intent_reason.name(),
+              describe(frame)));
+      end
+      if (frame.intent_sum_ones) begin
+        check(frame.forward && (get16(frame.expect_out, frame.hdrs.l4_at + 6) == 'hFFFF), {
+              "UDP sum of zero not sent as all ones: ", describe(frame)});
+      end
+    end
+    $display("directed frames with a planned outcome: %0d", directed);
+  endfunction
+
   function automatic Frame hit_frame();
     Frame frame;
     frame         = new();
@@ -2446,10 +2485,25 @@ module tb_edit;
         frame.action.set_dscp = chance(70);
       end
       if (kind == 0) begin
+        frame.action.kind = ACT_FORWARD;
+        frame.action.vlan_op = chance(50) ? VLAN_KEEP : VLAN_SET;
         zero_udp_sum(frame);
+        if (frame.action.dec_ttl && (stack.hop <= 1)) begin
+          intend(frame, 0, EXC_TTL);
+        end else begin
+          intend(frame, 1);
+          frame.intent_sum_ones = 1;
+        end
       end
       if ((kind == 1) && chance(50)) begin
         frame.action.set_l4_src = 1;
+      end
+      if (kind == 2) begin
+        frame.action.dec_ttl = 1;
+        intend(frame, 0, EXC_TTL);
+      end
+      if (kind == 3) begin
+        intend(frame, 1);
       end
       place(frame, t0, 0, RES_ON_TIME, 16, DEADLINE);
       t0 = line_rate_next(frame);
@@ -2472,6 +2526,7 @@ module tb_edit;
       build_tunnel(frame, below(3), chance(50) ? 4 : 6, stack);
       if (index < 240) begin
         frame.action = one_edit(frame.action, index % 12);
+        intend(frame, index % 12 < 6, EXC_TUNNEL_EDIT);
       end
       place(frame, t0, 0, RES_ON_TIME, 16, DEADLINE);
       t0 = line_rate_next(frame);
@@ -2513,6 +2568,7 @@ module tb_edit;
         frame.action.vlan_op    = VLAN_PUSH;
       end
       check((frame.hdrs.l4_at == 112) == (index % 4 == 0), "TCP at byte 112 placed");
+      intend(frame, (index % 2) == 1, EXC_REACH);
       place(frame, t0, 0, RES_ON_TIME, 16, DEADLINE);
       t0 = line_rate_next(frame);
     end
@@ -2549,6 +2605,9 @@ module tb_edit;
       frame.hdrs.malformed = chance(80);
       fill_key(frame);
       frame.action.dec_ttl = chance(50);
+      if (frame.hdrs.malformed) begin
+        intend(frame, 1);
+      end
       place(frame, t0, 0, RES_ON_TIME, 16, DEADLINE);
       t0 = line_rate_next(frame);
     end
@@ -2630,6 +2689,7 @@ module tb_edit;
     endcase
     if (test_name != "miss_policy") begin
       score();
+      check_intents();
     end
     if (test_name == "fop_overload") begin
       check((owed_high_cycles > 0) && (owed_low_cycles > 0) && (owed_late_frames > 0), $sformatf(
