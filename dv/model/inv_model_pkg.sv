@@ -433,109 +433,654 @@ package inv_model_pkg;
   endfunction
 
   // ===========================================================================
+  // Parse graph
+  // ===========================================================================
+
+  localparam int unsigned SPEC_GRAPH_STATES = 32;
+  localparam int unsigned SPEC_GRAPH_TRANS  = 64;
+  localparam int unsigned SPEC_TPIDS        = 4;
+  localparam int unsigned SPEC_WINDOW_BYTES = 192;
+  localparam int unsigned SPEC_PARSE_STAGES = 10;
+  localparam int unsigned SPEC_EDIT_REACH   = 128;
+  localparam int unsigned SPEC_L2_READ      = 22;
+  localparam logic [15:0] ETYPE_IPV6        = 16'h86DD;
+  localparam logic [7:0]  PROTO_ICMPV6      = 8'd58;
+  localparam logic [15:0] PORT_VXLAN        = 16'd4789;
+
+  // first stage in which beats 0, 1 and 2 of the window are usable
+  localparam int unsigned SPEC_BEAT1_STAGE = 4;
+  localparam int unsigned SPEC_BEAT2_STAGE = 6;
+
+  typedef enum bit [2:0] {
+    KIND_SKIP      = 3'd0,
+    KIND_IPV4      = 3'd1,
+    KIND_IPV6      = 3'd2,
+    KIND_IPV6_FRAG = 3'd3,
+    KIND_PORTS     = 3'd4,
+    KIND_ICMP      = 3'd5,
+    KIND_TUNNEL    = 3'd6,
+    KIND_L2        = 3'd7
+  } inv_kind_e;
+
+  typedef struct packed {
+    bit [2:0] kind;
+    bit [5:0] look_a;
+    bit [5:0] look_b;
+    bit [3:0] length_at;
+    bit [7:0] length_mask;
+    bit       length_by_8;
+    bit [7:0] length_base;
+  } inv_graph_state_t;
+
+  typedef struct packed {
+    bit        valid;
+    bit [4:0]  state_value;
+    bit [4:0]  state_mask;
+    bit [31:0] value;
+    bit [31:0] mask;
+    bit [4:0]  next_state;
+    bit        last;
+    bit        malformed;
+    bit [2:0]  user;
+  } inv_graph_trans_t;
+
+  class inv_graph;
+    bit               [15:0] tpid       [SPEC_TPIDS];
+    bit                      tpid_enable[SPEC_TPIDS];
+    inv_graph_state_t        states     [SPEC_GRAPH_STATES];
+    inv_graph_trans_t        trans      [SPEC_GRAPH_TRANS];
+
+    // every TPID disabled, every state skip but state 0, no transition
+    function new();
+      foreach (tpid[idx]) begin
+        tpid[idx] = '0;
+        tpid_enable[idx] = 1'b0;
+      end
+      foreach (states[idx]) states[idx] = '0;
+      foreach (trans[idx]) trans[idx] = '0;
+      states[0].kind = KIND_L2;
+    endfunction
+
+    function void set_tpid(int unsigned index, bit [15:0] value, bit enable);
+      tpid[index] = value;
+      tpid_enable[index] = enable;
+    endfunction
+
+    function void set_state(int unsigned index, inv_kind_e kind, int unsigned look_a,
+                            int unsigned look_b, int unsigned length_at,
+                            bit [7:0] length_mask, bit length_by_8, int unsigned length_base);
+      if (index == 0) return;
+      states[index] = '{kind: kind, look_a: 6'(look_a), look_b: 6'(look_b),
+                        length_at: 4'(length_at), length_mask: length_mask,
+                        length_by_8: length_by_8, length_base: 8'(length_base)};
+    endfunction
+
+    function void set_trans(int unsigned index, int unsigned state_value, bit [4:0] state_mask,
+                            bit [31:0] value, bit [31:0] mask, int unsigned next_state,
+                            bit last = 1'b0, bit malformed = 1'b0, bit [2:0] user = 3'd0);
+      trans[index] = '{valid: 1'b1, state_value: 5'(state_value), state_mask: state_mask,
+                       value: value, mask: mask, next_state: 5'(next_state), last: last,
+                       malformed: malformed, user: user};
+    endfunction
+
+    function inv_graph copy();
+      inv_graph other;
+      other = new();
+      other.tpid = tpid;
+      other.tpid_enable = tpid_enable;
+      other.states = states;
+      other.trans = trans;
+      return other;
+    endfunction
+
+    function bit equals(inv_graph other);
+      return other != null && tpid == other.tpid && tpid_enable == other.tpid_enable &&
+          states == other.states && trans == other.trans;
+    endfunction
+  endclass
+
+  // reset graph: Ethernet with two tags, IPv4, TCP, UDP, ICMP
+  function automatic inv_graph reset_graph();
+    inv_graph graph;
+    graph = new();
+    graph.set_tpid(0, TPID_CTAG, 1'b1);
+    graph.set_tpid(1, TPID_STAG, 1'b1);
+
+    // states
+    graph.set_state(1, KIND_IPV4, 6, 8, 0, 8'h0F, 1'b0, 0);
+    graph.set_state(2, KIND_PORTS, 0, 2, 0, 8'h00, 1'b0, 20);
+    graph.set_state(3, KIND_PORTS, 2, 0, 0, 8'h00, 1'b0, 8);
+    graph.set_state(4, KIND_ICMP, 0, 0, 0, 8'h00, 1'b0, 4);
+
+    // transitions
+    graph.set_trans(0, 0, 5'h1F, 32'h0800_0000, 32'hFFFF_0000, 1);
+    graph.set_trans(1, 1, 5'h1F, 32'h0000_0006, 32'h1FFF_00FF, 2);
+    graph.set_trans(2, 1, 5'h1F, 32'h0000_0011, 32'h1FFF_00FF, 3);
+    graph.set_trans(3, 1, 5'h1F, 32'h0000_0001, 32'h1FFF_00FF, 4);
+    return graph;
+  endfunction
+
+  // reset graph plus IPv6 with its extension headers, ICMPv6 and VXLAN
+  function automatic inv_graph ipv6_vxlan_graph();
+    inv_graph graph;
+    bit [7:0] next_header[8];
+    int unsigned next_state[8];
+    graph = reset_graph();
+    next_header = '{8'd0, 8'd43, 8'd60, 8'd44, 8'd51, 8'd6, 8'd17, 8'd58};
+    next_state = '{6, 6, 6, 8, 7, 2, 3, 4};
+
+    // states
+    graph.set_state(5, KIND_IPV6, 6, 0, 0, 8'h00, 1'b0, 40);
+    graph.set_state(6, KIND_SKIP, 0, 0, 1, 8'hFF, 1'b1, 8);
+    graph.set_state(7, KIND_SKIP, 0, 0, 1, 8'hFF, 1'b0, 8);
+    graph.set_state(8, KIND_IPV6_FRAG, 0, 2, 0, 8'h00, 1'b0, 8);
+    graph.set_state(9, KIND_TUNNEL, 0, 0, 0, 8'h00, 1'b0, 8);
+
+    // transitions
+    graph.set_trans(4, 0, 5'h1F, 32'h86DD_0000, 32'hFFFF_0000, 5);
+    foreach (next_header[idx]) begin
+      graph.set_trans(5 + idx, 5, 5'h1F, {next_header[idx], 24'h0}, 32'hFF00_0000,
+                      next_state[idx]);
+      graph.set_trans(13 + idx, 6, 5'h1E, {next_header[idx], 24'h0}, 32'hFF00_0000,
+                      next_state[idx]);
+      graph.set_trans(21 + idx, 8, 5'h1F, {next_header[idx], 24'h0}, 32'hFF00_FFF8,
+                      next_state[idx]);
+    end
+    graph.set_trans(29, 3, 5'h1F, 32'h12B5_0000, 32'hFFFF_0000, 9);
+    graph.set_trans(30, 9, 5'h1F, 32'h0800_0000, 32'h0800_0000, 0);
+    return graph;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Graph registers
+  // ---------------------------------------------------------------------------
+
+  localparam bit [11:0] SPEC_REG_GRAPH_CTRL   = 12'h280;
+  localparam bit [11:0] SPEC_REG_GRAPH_STATUS = 12'h284;
+  localparam bit [11:0] SPEC_REG_TPID         = 12'h290;
+  localparam bit [11:0] SPEC_REG_STATE        = 12'h400;
+  localparam bit [11:0] SPEC_REG_TRANS        = 12'h800;
+
+  typedef struct packed {
+    bit [11:0] offset;
+    bit [31:0] value;
+  } inv_reg_write_t;
+
+  typedef inv_reg_write_t inv_reg_writes_t[$];
+
+  // register value of one graph register, as written and as read back
+  function automatic bit [31:0] graph_reg_value(input inv_graph graph, input bit [11:0] offset,
+                                                output bit mapped);
+    /* verilator no_inline_task */
+    int unsigned index;
+    mapped = 1'b1;
+    if (offset >= SPEC_REG_TPID && offset < SPEC_REG_TPID + 4 * SPEC_TPIDS) begin
+      index = (offset - SPEC_REG_TPID) / 4;
+      return {15'h0, graph.tpid_enable[index], graph.tpid[index]};
+    end
+    if (offset >= SPEC_REG_STATE && offset < SPEC_REG_STATE + 8 * SPEC_GRAPH_STATES) begin
+      inv_graph_state_t entry;
+      index = (offset - SPEC_REG_STATE) / 8;
+      entry = graph.states[index];
+      if (index == 0) entry = '{kind: KIND_L2, default: '0};
+      if (offset[2] == 1'b0) begin
+        return {3'h0, entry.length_by_8, entry.length_at, 2'h0, entry.look_b[5:1], 1'b0, 2'h0,
+                entry.look_a[5:1], 1'b0, 5'h0, entry.kind};
+      end
+      return {16'h0, entry.length_base[7:1], 1'b0, entry.length_mask};
+    end
+    if (offset >= SPEC_REG_TRANS && offset < SPEC_REG_TRANS + 16 * SPEC_GRAPH_TRANS) begin
+      inv_graph_trans_t entry;
+      index = (offset - SPEC_REG_TRANS) / 16;
+      entry = graph.trans[index];
+      case (offset[3:2])
+        2'd0: return entry.value;
+        2'd1: return entry.mask;
+        2'd2: return {entry.valid, 18'h0, entry.state_mask, 3'h0, entry.state_value};
+        default: return {17'h0, entry.user, 2'h0, entry.malformed, entry.last, 3'h0,
+                         entry.next_state};
+      endcase
+    end
+    mapped = 1'b0;
+    return '0;
+  endfunction
+
+  // every writable graph register in offset order; state 0 is read-only
+  function automatic inv_reg_writes_t graph_writes(input inv_graph graph);
+    /* verilator no_inline_task */
+    inv_reg_writes_t writes;
+    bit mapped;
+    for (int idx = 0; idx < int'(SPEC_TPIDS); idx++) begin
+      bit [11:0] offset;
+      offset = SPEC_REG_TPID + 12'(4 * idx);
+      writes.push_back('{offset: offset, value: graph_reg_value(graph, offset, mapped)});
+    end
+    for (int idx = 1; idx < int'(SPEC_GRAPH_STATES); idx++) begin
+      for (int word = 0; word < 2; word++) begin
+        bit [11:0] offset;
+        offset = SPEC_REG_STATE + 12'(8 * idx + 4 * word);
+        writes.push_back('{offset: offset, value: graph_reg_value(graph, offset, mapped)});
+      end
+    end
+    for (int idx = 0; idx < int'(SPEC_GRAPH_TRANS); idx++) begin
+      for (int word = 0; word < 4; word++) begin
+        bit [11:0] offset;
+        offset = SPEC_REG_TRANS + 12'(16 * idx + 4 * word);
+        writes.push_back('{offset: offset, value: graph_reg_value(graph, offset, mapped)});
+      end
+    end
+    return writes;
+  endfunction
+
+  // the writes that turn shadow graph from into graph to (driver step 2)
+  function automatic inv_reg_writes_t graph_change_writes(input inv_graph from,
+                                                          input inv_graph to);
+    /* verilator no_inline_task */
+    inv_reg_writes_t all;
+    inv_reg_writes_t changed;
+    bit mapped;
+    all = graph_writes(to);
+    foreach (all[idx]) begin
+      if (graph_reg_value(from, all[idx].offset, mapped) != all[idx].value) begin
+        changed.push_back(all[idx]);
+      end
+    end
+    return changed;
+  endfunction
+
+  // a graph register write applied to a model copy; 0 for an offset that
+  // is not a writable graph register
+  function automatic bit graph_apply_write(input inv_graph graph, input bit [11:0] offset,
+                                           input bit [31:0] value);
+    /* verilator no_inline_task */
+    int unsigned index;
+    if (offset >= SPEC_REG_TPID && offset < SPEC_REG_TPID + 4 * SPEC_TPIDS) begin
+      index = (offset - SPEC_REG_TPID) / 4;
+      graph.tpid[index] = value[15:0];
+      graph.tpid_enable[index] = value[16];
+      return 1'b1;
+    end
+    if (offset >= SPEC_REG_STATE && offset < SPEC_REG_STATE + 8 * SPEC_GRAPH_STATES) begin
+      index = (offset - SPEC_REG_STATE) / 8;
+      if (index == 0) return 1'b0;
+      if (offset[2] == 1'b0) begin
+        graph.states[index].kind        = value[2:0];
+        graph.states[index].look_a      = {value[13:9], 1'b0};
+        graph.states[index].look_b      = {value[21:17], 1'b0};
+        graph.states[index].length_at   = value[27:24];
+        graph.states[index].length_by_8 = value[28];
+      end else begin
+        graph.states[index].length_mask = value[7:0];
+        graph.states[index].length_base = {value[15:9], 1'b0};
+      end
+      return 1'b1;
+    end
+    if (offset >= SPEC_REG_TRANS && offset < SPEC_REG_TRANS + 16 * SPEC_GRAPH_TRANS) begin
+      index = (offset - SPEC_REG_TRANS) / 16;
+      case (offset[3:2])
+        2'd0: graph.trans[index].value = value;
+        2'd1: graph.trans[index].mask = value;
+        2'd2: begin
+          graph.trans[index].state_value = value[4:0];
+          graph.trans[index].state_mask  = value[12:8];
+          graph.trans[index].valid       = value[31];
+        end
+        default: begin
+          graph.trans[index].next_state = value[4:0];
+          graph.trans[index].last       = value[8];
+          graph.trans[index].malformed  = value[9];
+          graph.trans[index].user       = value[14:12];
+        end
+      endcase
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // ===========================================================================
   // Parser
   // ===========================================================================
 
+  // one header recorded by a parse step
   typedef struct {
-    inv_key_t key;
-    int       tags;
-    int       l3_offset;
-    bit       ipv4;             // IPv4 header accepted by the parser
-    int       ip_header_bytes;
-    int       ip_total_len;
-    bit       first_fragment;
-    bit       l4_ports;         // TCP or UDP header present in this frame
-    bit       icmp;
-    int       l4_offset;
+    inv_kind_e kind;
+    int        offset;
+    int        length;
+    int        tags;
+    bit [15:0] ether_type;
+    int        stage;
+  } inv_header_t;
+
+  typedef enum int {
+    END_DONE,
+    END_MALFORMED,
+    END_INCOMPLETE
+  } inv_parse_end_e;
+
+  typedef struct {
+    inv_key_t       key;
+    int             tags;             // tags of the outer Ethernet header
+    int             l3_offset;        // IP header, else the end of the L2 header
+    bit             ipv4;             // the key's IP header is IPv4
+    bit             ipv6;             // the key's IP header is IPv6
+    int             ip_header_bytes;
+    int             ip_total_len;     // IPv4 total length, IPv6 payload length + 40
+    bit             first_fragment;
+    bit             l4_ports;         // TCP or UDP header that the editor may edit
+    bit             icmp;
+    int             l4_offset;        // L4 header, else the end of the IP header
+    bit [7:0]       ttl;              // IPv4 TTL or IPv6 hop limit
+    inv_parse_end_e ending;
+    int             end_stage;        // stage of the last step, 11 past the last stage
+    int             steps;
+    int             records;
+    inv_header_t    headers[SPEC_PARSE_STAGES];
   } inv_parse_t;
 
-  function automatic inv_parse_t parse_frame(input byte_q_t data, input int unsigned port);
+  // a window byte; bytes at or past the frame's end read 0
+  function automatic bit [7:0] window_byte(const ref byte_q_t data, input int offset);
+    if (offset < 0 || offset >= data.size() || offset >= int'(SPEC_WINDOW_BYTES)) return 8'h00;
+    return data[offset];
+  endfunction
 
+  function automatic bit [15:0] window_word(const ref byte_q_t data, input int offset);
+    return {window_byte(data, offset), window_byte(data, offset + 1)};
+  endfunction
+
+  function automatic int usable_stage(input int deepest);
+    if (deepest < 64) return 1;
+    if (deepest < 128) return int'(SPEC_BEAT1_STAGE);
+    return int'(SPEC_BEAT2_STAGE);
+  endfunction
+
+  // first matching valid transition, -1 for none
+  function automatic int match_transition(input inv_graph graph, input int unsigned state,
+                                          input bit [31:0] lookahead);
+    for (int idx = 0; idx < int'(SPEC_GRAPH_TRANS); idx++) begin
+      inv_graph_trans_t entry;
+      entry = graph.trans[idx];
+      if (entry.valid && (((5'(state) ^ entry.state_value) & entry.state_mask) == 0) &&
+          (((lookahead ^ entry.value) & entry.mask) == 0)) begin
+        return idx;
+      end
+    end
+    return -1;
+  endfunction
+
+  // The chain of steps, the header checks and the stage schedule. Fills
+  // the recorded headers, the user flags and the ending.
+  function automatic void parse_steps(const ref byte_q_t data, input inv_graph graph,
+                                      ref inv_parse_t result, output bit [2:0] user);
+    int unsigned state;
+    int offset;
+    int stage;
+    int frame_len;
+    frame_len = data.size();
+    user = 3'h0;
+    state = 0;
+    offset = 0;
+    stage = 0;
+    result.ending = END_DONE;
+    result.steps = 0;
+    result.records = 0;
+    forever begin
+      inv_graph_state_t entry;
+      inv_kind_e kind;
+      int deepest;
+      int length;
+      int tags;
+      bit [15:0] ether_type;
+      bit [31:0] lookahead;
+      int hit;
+      bit [7:0] first_byte;
+
+      entry = graph.states[state];
+      kind = (state == 0) ? KIND_L2 : inv_kind_e'(entry.kind);
+      tags = 0;
+      ether_type = '0;
+
+      // bytes read and the stage they allow
+      if (kind == KIND_L2) begin
+        deepest = offset + int'(SPEC_L2_READ) - 1;
+      end else begin
+        deepest = offset + int'(entry.look_a) + 1;
+        if (offset + int'(entry.look_b) + 1 > deepest) deepest = offset + int'(entry.look_b) + 1;
+        if (entry.length_mask != 0 && offset + int'(entry.length_at) > deepest) begin
+          deepest = offset + int'(entry.length_at);
+        end
+      end
+      stage = (deepest < int'(SPEC_WINDOW_BYTES) && usable_stage(deepest) > stage + 1) ?
+          usable_stage(deepest) : stage + 1;
+      result.end_stage = (stage > int'(SPEC_PARSE_STAGES)) ? int'(SPEC_PARSE_STAGES) + 1 : stage;
+      if (stage > int'(SPEC_PARSE_STAGES)) begin
+        result.ending = END_INCOMPLETE;
+        return;
+      end
+      result.steps++;
+      if (deepest >= int'(SPEC_WINDOW_BYTES)) begin
+        result.ending = END_INCOMPLETE;
+        return;
+      end
+
+      // length and lookahead
+      if (kind == KIND_L2) begin
+        for (int tag = 0; tag < 2; tag++) begin
+          bit is_tag;
+          is_tag = 1'b0;
+          for (int idx = 0; idx < int'(SPEC_TPIDS); idx++) begin
+            if (graph.tpid_enable[idx] &&
+                window_word(data, offset + 12 + 4 * tag) == graph.tpid[idx]) begin
+              is_tag = 1'b1;
+            end
+          end
+          if (!is_tag || tags != tag) break;
+          tags++;
+        end
+        length = 14 + 4 * tags;
+        ether_type = window_word(data, offset + 12 + 4 * tags);
+        lookahead = {ether_type, 16'h0000};
+        if (state == 0 && offset == 0) result.tags = tags;
+      end else begin
+        length = int'(window_byte(data, offset + int'(entry.length_at)) & entry.length_mask) *
+            (entry.length_by_8 ? 8 : 4) + int'(entry.length_base);
+        lookahead = {window_word(data, offset + int'(entry.look_a)),
+                     window_word(data, offset + int'(entry.look_b))};
+      end
+
+      // header checks, in the order of the specification
+      if (offset + length > frame_len) begin
+        result.ending = END_MALFORMED;
+        return;
+      end
+      if (offset + length > int'(SPEC_WINDOW_BYTES)) begin
+        result.ending = END_INCOMPLETE;
+        return;
+      end
+      first_byte = window_byte(data, offset);
+      if (kind == KIND_IPV4 && (first_byte[7:4] != 4'd4 || first_byte[3:0] < 4'd5)) begin
+        result.ending = END_MALFORMED;
+        return;
+      end
+      if (kind == KIND_IPV6 && first_byte[7:4] != 4'd6) begin
+        result.ending = END_MALFORMED;
+        return;
+      end
+      hit = match_transition(graph, state, lookahead);
+      if (hit >= 0) user |= graph.trans[hit].user;
+      if (hit >= 0 && graph.trans[hit].malformed) begin
+        result.ending = END_MALFORMED;
+        return;
+      end
+
+      // record, then the next state or the end
+      result.headers[result.records] = '{kind: kind, offset: offset, length: length, tags: tags,
+                                         ether_type: ether_type, stage: stage};
+      result.records++;
+      if (hit < 0 || graph.trans[hit].last) return;
+      state = int'(graph.trans[hit].next_state);
+      offset += length;
+    end
+  endfunction
+
+  // key and editor facts from the recorded headers after the last tunnel
+  function automatic inv_parse_t parse_frame_graph(input byte_q_t data, input int unsigned port,
+                                                   input inv_graph graph);
     /* verilator no_inline_task */
     inv_parse_t result;
-    logic [15:0] ether_type;
-    int offset;
-    int length;
-    int header_bytes;
-    int required;
+    bit [2:0] user;
+    int first;
+    int l2;
+    int ip;
+    int l4;
+    int ext;
+    int frag;
+    int tunnel;
 
     result.key             = '0;
     result.tags            = 0;
     result.l3_offset       = 0;
     result.ipv4            = 1'b0;
+    result.ipv6            = 1'b0;
     result.ip_header_bytes = 0;
     result.ip_total_len    = 0;
     result.first_fragment  = 1'b0;
     result.l4_ports        = 1'b0;
     result.icmp            = 1'b0;
     result.l4_offset       = 0;
+    result.ttl             = '0;
+    result.end_stage       = 0;
     result.key.in_port     = 16'(port);
-    length                 = data.size();
-    if (length < 14) return result;
+    parse_steps(data, graph, result, user);
+    result.key.flags.user = user;
+    result.key.flags.header_malformed = (result.ending == END_MALFORMED);
+    result.key.flags.parse_incomplete = (result.ending == END_INCOMPLETE);
 
-    result.key.eth_dst = get48(data, 0);
-    result.key.eth_src = get48(data, 6);
-    ether_type = get16(data, 12);
-    offset = 14;
-
-    // VLAN tags
-    while ((ether_type == TPID_CTAG || ether_type == TPID_STAG) && result.tags < MAX_TAGS &&
-           offset + 4 <= length) begin
-      if (result.tags == 0) begin
-        result.key.vlan_pcp = data[offset][7:5];
-        result.key.vlan_id = {data[offset][3:0], data[offset+1]};
-        result.key.flags.vlan_tagged = 1'b1;
+    // headers of the key
+    tunnel = -1;
+    for (int idx = 0; idx < result.records; idx++) begin
+      if (result.headers[idx].kind == KIND_TUNNEL) tunnel = idx;
+    end
+    first = tunnel + 1;
+    l2 = -1;
+    ip = -1;
+    l4 = -1;
+    for (int idx = first; idx < result.records; idx++) begin
+      case (result.headers[idx].kind)
+        KIND_L2: l2 = idx;
+        KIND_IPV4, KIND_IPV6: ip = idx;
+        KIND_PORTS, KIND_ICMP: l4 = idx;
+        default: ;
+      endcase
+    end
+    ext = -1;
+    frag = -1;
+    if (ip >= 0) begin
+      for (int idx = ip + 1; idx < result.records; idx++) begin
+        if (result.headers[idx].kind == KIND_SKIP || result.headers[idx].kind == KIND_IPV6_FRAG) begin
+          ext = idx;
+        end
+        if (result.headers[idx].kind == KIND_IPV6_FRAG) frag = idx;
       end
-      ether_type = get16(data, offset + 2);
-      offset += 4;
-      result.tags++;
     end
-    result.key.eth_type = ether_type;
-    result.l3_offset = offset;
-    if (ether_type != ETYPE_IPV4) return result;
 
-    // IPv4 header, total length and checksum unchecked
-    if (offset >= length) begin
-      result.key.flags.header_malformed = 1'b1;
-      return result;
+    // tunnel
+    if (tunnel >= 0) begin
+      int at;
+      at = result.headers[tunnel].offset;
+      result.key.flags.tunnel = 1'b1;
+      result.key.tun_vni = {window_byte(data, at + 4), window_byte(data, at + 5),
+                            window_byte(data, at + 6)};
     end
-    header_bytes = 4 * int'(data[offset][3:0]);
-    if (data[offset][7:4] != 4'd4 || header_bytes < 20 || offset + header_bytes > length) begin
-      result.key.flags.header_malformed = 1'b1;
-      return result;
-    end
-    result.ipv4 = 1'b1;
-    result.ip_header_bytes = header_bytes;
-    result.ip_total_len = int'(get16(data, offset + 2));
-    result.key.ip_tos = data[offset+1][7:2];
-    result.key.ip_proto = data[offset+9];
-    result.key.ip_src = {IPV4_MAPPED, get32(data, offset + 12)};
-    result.key.ip_dst = {IPV4_MAPPED, get32(data, offset + 16)};
-    result.key.flags.ip_fragment = data[offset+6][5] || ({data[offset+6][4:0], data[offset+7]} != 0);
-    result.first_fragment = ({data[offset+6][4:0], data[offset+7]} == 0);
-    result.l4_offset = offset + header_bytes;
-    if (!result.first_fragment) return result;
 
-    // L4 ports, ICMP type and code
-    if (result.key.ip_proto == PROTO_TCP) required = 20;
-    else if (result.key.ip_proto == PROTO_UDP) required = 8;
-    else if (result.key.ip_proto == PROTO_ICMP) required = 4;
-    else required = 0;
-    if (required == 0) return result;
-    if (result.l4_offset + required > length) begin
-      result.key.flags.header_malformed = 1'b1;
-      return result;
+    // Ethernet
+    if (l2 >= 0) begin
+      int at;
+      at = result.headers[l2].offset;
+      result.key.eth_dst  = {window_word(data, at), window_word(data, at + 2),
+                             window_word(data, at + 4)};
+      result.key.eth_src  = {window_word(data, at + 6), window_word(data, at + 8),
+                             window_word(data, at + 10)};
+      result.key.eth_type = result.headers[l2].ether_type;
+      if (result.headers[l2].tags != 0) begin
+        bit [15:0] tci;
+        tci = window_word(data, at + 14);
+        result.key.flags.vlan_tagged = 1'b1;
+        result.key.vlan_pcp = tci[15:13];
+        result.key.vlan_id  = tci[11:0];
+      end
+      result.l3_offset = at + result.headers[l2].length;
     end
-    if (result.key.ip_proto == PROTO_ICMP) begin
-      result.icmp       = 1'b1;
-      result.key.l4_src = 16'(data[result.l4_offset]);
-      result.key.l4_dst = 16'(data[result.l4_offset+1]);
-    end else begin
-      result.l4_ports   = 1'b1;
-      result.key.l4_src = get16(data, result.l4_offset);
-      result.key.l4_dst = get16(data, result.l4_offset + 2);
+
+    // IP
+    if (ip >= 0) begin
+      int at;
+      at = result.headers[ip].offset;
+      result.l3_offset = at;
+      result.ip_header_bytes = result.headers[ip].length;
+      result.l4_offset = at + result.headers[ip].length;
+      if (result.headers[ip].kind == KIND_IPV4) begin
+        bit [15:0] fragment;
+        bit [7:0] tos;
+        fragment = window_word(data, at + 6);
+        tos = window_byte(data, at + 1);
+        result.ipv4 = 1'b1;
+        result.ip_total_len = int'(window_word(data, at + 2));
+        result.ttl = window_byte(data, at + 8);
+        result.key.ip_tos = tos[7:2];
+        result.key.ip_proto = window_byte(data, at + 9);
+        result.key.ip_src = {IPV4_MAPPED, window_word(data, at + 12), window_word(data, at + 14)};
+        result.key.ip_dst = {IPV4_MAPPED, window_word(data, at + 16), window_word(data, at + 18)};
+        result.key.flags.ip_fragment = fragment[13] || (fragment[12:0] != 0);
+        result.first_fragment = (fragment[12:0] == 0);
+      end else begin
+        bit [31:0] head;
+        head = {window_word(data, at), window_word(data, at + 2)};
+        result.ipv6 = 1'b1;
+        result.ip_total_len = int'(window_word(data, at + 4)) + 40;
+        result.ttl = window_byte(data, at + 7);
+        result.key.ip_tos = head[27:22];
+        result.key.ip_label = head[19:0];
+        for (int idx = 0; idx < 8; idx++) begin
+          result.key.ip_src[127-16*idx-:16] = window_word(data, at + 8 + 2 * idx);
+          result.key.ip_dst[127-16*idx-:16] = window_word(data, at + 24 + 2 * idx);
+        end
+        result.key.ip_proto = (ext >= 0) ? window_byte(data, result.headers[ext].offset) :
+            window_byte(data, at + 6);
+        result.first_fragment = 1'b1;
+        if (frag >= 0) begin
+          bit [15:0] fragment;
+          fragment = window_word(data, result.headers[frag].offset + 2);
+          result.key.flags.ip_fragment = fragment[0] || (fragment[15:3] != 0);
+          result.first_fragment = (fragment[15:3] == 0);
+        end
+      end
+    end
+
+    // L4
+    if (l4 >= 0) begin
+      int at;
+      at = result.headers[l4].offset;
+      result.l4_offset = at;
+      if (result.headers[l4].kind == KIND_ICMP) begin
+        result.icmp       = 1'b1;
+        result.key.l4_src = {8'h00, window_byte(data, at)};
+        result.key.l4_dst = {8'h00, window_byte(data, at + 1)};
+      end else begin
+        result.key.l4_src = window_word(data, at);
+        result.key.l4_dst = window_word(data, at + 2);
+        result.l4_ports = ip >= 0 && !result.key.flags.header_malformed &&
+            (result.key.ip_proto == PROTO_TCP || result.key.ip_proto == PROTO_UDP);
+      end
     end
     return result;
+  endfunction
+
+  inv_graph reset_graph_shared;
+
+  // frame parsed by the reset graph, which gives the key of release 1.0
+  function automatic inv_parse_t parse_frame(input byte_q_t data, input int unsigned port);
+    if (reset_graph_shared == null) reset_graph_shared = reset_graph();
+    return parse_frame_graph(data, port, reset_graph_shared);
   endfunction
 
   // ===========================================================================
@@ -555,12 +1100,17 @@ package inv_model_pkg;
   // Header editor
   // ===========================================================================
 
+  // the IP header of the key, which the editor may edit
+  function automatic bit has_ip_header(const ref inv_parse_t parsed);
+    return (parsed.ipv4 || parsed.ipv6) && !parsed.key.flags.header_malformed;
+  endfunction
+
   // offset of the L4 checksum the port and address edits update, -1 for none
   function automatic int l4_check_offset(const ref inv_parse_t parsed, const ref byte_q_t data);
-    if (!parsed.l4_ports || parsed.key.flags.header_malformed) return -1;
+    if (!parsed.l4_ports || !has_ip_header(parsed)) return -1;
     if (parsed.key.ip_proto == PROTO_TCP) return parsed.l4_offset + 16;
-    // a received UDP checksum of zero means none and stays zero
-    if (get16(data, parsed.l4_offset + 6) == 16'h0000) return -1;
+    // over IPv4 a received UDP checksum of zero means none and stays zero
+    if (parsed.ipv4 && get16(data, parsed.l4_offset + 6) == 16'h0000) return -1;
     return parsed.l4_offset + 6;
   endfunction
 
@@ -582,8 +1132,56 @@ package inv_model_pkg;
                                      input inv_action_t action);
 
     /* verilator no_inline_task */
-    return action.dec_ttl && parsed.ipv4 && !parsed.key.flags.header_malformed &&
-        data[parsed.l3_offset+8] <= 8'd1;
+    return action.dec_ttl && has_ip_header(parsed) && parsed.ttl <= 8'd1;
+  endfunction
+
+  // an IP or L4 edit on a tunneled frame, which is not delivered
+  function automatic bit tunnel_edit(input inv_parse_t parsed, input inv_action_t action);
+    /* verilator no_inline_task */
+    return parsed.key.flags.tunnel && (action.set_ip_src || action.set_ip_dst || action.set_dscp ||
+                                       action.set_l4_src || action.set_l4_dst || action.dec_ttl);
+  endfunction
+
+  // deepest byte that the edits of an action write on this frame, the
+  // checksums that they update included, -1 when they write none
+  function automatic int deepest_edit(input inv_parse_t parsed, input inv_action_t action);
+    /* verilator no_inline_task */
+    int deepest;
+    int ip;
+    int l4_check_end;
+    deepest = -1;
+    ip = parsed.l3_offset;
+    l4_check_end = !parsed.l4_ports ? -1 :
+        (parsed.key.ip_proto == PROTO_TCP) ? parsed.l4_offset + 17 : parsed.l4_offset + 7;
+    if (action.set_eth_dst || action.set_eth_src) deepest = 11;
+    if (action.vlan_op == VLAN_PUSH || (action.vlan_op != VLAN_KEEP && parsed.tags != 0)) begin
+      deepest = 15;
+    end
+    if (has_ip_header(parsed) && parsed.ipv4) begin
+      if (action.set_dscp || action.dec_ttl) deepest = (ip + 11 > deepest) ? ip + 11 : deepest;
+      if (action.set_ip_src || action.set_ip_dst) begin
+        int last;
+        last = action.set_ip_dst ? ip + 19 : ip + 15;
+        if (l4_check_end > last) last = l4_check_end;
+        if (last > deepest) deepest = last;
+      end
+    end
+    if (has_ip_header(parsed) && parsed.ipv6) begin
+      if (action.dec_ttl && ip + 7 > deepest) deepest = ip + 7;
+      if (action.set_dscp && ip + 1 > deepest) deepest = ip + 1;
+    end
+    if (parsed.l4_ports && (action.set_l4_src || action.set_l4_dst)) begin
+      int last;
+      last = action.set_l4_dst ? parsed.l4_offset + 3 : parsed.l4_offset + 1;
+      if (l4_check_end > last) last = l4_check_end;
+      if (last > deepest) deepest = last;
+    end
+    return deepest;
+  endfunction
+
+  function automatic bit past_reach(input inv_parse_t parsed, input inv_action_t action);
+    /* verilator no_inline_task */
+    return deepest_edit(parsed, action) >= int'(SPEC_EDIT_REACH);
   endfunction
 
   // field rewrites on the received frame, then the VLAN operation
@@ -594,13 +1192,15 @@ package inv_model_pkg;
     int ip;
     int l4;
     int l4_check;
+    bit l4_touched;
     out = data;
     ip  = parsed.l3_offset;
     l4  = parsed.l4_offset;
+    l4_touched = 1'b0;
+    l4_check = l4_check_offset(parsed, data);
 
-    // IPv4 and L4
-    if (parsed.ipv4 && !parsed.key.flags.header_malformed) begin
-      l4_check = l4_check_offset(parsed, data);
+    // IPv4
+    if (has_ip_header(parsed) && parsed.ipv4 && !parsed.key.flags.tunnel) begin
       if (action.dec_ttl && out[ip+8] > 8'd1) begin
         edit_word(out, ip + 8, {out[ip+8] - 8'd1, out[ip+9]}, ip + 10, -1);
       end
@@ -610,28 +1210,48 @@ package inv_model_pkg;
       if (action.set_ip_src) begin
         edit_word(out, ip + 12, action.ip_src[31:16], ip + 10, l4_check);
         edit_word(out, ip + 14, action.ip_src[15:0], ip + 10, l4_check);
+        l4_touched = 1'b1;
       end
       if (action.set_ip_dst) begin
         edit_word(out, ip + 16, action.ip_dst[31:16], ip + 10, l4_check);
         edit_word(out, ip + 18, action.ip_dst[15:0], ip + 10, l4_check);
+        l4_touched = 1'b1;
       end
-      if (parsed.l4_ports) begin
-        if (action.set_l4_src) edit_word(out, l4, action.l4_src, -1, l4_check);
-        if (action.set_l4_dst) edit_word(out, l4 + 2, action.l4_dst, -1, l4_check);
+    end
+
+    // IPv6, where neither edit is under a checksum
+    if (has_ip_header(parsed) && parsed.ipv6 && !parsed.key.flags.tunnel) begin
+      if (action.dec_ttl && out[ip+7] > 8'd1) out[ip+7] = out[ip+7] - 8'd1;
+      if (action.set_dscp) begin
+        out[ip]   = {out[ip][7:4], action.dscp[5:2]};
+        out[ip+1] = {action.dscp[1:0], out[ip+1][5:0]};
       end
-      if (l4_check >= 0 && parsed.key.ip_proto == PROTO_UDP && get16(out, l4_check) == 16'h0) begin
-        put16(out, l4_check, 16'hFFFF);
+    end
+
+    // L4 ports
+    if (parsed.l4_ports && !parsed.key.flags.tunnel) begin
+      if (action.set_l4_src) begin
+        edit_word(out, l4, action.l4_src, -1, l4_check);
+        l4_touched = 1'b1;
       end
+      if (action.set_l4_dst) begin
+        edit_word(out, l4 + 2, action.l4_dst, -1, l4_check);
+        l4_touched = 1'b1;
+      end
+    end
+    if (l4_touched && l4_check >= 0 && parsed.key.ip_proto == PROTO_UDP &&
+        get16(out, l4_check) == 16'h0) begin
+      put16(out, l4_check, 16'hFFFF);
     end
 
     // Ethernet
     if (action.set_eth_dst) put48(out, 0, action.eth_dst);
     if (action.set_eth_src) put48(out, 6, action.eth_src);
 
-    // VLAN
+    // VLAN, on the outer Ethernet header
     case (action.vlan_op)
       VLAN_SET: begin
-        if (parsed.key.flags.vlan_tagged) put16(out, 14, action.vlan_tci);
+        if (parsed.tags != 0) put16(out, 14, action.vlan_tci);
       end
       VLAN_PUSH: begin
         out.insert(12, TPID_CTAG[15:8]);
@@ -640,7 +1260,7 @@ package inv_model_pkg;
         out.insert(15, action.vlan_tci[7:0]);
       end
       VLAN_POP: begin
-        if (parsed.key.flags.vlan_tagged) begin
+        if (parsed.tags != 0) begin
           for (int idx = 0; idx < 4; idx++) out.delete(12);
         end
       end
@@ -1346,7 +1966,8 @@ package inv_model_pkg;
     FATE_DROP_ACTION,
     FATE_DROP_TTL,
     FATE_DROP_MISS,
-    FATE_TO_HOST
+    FATE_TO_HOST,
+    FATE_EDIT_HOST
   } inv_fate_e;
 
   // what one classification result does to a frame
@@ -1399,10 +2020,18 @@ package inv_model_pkg;
     result.tuser = {1'b1, rule.rule_id};
     if (rule.action.kind == ACT_DROP) begin
       result.fate = FATE_DROP_ACTION;
+    end else if (tunnel_edit(parsed, rule.action)) begin
+      result.fate   = FATE_EDIT_HOST;
+      result.record = 1'b1;
+      result.reason = EXC_TUNNEL_EDIT;
     end else if (ttl_expires(data, parsed, rule.action)) begin
       result.fate   = FATE_DROP_TTL;
       result.record = 1'b1;
       result.reason = EXC_TTL;
+    end else if (past_reach(parsed, rule.action)) begin
+      result.fate   = FATE_EDIT_HOST;
+      result.record = 1'b1;
+      result.reason = EXC_REACH;
     end else begin
       result.fate  = (rule.action.kind == ACT_TO_HOST) ? FATE_TO_HOST : FATE_FORWARD;
       result.data  = edit_frame(data, parsed, rule.action);
@@ -1725,6 +2354,105 @@ package inv_model_pkg;
     return 1'b1;
   endfunction
 
+  // TCP or UDP checksum over the IPv6 pseudo header and the segment
+  function automatic bit [15:0] l4_checksum_v6(const ref byte_q_t data, input int ip_offset,
+                                               input int l4_offset, input int l4_bytes,
+                                               input int check_offset, input bit [7:0] proto);
+    bit [31:0] acc;
+    acc = 0;
+    acc = sum_bytes(data, ip_offset + 8, 32, acc);
+    acc = sum_add(acc, 16'(l4_bytes >> 16));
+    acc = sum_add(acc, 16'(l4_bytes));
+    acc = sum_add(acc, {8'h00, proto});
+    for (int idx = 0; idx < l4_bytes; idx += 2) begin
+      bit [15:0] word;
+      if (idx + 1 < l4_bytes) word = {data[l4_offset+idx], data[l4_offset+idx+1]};
+      else word = {data[l4_offset+idx], 8'h00};
+      if (l4_offset + idx != check_offset) acc = sum_add(acc, word);
+    end
+    return ~sum_fold(acc);
+  endfunction
+
+  // Checksums of a frame parsed by a graph, recomputed from scratch: every
+  // recorded IPv4 header, and the TCP or UDP header that follows each IP
+  // header and its extension headers, outer and inner headers alike.
+  function automatic bit checksums_ok_graph(input byte_q_t data, input inv_graph graph,
+                                            output string why);
+    /* verilator no_inline_task */
+    inv_parse_t parsed;
+    why = "";
+    parsed = parse_frame_graph(data, 0, graph);
+    for (int idx = 0; idx < parsed.records; idx++) begin
+      inv_header_t ip;
+      bit [7:0] proto;
+      bit fragment;
+      int ip_end;
+      int next;
+      ip = parsed.headers[idx];
+      if (ip.kind != KIND_IPV4 && ip.kind != KIND_IPV6) continue;
+      if (ip.kind == KIND_IPV4) begin
+        bit [15:0] flags;
+        if (ipv4_header_checksum(data, ip.offset, ip.length) != get16(data, ip.offset + 10)) begin
+          why = $sformatf("ipv4 header checksum at byte %0d", ip.offset);
+          return 1'b0;
+        end
+        proto = data[ip.offset+9];
+        flags = get16(data, ip.offset + 6);
+        fragment = flags[13] || (flags[12:0] != 0);
+        ip_end = ip.offset + int'(get16(data, ip.offset + 2));
+      end else begin
+        proto = data[ip.offset+6];
+        fragment = 1'b0;
+        ip_end = ip.offset + 40 + int'(get16(data, ip.offset + 4));
+      end
+
+      // extension headers up to the L4 header
+      next = idx + 1;
+      while (next < parsed.records && (parsed.headers[next].kind == KIND_SKIP ||
+                                       parsed.headers[next].kind == KIND_IPV6_FRAG)) begin
+        if (parsed.headers[next].kind == KIND_IPV6_FRAG) begin
+          bit [15:0] offset_word;
+          offset_word = get16(data, parsed.headers[next].offset + 2);
+          fragment = fragment || offset_word[0] || (offset_word[15:3] != 0);
+        end
+        proto = data[parsed.headers[next].offset];
+        next++;
+      end
+      if (next >= parsed.records || parsed.headers[next].kind != KIND_PORTS || fragment ||
+          ip_end > data.size()) begin
+        continue;
+      end
+      begin
+        int at;
+        int segment;
+        int check_at;
+        bit [15:0] want;
+        at = parsed.headers[next].offset;
+        segment = ip_end - at;
+        if (proto == PROTO_TCP && segment >= 20) check_at = at + 16;
+        else if (proto == PROTO_UDP && segment >= 8) check_at = at + 6;
+        else continue;
+        if (proto == PROTO_UDP && ip.kind == KIND_IPV4 && get16(data, check_at) == 16'h0) continue;
+        want = (ip.kind == KIND_IPV4) ? l4_checksum(data, ip.offset, at, segment, check_at) :
+            l4_checksum_v6(data, ip.offset, at, segment, check_at, proto);
+        if (proto == PROTO_UDP && want == 16'h0) want = 16'hFFFF;
+        if (want != get16(data, check_at)) begin
+          why = $sformatf("%s checksum at byte %0d", (proto == PROTO_TCP) ? "tcp" : "udp", check_at);
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // metadata beat of an exception record, from the field table of the
+  // specification rather than the shared package
+  function automatic bit [44:0] exc_meta_word(input inv_exc_reason_e reason, input bit port,
+                                              input bit [7:0] seq, input bit hit,
+                                              input bit [17:0] rule_id, input bit [13:0] length);
+    return {3'(reason), port, seq, hit, rule_id, length};
+  endfunction
+
   // ===========================================================================
   // Port counters
   // ===========================================================================
@@ -1747,6 +2475,7 @@ package inv_model_pkg;
       12:      return "DROP_MISS";
       13:      return "EXC_SENT";
       14:      return "EXC_REFUSED";
+      15:      return "EDIT_HOST";
       default: return $sformatf("counter %0d", index);
     endcase
   endfunction
