@@ -489,74 +489,83 @@ package inv_model_pkg;
     bit                      tpid_enable[SPEC_TPIDS];
     inv_graph_state_t        states     [SPEC_GRAPH_STATES];
     inv_graph_trans_t        trans      [SPEC_GRAPH_TRANS];
-
-    // every TPID disabled, every state skip but state 0, no transition
-    function new();
-      foreach (tpid[idx]) begin
-        tpid[idx] = '0;
-        tpid_enable[idx] = 1'b0;
-      end
-      foreach (states[idx]) states[idx] = '0;
-      foreach (trans[idx]) trans[idx] = '0;
-      states[0].kind = KIND_L2;
-    endfunction
-
-    function void set_tpid(int unsigned index, bit [15:0] value, bit enable);
-      tpid[index] = value;
-      tpid_enable[index] = enable;
-    endfunction
-
-    function void set_state(int unsigned index, inv_kind_e kind, int unsigned look_a,
-                            int unsigned look_b, int unsigned length_at,
-                            bit [7:0] length_mask, bit length_by_8, int unsigned length_base);
-      if (index == 0) return;
-      states[index] = '{kind: kind, look_a: 6'(look_a), look_b: 6'(look_b),
-                        length_at: 4'(length_at), length_mask: length_mask,
-                        length_by_8: length_by_8, length_base: 8'(length_base)};
-    endfunction
-
-    function void set_trans(int unsigned index, int unsigned state_value, bit [4:0] state_mask,
-                            bit [31:0] value, bit [31:0] mask, int unsigned next_state,
-                            bit last = 1'b0, bit malformed = 1'b0, bit [2:0] user = 3'd0);
-      trans[index] = '{valid: 1'b1, state_value: 5'(state_value), state_mask: state_mask,
-                       value: value, mask: mask, next_state: 5'(next_state), last: last,
-                       malformed: malformed, user: user};
-    endfunction
-
-    function inv_graph copy();
-      inv_graph other;
-      other = new();
-      other.tpid = tpid;
-      other.tpid_enable = tpid_enable;
-      other.states = states;
-      other.trans = trans;
-      return other;
-    endfunction
-
-    function bit equals(inv_graph other);
-      return other != null && tpid == other.tpid && tpid_enable == other.tpid_enable &&
-          states == other.states && trans == other.trans;
-    endfunction
   endclass
+
+  // Graph entries are built by functions rather than class methods,
+  // because Verilator cannot compile a method that writes its own members
+  // into a function that is kept out of line.
+  function automatic inv_graph_state_t graph_state(input inv_kind_e kind, input int unsigned look_a,
+                                                   input int unsigned look_b,
+                                                   input int unsigned length_at,
+                                                   input bit [7:0] length_mask,
+                                                   input bit length_by_8,
+                                                   input int unsigned length_base);
+    return '{kind: kind, look_a: 6'(look_a), look_b: 6'(look_b), length_at: 4'(length_at),
+             length_mask: length_mask, length_by_8: length_by_8, length_base: 8'(length_base)};
+  endfunction
+
+  function automatic inv_graph_trans_t graph_trans(input int unsigned state_value,
+                                                   input bit [4:0] state_mask,
+                                                   input bit [31:0] value, input bit [31:0] mask,
+                                                   input int unsigned next_state,
+                                                   input bit last = 1'b0,
+                                                   input bit malformed = 1'b0,
+                                                   input bit [2:0] user = 3'd0);
+    return '{valid: 1'b1, state_value: 5'(state_value), state_mask: state_mask, value: value,
+             mask: mask, next_state: 5'(next_state), last: last, malformed: malformed,
+             user: user};
+  endfunction
+
+  // every TPID disabled, every state skip but state 0, no transition
+  function automatic inv_graph empty_graph();
+    inv_graph graph;
+    graph = new();
+    foreach (graph.tpid[idx]) begin
+      graph.tpid[idx] = '0;
+      graph.tpid_enable[idx] = 1'b0;
+    end
+    foreach (graph.states[idx]) graph.states[idx] = '0;
+    foreach (graph.trans[idx]) graph.trans[idx] = '0;
+    graph.states[0].kind = KIND_L2;
+    return graph;
+  endfunction
+
+  function automatic inv_graph graph_copy(input inv_graph graph);
+    inv_graph other;
+    other = empty_graph();
+    other.tpid = graph.tpid;
+    other.tpid_enable = graph.tpid_enable;
+    other.states = graph.states;
+    other.trans = graph.trans;
+    return other;
+  endfunction
+
+  function automatic bit graph_equal(input inv_graph left, input inv_graph right);
+    return left != null && right != null && left.tpid == right.tpid &&
+        left.tpid_enable == right.tpid_enable && left.states == right.states &&
+        left.trans == right.trans;
+  endfunction
 
   // reset graph: Ethernet with two tags, IPv4, TCP, UDP, ICMP
   function automatic inv_graph reset_graph();
     inv_graph graph;
-    graph = new();
-    graph.set_tpid(0, TPID_CTAG, 1'b1);
-    graph.set_tpid(1, TPID_STAG, 1'b1);
+    graph = empty_graph();
+    graph.tpid[0] = TPID_CTAG;
+    graph.tpid_enable[0] = 1'b1;
+    graph.tpid[1] = TPID_STAG;
+    graph.tpid_enable[1] = 1'b1;
 
     // states
-    graph.set_state(1, KIND_IPV4, 6, 8, 0, 8'h0F, 1'b0, 0);
-    graph.set_state(2, KIND_PORTS, 0, 2, 0, 8'h00, 1'b0, 20);
-    graph.set_state(3, KIND_PORTS, 2, 0, 0, 8'h00, 1'b0, 8);
-    graph.set_state(4, KIND_ICMP, 0, 0, 0, 8'h00, 1'b0, 4);
+    graph.states[1] = graph_state(KIND_IPV4, 6, 8, 0, 8'h0F, 1'b0, 0);
+    graph.states[2] = graph_state(KIND_PORTS, 0, 2, 0, 8'h00, 1'b0, 20);
+    graph.states[3] = graph_state(KIND_PORTS, 2, 0, 0, 8'h00, 1'b0, 8);
+    graph.states[4] = graph_state(KIND_ICMP, 0, 0, 0, 8'h00, 1'b0, 4);
 
     // transitions
-    graph.set_trans(0, 0, 5'h1F, 32'h0800_0000, 32'hFFFF_0000, 1);
-    graph.set_trans(1, 1, 5'h1F, 32'h0000_0006, 32'h1FFF_00FF, 2);
-    graph.set_trans(2, 1, 5'h1F, 32'h0000_0011, 32'h1FFF_00FF, 3);
-    graph.set_trans(3, 1, 5'h1F, 32'h0000_0001, 32'h1FFF_00FF, 4);
+    graph.trans[0] = graph_trans(0, 5'h1F, 32'h0800_0000, 32'hFFFF_0000, 1);
+    graph.trans[1] = graph_trans(1, 5'h1F, 32'h0000_0006, 32'h1FFF_00FF, 2);
+    graph.trans[2] = graph_trans(1, 5'h1F, 32'h0000_0011, 32'h1FFF_00FF, 3);
+    graph.trans[3] = graph_trans(1, 5'h1F, 32'h0000_0001, 32'h1FFF_00FF, 4);
     return graph;
   endfunction
 
@@ -570,24 +579,24 @@ package inv_model_pkg;
     next_state = '{6, 6, 6, 8, 7, 2, 3, 4};
 
     // states
-    graph.set_state(5, KIND_IPV6, 6, 0, 0, 8'h00, 1'b0, 40);
-    graph.set_state(6, KIND_SKIP, 0, 0, 1, 8'hFF, 1'b1, 8);
-    graph.set_state(7, KIND_SKIP, 0, 0, 1, 8'hFF, 1'b0, 8);
-    graph.set_state(8, KIND_IPV6_FRAG, 0, 2, 0, 8'h00, 1'b0, 8);
-    graph.set_state(9, KIND_TUNNEL, 0, 0, 0, 8'h00, 1'b0, 8);
+    graph.states[5] = graph_state(KIND_IPV6, 6, 0, 0, 8'h00, 1'b0, 40);
+    graph.states[6] = graph_state(KIND_SKIP, 0, 0, 1, 8'hFF, 1'b1, 8);
+    graph.states[7] = graph_state(KIND_SKIP, 0, 0, 1, 8'hFF, 1'b0, 8);
+    graph.states[8] = graph_state(KIND_IPV6_FRAG, 0, 2, 0, 8'h00, 1'b0, 8);
+    graph.states[9] = graph_state(KIND_TUNNEL, 0, 0, 0, 8'h00, 1'b0, 8);
 
     // transitions
-    graph.set_trans(4, 0, 5'h1F, 32'h86DD_0000, 32'hFFFF_0000, 5);
+    graph.trans[4] = graph_trans(0, 5'h1F, 32'h86DD_0000, 32'hFFFF_0000, 5);
     foreach (next_header[idx]) begin
-      graph.set_trans(5 + idx, 5, 5'h1F, {next_header[idx], 24'h0}, 32'hFF00_0000,
+      graph.trans[5 + idx] = graph_trans(5, 5'h1F, {next_header[idx], 24'h0}, 32'hFF00_0000,
                       next_state[idx]);
-      graph.set_trans(13 + idx, 6, 5'h1E, {next_header[idx], 24'h0}, 32'hFF00_0000,
+      graph.trans[13 + idx] = graph_trans(6, 5'h1E, {next_header[idx], 24'h0}, 32'hFF00_0000,
                       next_state[idx]);
-      graph.set_trans(21 + idx, 8, 5'h1F, {next_header[idx], 24'h0}, 32'hFF00_FFF8,
+      graph.trans[21 + idx] = graph_trans(8, 5'h1F, {next_header[idx], 24'h0}, 32'hFF00_FFF8,
                       next_state[idx]);
     end
-    graph.set_trans(29, 3, 5'h1F, 32'h12B5_0000, 32'hFFFF_0000, 9);
-    graph.set_trans(30, 9, 5'h1F, 32'h0800_0000, 32'h0800_0000, 0);
+    graph.trans[29] = graph_trans(3, 5'h1F, 32'h12B5_0000, 32'hFFFF_0000, 9);
+    graph.trans[30] = graph_trans(9, 5'h1F, 32'h0800_0000, 32'h0800_0000, 0);
     return graph;
   endfunction
 
@@ -1075,12 +1084,10 @@ package inv_model_pkg;
     return result;
   endfunction
 
-  inv_graph reset_graph_shared;
-
   // frame parsed by the reset graph, which gives the key of release 1.0
   function automatic inv_parse_t parse_frame(input byte_q_t data, input int unsigned port);
-    if (reset_graph_shared == null) reset_graph_shared = reset_graph();
-    return parse_frame_graph(data, port, reset_graph_shared);
+    /* verilator no_inline_task */
+    return parse_frame_graph(data, port, reset_graph());
   endfunction
 
   // ===========================================================================

@@ -418,15 +418,15 @@ module tb_parse_model;
       check(graph_apply_write(shadow, writes[idx].offset, writes[idx].value), $sformatf(
             "write to %h is not a graph register", writes[idx].offset));
     end
-    check(shadow.equals(wanted), "changed registers do not rebuild the IPv6 and VXLAN graph");
+    check(graph_equal(shadow, wanted), "changed registers do not rebuild the IPv6 and VXLAN graph");
     // states 5 to 9 take two words each, entries 4 to 30 up to four
     check(writes.size() > 10 && writes.size() <= 10 + 27 * 4, $sformatf(
           "%0d registers differ between the two graphs", writes.size()));
     writes = graph_writes(wanted);
     check(writes.size() == 4 + 31 * 2 + 64 * 4, $sformatf("%0d graph registers", writes.size()));
-    shadow = new();
+    shadow = empty_graph();
     foreach (writes[idx]) void'(graph_apply_write(shadow, writes[idx].offset, writes[idx].value));
-    check(shadow.equals(wanted), "every register does not rebuild the graph");
+    check(graph_equal(shadow, wanted), "every register does not rebuild the graph");
 
     // register fields of section 8.7
     check(graph_reg_value(wanted, 12'h290, mapped) == 32'h0001_8100 && mapped, "TPID0");
