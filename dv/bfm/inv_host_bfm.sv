@@ -31,7 +31,7 @@ module inv_host_bfm (
   import inv_model_pkg::*;
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
-  localparam int unsigned NUM_COUNTERS = 15;
+  localparam int unsigned NUM_COUNTERS = 16;
 
   // CPL_HEAD fields
   localparam int unsigned CPL_VALID_BIT = 0;
@@ -652,7 +652,7 @@ module inv_host_bfm (
       return info_of($sformatf("CMD_MASK%0d", index), ACCESS_RW, 32'hFFFF_FFFF);
     end
 
-    // counter blocks of 15 words at 0x100 and 0x140
+    // counter blocks of 16 words at 0x100 and 0x140
     if (addr[1:0] == 2'b00 && addr >= 12'h100 && addr < 12'h100 + 12'(ports) * 12'h040) begin
       int unsigned port;
       int unsigned index;

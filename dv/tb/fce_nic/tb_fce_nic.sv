@@ -12,9 +12,10 @@ module tb_fce_nic #(
   import inv_pkg::*;
   import inv_reg_pkg::*;
   import inv_model_pkg::*;
+  import inv_graph_pkg::*;
 
   localparam int unsigned RULE_IDS = NUM_BANKS * BANK_ENTRIES + TCAM_ENTRIES;
-  localparam int unsigned NUM_COUNTERS = 15;
+  localparam int unsigned NUM_COUNTERS = 16;
   // a frame is looked up before its first beat is due on tx
   localparam int unsigned LOOKUP_BOUND = 48;
   localparam int unsigned PASS_LATENCY = 48;
@@ -66,6 +67,7 @@ module tb_fce_nic #(
   localparam int C_MISS_DROP = 12;
   localparam int C_EXC_SENT = 13;
   localparam int C_EXC_REF = 14;
+  localparam int C_EDIT_HOST = 15;
 
   // ===========================================================================
   // Clock, reset and cycle count
@@ -421,12 +423,21 @@ module tb_fce_nic #(
   int unsigned   next_frame_id;
   int unsigned   next_rule_id;
   int unsigned   next_slot;
+  // parse of a frame as its test built it, for frames that the release 1.0
+  // parse of the model does not describe
+  inv_parse_t    parse_given     [int unsigned];
+
+  function automatic inv_parse_t frame_parse(inv_frame frame);
+    if (parse_given.exists(frame.id)) return parse_given[frame.id];
+    return parse_frame(frame.data, frame.port);
+  endfunction
 
   function automatic void scoreboard_reset();
     model = new(NUM_BANKS, BANK_ENTRIES, TCAM_ENTRIES);
     u_host.model = model;
     u_host.history.delete();
     u_host.forget();
+    parse_given.delete();
     for (int port = 0; port < 2; port++) begin
       frames[port].delete();
       rec_expect[port].delete();
@@ -870,7 +881,7 @@ module tb_fce_nic #(
     if (any_record) begin
       expect_rec = new();
       expect_rec.frame = frame;
-      expect_rec.key = parse_frame(frame.data, port).key;
+      expect_rec.key = frame_parse(frame).key;
       foreach (set[idx]) if (set[idx].record) expect_rec.options.push_back(set[idx]);
       expect_rec.required = all_record && !vanish && tokens_ample[port];
       rec_expect[port].push_back(expect_rec);
@@ -931,7 +942,7 @@ module tb_fce_nic #(
       end
 
       // versions the lookup may have seen
-      parsed  = parse_frame(frame.data, port);
+      parsed  = frame_parse(frame);
       low_ver = done_before(frame.first_cycle);
       if (low_ver < floor_ver[port]) low_ver = floor_ver[port];
       high_ver = rung_before(frame.first_cycle + LOOKUP_BOUND);
@@ -1122,7 +1133,8 @@ module tb_fce_nic #(
     for (int port = 0; port < 2; port++) begin
       longint in_sum;
       longint tx_sum;
-      for (int idx = 0; idx < C_EXC_SENT; idx++) begin
+      for (int idx = 0; idx <= C_EDIT_HOST; idx++) begin
+        if (idx == C_EXC_SENT || idx == C_EXC_REF) continue;
         check(
             longint'(value[port][idx]) >= exp_low[port][idx] &&
               longint'(value[port][idx]) <= exp_high[port][idx],
@@ -1147,7 +1159,8 @@ module tb_fce_nic #(
             value[port][C_FRAMES_IN]
             ));
       tx_sum = longint'(value[port][C_HITS]) + value[port][C_MISSES] - value[port][C_ACTION] -
-               value[port][C_TTL] - value[port][C_MISS_DROP] - value[port][C_OUT_FULL];
+               value[port][C_TTL] - value[port][C_MISS_DROP] - value[port][C_OUT_FULL] -
+               value[port][C_EDIT_HOST];
       check(tx_sum == tx_total[port], $sformatf(
             "port %0d: %0d frames on tx, counters give %0d", port, tx_total[port], tx_sum));
       check(
@@ -1241,6 +1254,7 @@ module tb_fce_nic #(
   `include "tb_fce_nic_spec_regs.svh"
   `include "tb_fce_nic_spec_age.svh"
   `include "tb_fce_nic_wide.svh"
+  `include "tb_fce_nic_parse.svh"
 
   // ===========================================================================
   // Dispatch
@@ -1270,7 +1284,10 @@ module tb_fce_nic #(
       // command, counter and aging traces
       "spec_idle_timers", "spec_aging_pass", "spec_insert_latency", "spec_counter_wrap64",
       // 512-bit key and records
-      "wide_records", "wide_prefixes_nic", "family_split_nic":
+      "wide_records", "wide_prefixes_nic", "family_split_nic",
+      // programmable parser and tunnel edits
+      "line_rate_v6", "must_parse", "parse_limits", "ipv6_ext", "rewrite_v6", "dr26_families",
+      "dr27_tunnel_edits":
         return 1'b1;
       default: return 1'b0;
     endcase
@@ -1669,6 +1686,63 @@ module tb_fce_nic #(
     wait (start_test);
     if (test_name == "family_split_nic") begin
       test_family_split_nic();
+      test_finished = 1'b1;
+    end
+  end
+
+  // programmable parser and tunnel edits
+  initial begin
+    wait (start_test);
+    if (test_name == "line_rate_v6") begin
+      test_line_rate_v6();
+      test_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (start_test);
+    if (test_name == "must_parse") begin
+      test_must_parse();
+      test_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (start_test);
+    if (test_name == "parse_limits") begin
+      test_parse_limits();
+      test_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (start_test);
+    if (test_name == "ipv6_ext") begin
+      test_ipv6_ext();
+      test_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (start_test);
+    if (test_name == "rewrite_v6") begin
+      test_rewrite_v6();
+      test_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (start_test);
+    if (test_name == "dr26_families") begin
+      test_dr26_families();
+      test_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (start_test);
+    if (test_name == "dr27_tunnel_edits") begin
+      test_dr27_tunnel_edits();
       test_finished = 1'b1;
     end
   end

@@ -97,16 +97,16 @@ task automatic check_record(input inv_frame frame, input inv_out_frame out, inpu
 
   // metadata beat, sequence number informative only
   meta_beat = beat_value(out.data, KEEP_W);
-  check(meta_beat[BEAT_W-1:44] == '0, $sformatf(
-        "%s: metadata beat bits 511:44 not zero (%h)", what, meta_beat[BEAT_W-1:44]));
-  check(meta_beat[43:42] == 2'(outcome.reason) && meta_beat[41] == 1'(frame.port) &&
+  check(meta_beat[BEAT_W-1:45] == '0, $sformatf(
+        "%s: metadata beat bits 511:45 not zero (%h)", what, meta_beat[BEAT_W-1:45]));
+  check(meta_beat[44:42] == 3'(outcome.reason) && meta_beat[41] == 1'(frame.port) &&
           meta_beat[32] == (rule != null) &&
           meta_beat[31:14] == ((rule != null) ? RULE_ID_W'(rule.rule_id) : '0) &&
           meta_beat[13:0] == LEN_W'(length), $sformatf(
         {"%s: reason %0d port %0d hit %0d rule %0d length %0d, model reason %0d hit %0d ",
          "rule %0d"},
         what,
-        meta_beat[43:42],
+        meta_beat[44:42],
         meta_beat[41],
         meta_beat[32],
         meta_beat[31:14],
