@@ -621,8 +621,6 @@ task automatic start_v6();
   graph_now = reset_graph();
   setup_profiles();
   program_graph(ipv6_vxlan_graph());
-  // a frame after the commit on each port before the test frames
-  repeat (4) @(posedge clk);
 endtask
 
 // =============================================================================
