@@ -343,7 +343,7 @@ task automatic test_smoke();
   reg_check(REG_RESERVE, 32'h3, "RESERVE reset");
   u_host.u_master.read_resp(12'h034, value, resp);
   check(resp == 2'b10 && value == 0, "unmapped read must give SLVERR and 0");
-  u_host.u_master.write_resp(12'h17C, 32'hFFFF_FFFF, resp);
+  u_host.u_master.write_resp(12'h180, 32'hFFFF_FFFF, resp);
   check(resp == 2'b10, "unmapped write must give SLVERR");
   u_host.check_idle_queues();
 
