@@ -129,10 +129,13 @@ formal-job/%:
 
 # -----------------------------------------------------------------------------
 # Rewrite check: tshark verifies the checksums of the frames that the edit
-# testbench delivered for the scapy cases (run after make test)
+# testbench delivered for the scapy cases and that the nic delivered for the
+# IPv6 and tunnel edits (run after make test)
 # -----------------------------------------------------------------------------
 rewrite:
 	/usr/bin/python3 dv/scripts/edit_rewrite.py check $(BUILD)/sim/edit_na/edit_rewrite_out.txt
+	/usr/bin/python3 dv/scripts/edit_rewrite.py check $(BUILD)/sim/fce_nic_default/rewrite_v6_out.txt
+	/usr/bin/python3 dv/scripts/edit_rewrite.py check $(BUILD)/sim/fce_nic_default/tunnel_edits_out.txt
 
 # -----------------------------------------------------------------------------
 # Register header: compiled, and its values compared with the register map of

@@ -1407,7 +1407,7 @@ task automatic check_edit_cases(input string what, input string dump_name);
                         item.queue, hit_of(item.rule_id), diff,
                         hex_bytes(item.want, (diff > 8) ? diff - 8 : 0, 16),
                         hex_bytes(out.data, (diff > 8) ? diff - 8 : 0, 16)));
-        if (dump != 0) $fdisplay(dump, "%s", hex_bytes(out.data, 0, out.data.size()));
+        if (dump != 0) $fdisplay(dump, "frame %s", hex_bytes(out.data, 0, out.data.size()));
       end
     end
     if (item.record) begin
@@ -1656,7 +1656,7 @@ task automatic test_dr27_tunnel_edits();
     repeat (40) @(posedge clk);
   end
   wait_sources();
-  check_edit_cases("tunnel edits", "");
+  check_edit_cases("tunnel edits", "tunnel_edits_out.txt");
   check_edit_counters("tunnel edits");
 endtask
 
@@ -1790,7 +1790,8 @@ task automatic test_rewrite_v6();
     repeat (40) @(posedge clk);
   end
   wait_sources();
-  if (!$value$plusargs("rewrite_dump=%s", dump_name)) dump_name = "";
+  // delivered frames for the checksum check of tshark
+  if (!$value$plusargs("rewrite_dump=%s", dump_name)) dump_name = "rewrite_v6_out.txt";
   check_edit_cases("IPv6 edits", dump_name);
   check_edit_counters("IPv6 edits");
 endtask
