@@ -1,7 +1,6 @@
 -F ../../../rtl/inv_fce_nic.f
 ../../model/inv_gf2_pkg.sv
 ../../model/inv_model_pkg.sv
-../../bfm/inv_graph_pkg.sv
 ../../bfm/inv_axis_source_bfm.sv
 ../../bfm/inv_axis_sink_bfm.sv
 ../../bfm/inv_axil_master_bfm.sv

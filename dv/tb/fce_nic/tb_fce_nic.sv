@@ -12,7 +12,6 @@ module tb_fce_nic #(
   import inv_pkg::*;
   import inv_reg_pkg::*;
   import inv_model_pkg::*;
-  import inv_graph_pkg::*;
 
   localparam int unsigned RULE_IDS = NUM_BANKS * BANK_ENTRIES + TCAM_ENTRIES;
   localparam int unsigned NUM_COUNTERS = 16;
@@ -423,12 +422,18 @@ module tb_fce_nic #(
   int unsigned   next_frame_id;
   int unsigned   next_rule_id;
   int unsigned   next_slot;
-  // parse of a frame as its test built it, for frames that the release 1.0
-  // parse of the model does not describe
-  inv_parse_t    parse_given     [int unsigned];
+  // Graphs committed since reset, each with the cycle of its commit
+  // response. A frame is parsed by the last graph committed by the cycle of
+  // its first beat.
+  inv_graph      graph_list      [$];
+  longint        graph_from      [$];
 
   function automatic inv_parse_t frame_parse(inv_frame frame);
-    if (parse_given.exists(frame.id)) return parse_given[frame.id];
+    for (int idx = graph_list.size() - 1; idx >= 0; idx--) begin
+      if (frame.first_cycle >= graph_from[idx]) begin
+        return parse_frame_graph(frame.data, frame.port, graph_list[idx]);
+      end
+    end
     return parse_frame(frame.data, frame.port);
   endfunction
 
@@ -437,7 +442,8 @@ module tb_fce_nic #(
     u_host.model = model;
     u_host.history.delete();
     u_host.forget();
-    parse_given.delete();
+    graph_list.delete();
+    graph_from.delete();
     for (int port = 0; port < 2; port++) begin
       frames[port].delete();
       rec_expect[port].delete();
@@ -855,8 +861,8 @@ module tb_fce_nic #(
     begin
       bit all_fate[inv_fate_e];
       bit any_fate[inv_fate_e];
-      inv_fate_e fate_list[4];
-      fate_list = '{FATE_DROP_ACTION, FATE_DROP_TTL, FATE_DROP_MISS, FATE_TO_HOST};
+      inv_fate_e fate_list[5];
+      fate_list = '{FATE_DROP_ACTION, FATE_DROP_TTL, FATE_DROP_MISS, FATE_TO_HOST, FATE_EDIT_HOST};
       foreach (fate_list[item]) begin
         all_fate[fate_list[item]] = 1'b1;
         any_fate[fate_list[item]] = 1'b0;
@@ -870,6 +876,7 @@ module tb_fce_nic #(
       add_count(port, C_ACTION, all_fate[FATE_DROP_ACTION] && !vanish, any_fate[FATE_DROP_ACTION]);
       add_count(port, C_TTL, all_fate[FATE_DROP_TTL] && !vanish, any_fate[FATE_DROP_TTL]);
       add_count(port, C_MISS_DROP, all_fate[FATE_DROP_MISS] && !vanish, any_fate[FATE_DROP_MISS]);
+      add_count(port, C_EDIT_HOST, all_fate[FATE_EDIT_HOST] && !vanish, any_fate[FATE_EDIT_HOST]);
     end
     if (!delivered) begin
       add_count(port, C_OUT_FULL, all_forward && !vanish && !may_late, any_forward);

@@ -55,12 +55,18 @@ typedef struct {
 
 typedef phdr_t phdr_q_t[$];
 
+// a parse case of scapy
+typedef struct {
+  string       name;
+  bit          ipv6_graph;
+  int unsigned port;
+  byte_q_t     data;
+  inv_key_t    key;
+} parse_case_t;
+
 localparam logic [15:0] VXLAN_PORT = 16'd4789;
-localparam logic [15:0] ETYPE_IPV6 = 16'h86DD;
 localparam logic [15:0] ETYPE_ARP = 16'h0806;
 localparam int unsigned GRAPH_COMMIT_BOUND = 12;
-localparam int unsigned PARSE_WINDOW = 192;
-localparam int unsigned EDIT_REACH = 128;
 
 function automatic phdr_t blank_hdr(input phdr_e kind);
   /* verilator no_inline_task */
@@ -530,11 +536,10 @@ function automatic inv_key_flags_t incomplete_flag();
 endfunction
 
 // =============================================================================
-// Frames with a given parse
+// Frames of header lists
 // =============================================================================
-// The parse handed to the scoreboard for a frame of a header list. The
-// editor offsets stay those of release 1.0 only for plain IPv4 frames,
-// so the tests give other frames only edits of the outer Ethernet header.
+// The scoreboard takes every key from the model. The key worked out from
+// the header list must agree with it before the frame is sent.
 inv_graph graph_now;
 
 task automatic send_parsed(input int unsigned port, input phdr_q_t list, input int length,
@@ -542,24 +547,16 @@ task automatic send_parsed(input int unsigned port, input phdr_q_t list, input i
                            output inv_frame frame);
   byte_q_t data;
   int offsets[$];
-  inv_parse_t parsed;
+  inv_key_t want;
+  inv_key_t model_key;
   data = build_hdrs(list, length, offsets);
   frame = raw_frame(port, data);
-  parsed = parse_frame(data, port);
-  parsed.key = key_of_hdrs(list, recorded, port, flags);
-  if (parsed.key.eth_type != ETYPE_IPV4 || parsed.key.flags.tunnel) begin
-    parsed.ipv4 = 1'b0;
-    parsed.l4_ports = 1'b0;
-    parsed.icmp = 1'b0;
-  end
-  parse_given[frame.id] = parsed;
+  want = key_of_hdrs(list, recorded, port, flags);
+  model_key = parse_frame_graph(data, port, graph_now).key;
+  check(model_key == want, $sformatf("frame %0d port %0d: model key %h, header list key %h",
+                                     frame.id, port, model_key, want));
   send_frame(frame);
 endtask
-
-function automatic inv_key_t given_key(input inv_frame frame);
-  /* verilator no_inline_task */
-  return parse_given[frame.id].key;
-endfunction
 
 // =============================================================================
 // Graph programming
@@ -580,7 +577,7 @@ task automatic graph_idle();
 endtask
 
 task automatic program_graph(input inv_graph want);
-  graph_write_t list[$];
+  inv_reg_writes_t list;
   logic [1:0] resp;
   logic [31:0] status;
   longint accepted;
@@ -588,17 +585,19 @@ task automatic program_graph(input inv_graph want);
   int unsigned polls;
   if (graph_now == null) graph_now = reset_graph();
   graph_idle();
-  want.changes_from(graph_now, list);
+  list = graph_change_writes(graph_now, want);
   foreach (list[idx]) begin
-    u_host.u_master.write_resp(list[idx].addr, list[idx].data, resp);
-    check(resp == 2'b00, $sformatf("graph write %h to %h: response %0d", list[idx].data,
-                                   list[idx].addr, resp));
+    u_host.u_master.write_resp(list[idx].offset, list[idx].value, resp);
+    check(resp == 2'b00, $sformatf("graph write %h to %h: response %0d", list[idx].value,
+                                   list[idx].offset, resp));
   end
 
   // commit
   u_host.u_master.write_timed(REG_GRAPH_CTRL, 32'h1 << GRAPH_COMMIT, resp, accepted, done);
   check(resp == 2'b00, $sformatf("GRAPH_CTRL commit: response %0d", resp));
   graph_commit_cycle = done;
+  graph_list.push_back(want.copy());
+  graph_from.push_back(done);
   polls = 0;
   do begin
     u_host.reg_read(REG_GRAPH_STATUS, status);
@@ -975,11 +974,22 @@ endtask
 task automatic test_must_parse();
   phdr_q_t kinds[$];
   int lengths[$];
-  start_v6();
+  parse_case_t cases[$];
+  int unsigned reset_count;
+  int unsigned ipv6_count;
+  int unsigned incomplete;
+  int unsigned records;
+  start_up();
+  graph_now = reset_graph();
   set_tokens(0, TOKEN_ROOM_PERIOD, PARSE_GROUP);
   set_tokens(1, TOKEN_ROOM_PERIOD, PARSE_GROUP);
   check_latency = 1'b1;
   must_parse_kinds(kinds, lengths);
+  read_parse_cases(cases);
+
+  // scapy cases of the reset graph
+  send_parse_cases(cases, 1'b0, reset_count, incomplete);
+  settle();
 
   // the IPv4 kinds give the key of the release 1.0 parse
   foreach (kinds[idx]) begin
@@ -994,20 +1004,26 @@ task automatic test_must_parse();
     end
   end
 
-  // back to back, then paced
+  // IPv6 and VXLAN graph: scapy cases and the frame kinds, back to back
+  // and then paced
+  program_graph(ipv6_vxlan_graph());
+  send_parse_cases(cases, 1'b1, ipv6_count, incomplete);
   send_groups(kinds, lengths, 1'b1);
   settle();
   u_rx0.set_paced(1'b1, 0);
   u_rx1.set_paced(1'b1, 0);
+  send_parse_cases(cases, 1'b1, ipv6_count, incomplete);
   send_groups(kinds, lengths, 1'b1);
   settle();
   check(u_rx0.idle_inside > 0 && u_rx1.idle_inside > 0, "paced frames came without idle beats");
   print_latency();
-  note($sformatf("must_parse: %0d frame kinds, %0d records", kinds.size(),
-                 exc_total[0] + exc_total[1]));
-  check(exc_total[0] == 2 * kinds.size() && exc_total[1] == 2 * kinds.size(), $sformatf(
-        "records %0d and %0d, %0d expected on each port", exc_total[0], exc_total[1],
-        2 * kinds.size()));
+  records = reset_count + 2 * ipv6_count + 4 * kinds.size();
+  note($sformatf({"must_parse: %0d reset-graph and %0d IPv6-graph scapy cases (%0d flagged ",
+                  "incomplete), %0d frame kinds, %0d records"}, reset_count, ipv6_count,
+                 incomplete, kinds.size(), exc_total[0] + exc_total[1]));
+  check(reset_count > 0 && ipv6_count > 0, "no scapy parse cases sent");
+  check(exc_total[0] + exc_total[1] == records, $sformatf("%0d records, %0d expected",
+                                                          exc_total[0] + exc_total[1], records));
 endtask
 
 // =============================================================================
@@ -1521,6 +1537,28 @@ task automatic edit_case(input int unsigned port, input phdr_q_t list, input int
   edit_cases.push_back(item);
 endtask
 
+// every edit case against the model's outcome, once its rule is installed
+task automatic check_edit_model(input string what);
+  foreach (edit_cases[idx]) begin
+    edit_case_t item;
+    inv_parse_t parsed;
+    inv_outcome outcome;
+    item = edit_cases[idx];
+    parsed = parse_frame_graph(item.frame.data, item.frame.port, graph_now);
+    outcome = frame_outcome(item.frame.data, parsed, model.lookup(parsed.key, model.version),
+                            port_cfg[item.frame.port]);
+    check(parsed.key == item.key, $sformatf("%s case %0d: model key %h, expected %h", what, idx,
+                                            parsed.key, item.key));
+    check(outcome.forwards() == item.delivered && outcome.record == item.record &&
+            (!item.record || outcome.reason == item.reason) &&
+            (!item.delivered || first_difference(outcome.data, item.want) < 0),
+          $sformatf("%s case %0d: model gives %s record %0d reason %s, expected delivered %0d record %0d reason %s (first byte difference %0d)",
+                    what, idx, outcome.describe(), outcome.record, outcome.reason.name(),
+                    item.delivered, item.record, item.reason.name(),
+                    first_difference(outcome.data, item.want)));
+  end
+endtask
+
 // the tag operation of an action on an expected frame
 function automatic byte_q_t tag_op(input byte_q_t data, input inv_action_t action,
                                    input bit outer_tagged);
@@ -1649,6 +1687,8 @@ task automatic test_dr27_tunnel_edits();
       edit_kinds++;
     end
   end
+
+  check_edit_model("tunnel edits");
 
   // frames spaced so that every record finds a token
   foreach (edit_cases[idx]) begin
@@ -1784,6 +1824,8 @@ task automatic test_rewrite_v6();
   action.set_l4_src = 1'b1;
   action.l4_src = 16'd1;
   edit_case(1, list, 130, action, 1'b0, list, 1'b1, EXC_TUNNEL_EDIT);
+  check_edit_model("IPv6 edits");
+  nic_rewrite_cases();
 
   foreach (edit_cases[idx]) begin
     send_direct(edit_cases[idx].frame);
@@ -1794,4 +1836,147 @@ task automatic test_rewrite_v6();
   if (!$value$plusargs("rewrite_dump=%s", dump_name)) dump_name = "rewrite_v6_out.txt";
   check_edit_cases("IPv6 edits", dump_name);
   check_edit_counters("IPv6 edits");
+endtask
+
+// =============================================================================
+// Case files
+// =============================================================================
+function automatic string case_folder(string path);
+  /* verilator no_inline_task */
+  for (int index = path.len() - 1; index >= 0; index--) begin
+    if (path[index] == "/") return path.substr(0, index);
+  end
+  return "./";
+endfunction
+
+function automatic byte_q_t hex_to_bytes(input string text);
+  /* verilator no_inline_task */
+  byte_q_t data;
+  for (int idx = 0; idx + 1 < text.len(); idx += 2) begin
+    data.push_back({4'(text.substr(idx, idx).atohex()), 4'(text.substr(idx + 1, idx + 1).atohex())});
+  end
+  return data;
+endfunction
+
+function automatic logic [511:0] hex_to_wide(input string text);
+  /* verilator no_inline_task */
+  logic [511:0] value;
+  value = '0;
+  for (int idx = 0; idx < text.len(); idx++) value = {value[507:0], 4'(text.substr(idx, idx).atohex())};
+  return value;
+endfunction
+
+// the parse cases of scapy, each key also checked against the model
+task automatic read_parse_cases(ref parse_case_t cases[$]);
+  string path;
+  string line;
+  int handle;
+  inv_graph graphs[2];
+  graphs[0] = reset_graph();
+  graphs[1] = ipv6_vxlan_graph();
+  path = {case_folder(`__FILE__), "../../tests/cases/parse_keys.txt"};
+  void'($value$plusargs("parse_cases=%s", path));
+  handle = $fopen(path, "r");
+  check(handle != 0, $sformatf("cannot open %s", path));
+  if (handle == 0) return;
+  while ($fgets(line, handle) != 0) begin
+    string name;
+    string graph;
+    string frame_hex;
+    string key_hex;
+    int port;
+    parse_case_t item;
+    inv_key_t model_key;
+    if ($sscanf(line, "case %s %s %d %s %s", name, graph, port, frame_hex, key_hex) != 5) continue;
+    item.name = name;
+    item.ipv6_graph = (graph != "reset");
+    item.port = port;
+    item.data = hex_to_bytes(frame_hex);
+    item.key = hex_to_wide(key_hex);
+    model_key = parse_frame_graph(item.data, port, graphs[item.ipv6_graph]).key;
+    check(model_key == item.key, $sformatf("parse case %s: model key %h, scapy key %h", name,
+                                           model_key, item.key));
+    cases.push_back(item);
+  end
+  $fclose(handle);
+  note($sformatf("%0d parse cases read from %s", cases.size(), path));
+endtask
+
+// parse cases of one graph in groups of eight a port
+task automatic send_parse_cases(input parse_case_t cases[$], input bit ipv6_graph,
+                                output int unsigned count, output int unsigned incomplete);
+  int unsigned in_group[2];
+  in_group = '{0, 0};
+  count = 0;
+  incomplete = 0;
+  foreach (cases[idx]) begin
+    inv_frame frame;
+    if (cases[idx].ipv6_graph != ipv6_graph) continue;
+    frame = raw_frame(cases[idx].port, cases[idx].data);
+    send_frame(frame);
+    count++;
+    if (cases[idx].key.flags.parse_incomplete) incomplete++;
+    in_group[cases[idx].port]++;
+    if (in_group[0] == PARSE_GROUP || in_group[1] == PARSE_GROUP) begin
+      wait_sources();
+      repeat (PARSE_GROUP_GAP) @(posedge clk);
+      in_group = '{0, 0};
+    end
+  end
+  wait_sources();
+  repeat (PARSE_GROUP_GAP) @(posedge clk);
+endtask
+
+// the rewrite cases of scapy under the IPv6 and VXLAN graph
+task automatic nic_rewrite_cases();
+  string path;
+  string line;
+  int handle;
+  int count;
+  path = {case_folder(`__FILE__), "../../tests/cases/nic_rewrite.txt"};
+  void'($value$plusargs("rewrite_cases=%s", path));
+  handle = $fopen(path, "r");
+  check(handle != 0, $sformatf("cannot open %s", path));
+  if (handle == 0) return;
+  count = 0;
+  while ($fgets(line, handle) != 0) begin
+    string name;
+    string frame_hex;
+    string action_hex;
+    string outcome;
+    string expect_hex;
+    edit_case_t item;
+    inv_cmd_rec rec;
+    logic [235:0] action_word;
+    inv_action_t action;
+    int unsigned port;
+    if ($sscanf(line, "case %s %s %s %s %s", name, frame_hex, action_hex, outcome, expect_hex) != 5) begin
+      continue;
+    end
+    action_word = '0;
+    for (int idx = 0; idx < action_hex.len(); idx++) begin
+      action_word = {action_word[231:0], 4'(action_hex.substr(idx, idx).atohex())};
+    end
+    action = action_word[233:0];
+    port = count % 2;
+    item.frame = raw_frame(port, hex_to_bytes(frame_hex));
+    item.key = parse_frame_graph(item.frame.data, port, graph_now).key;
+    item.delivered = (outcome == "forward" || outcome == "to_host");
+    item.want = item.delivered ? hex_to_bytes(expect_hex) : item.frame.data;
+    item.queue = action.queue;
+    item.rule_id = 40 + edit_cases.size();
+    item.record = (outcome != "forward");
+    item.reason = (outcome == "to_host") ? EXC_TO_HOST : (outcome == "ttl") ? EXC_TTL :
+        (outcome == "reach") ? EXC_REACH : EXC_TUNNEL_EDIT;
+    check(outcome inside {"forward", "to_host", "ttl", "reach", "tunnel_edit"}, $sformatf(
+          "rewrite case %s: outcome %s unknown", name, outcome));
+    tcam_write(edit_cases.size(), item.key, full_mask(), item.rule_id, 500, action, 1'b0, 0, rec);
+    u_host.wait_all(10000);
+    edit_cases.push_back(item);
+    count++;
+  end
+  $fclose(handle);
+  note($sformatf("%0d rewrite cases read from %s", count, path));
+  check(count > 0, "no rewrite cases");
+  check_edit_model("scapy rewrite cases");
 endtask
