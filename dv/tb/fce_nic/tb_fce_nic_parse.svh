@@ -596,7 +596,7 @@ task automatic program_graph(input inv_graph want);
   u_host.u_master.write_timed(REG_GRAPH_CTRL, 32'h1 << GRAPH_COMMIT, resp, accepted, done);
   check(resp == 2'b00, $sformatf("GRAPH_CTRL commit: response %0d", resp));
   graph_commit_cycle = done;
-  graph_list.push_back(want.copy());
+  graph_list.push_back(graph_copy(want));
   graph_from.push_back(done);
   polls = 0;
   do begin
@@ -612,7 +612,7 @@ task automatic program_graph(input inv_graph want);
   check(status[GRAPH_DONE] == 1'b0 && status[GRAPH_PENDING] == 1'b0, $sformatf(
         "GRAPH_STATUS %h after done was cleared", status));
   note($sformatf("graph committed with %0d register writes, response at %0d", list.size(), done));
-  graph_now = want.copy();
+  graph_now = graph_copy(want);
 endtask
 
 task automatic start_v6();
