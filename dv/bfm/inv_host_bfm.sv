@@ -32,6 +32,8 @@ module inv_host_bfm (
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam int unsigned NUM_COUNTERS = 15;
+  // EDIT_HOST follows the counters that the accounting checks read
+  localparam int unsigned COUNTER_WORDS = 16;
 
   // CPL_HEAD fields
   localparam int unsigned CPL_VALID_BIT = 0;
@@ -541,8 +543,13 @@ module inv_host_bfm (
       values[addr] = 32'h0;
     end
     for (int port = 0; port < int'(ports); port++) begin
-      for (int idx = 0; idx < NUM_COUNTERS; idx++) begin
+      for (int idx = 0; idx < COUNTER_WORDS; idx++) begin
         values[REG_CNT_BASE+ADDR_W'(port)*REG_CNT_STRIDE+ADDR_W'(4*idx)] = 32'h0;
+      end
+    end
+    if (ports == 2) begin
+      for (int offset = REG_GRAPH_CTRL; offset < ADDR_SPAN; offset += 4) begin
+        if (mapped(ADDR_W'(offset), ports)) values[ADDR_W'(offset)] = graph_reset_value(ADDR_W'(offset));
       end
     end
     return values;
@@ -601,8 +608,8 @@ module inv_host_bfm (
       12'h000: return info_of("ID", ACCESS_RO, 32'hFFFF_FFFF);
       12'h004: return info_of("CONFIG", ACCESS_RO, 32'h0001_FFFF);
       12'h008: return info_of("STATUS", ACCESS_RO, 32'h001F_1F07);
-      12'h00C: return info_of("IRQ_STATUS", ACCESS_RO, 32'h0000_0007);
-      12'h010: return info_of("IRQ_ENABLE", ACCESS_RW, 32'h0000_0007);
+      12'h00C: return info_of("IRQ_STATUS", ACCESS_RO, (ports == 2) ? 32'h0000_000F : 32'h0000_0007);
+      12'h010: return info_of("IRQ_ENABLE", ACCESS_RW, (ports == 2) ? 32'h0000_000F : 32'h0000_0007);
       12'h014: return info_of("ERROR", ACCESS_W1C, 32'h0000_0003);
       12'h018: return info_of("DB_REFUSED", ACCESS_RO, 32'hFFFF_FFFF);
       12'h01C: return info_of("AGE_TICK", ACCESS_RW, 32'hFFFF_FFFF);
@@ -652,7 +659,7 @@ module inv_host_bfm (
       return info_of($sformatf("CMD_MASK%0d", index), ACCESS_RW, 32'hFFFF_FFFF);
     end
 
-    // counter blocks of 15 words at 0x100 and 0x140
+    // counter blocks of 16 words at 0x100 and 0x140
     if (addr[1:0] == 2'b00 && addr >= 12'h100 && addr < 12'h100 + 12'(ports) * 12'h040) begin
       int unsigned port;
       int unsigned index;
@@ -662,13 +669,111 @@ module inv_host_bfm (
         return info_of($sformatf("%s of port %0d", counter_name(index), port), ACCESS_RO,
                        32'hFFFF_FFFF);
       end
+      return info_of($sformatf("EDIT_HOST of port %0d", port), ACCESS_RO, 32'hFFFF_FFFF);
+    end
+
+    // parse graph, nic only
+    if (ports == 2 && addr[1:0] == 2'b00) return graph_info(addr);
+    return info_of($sformatf("unmapped %h", addr), ACCESS_NONE, 32'h0);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Parse graph registers
+  // ---------------------------------------------------------------------------
+  localparam logic [31:0] TPID_FIELDS = 32'h0001_FFFF;
+  localparam logic [31:0] STATE_A_FIELDS = 32'h1F3E_3E07;
+  localparam logic [31:0] STATE_B_FIELDS = 32'h0000_FEFF;
+  localparam logic [31:0] TRANS_STATE_FIELDS = 32'h8000_1F1F;
+  localparam logic [31:0] TRANS_ACTION_FIELDS = 32'h0000_731F;
+  localparam int unsigned GRAPH_STATES = 32;
+  localparam int unsigned GRAPH_TRANSITIONS = 64;
+
+  function automatic reg_info_t graph_info(input logic [ADDR_W-1:0] addr);
+    /* verilator no_inline_task */
+    int unsigned index;
+    if (addr == REG_GRAPH_CTRL) return info_of("GRAPH_CTRL", ACCESS_WO, 32'h0000_0001);
+    if (addr == REG_GRAPH_STATUS) return info_of("GRAPH_STATUS", ACCESS_W1C, 32'h0000_0013);
+    if (addr >= REG_TPID0 && addr < REG_TPID0 + ADDR_W'(4 * TPID_REGS)) begin
+      return info_of($sformatf("TPID%0d", (addr - REG_TPID0) / 4), ACCESS_RW, TPID_FIELDS);
+    end
+    if (addr >= REG_STATE0_A && addr < REG_STATE0_A + ADDR_W'(STATE_STRIDE * GRAPH_STATES)) begin
+      index = (addr - REG_STATE0_A) / STATE_STRIDE;
+      if (addr[2] == 1'b0) begin
+        return info_of($sformatf("STATE%0d_A", index), (index == 0) ? ACCESS_RO : ACCESS_RW,
+                       STATE_A_FIELDS);
+      end
+      return info_of($sformatf("STATE%0d_B", index), (index == 0) ? ACCESS_RO : ACCESS_RW,
+                     STATE_B_FIELDS);
+    end
+    if (addr >= REG_TRANS0_VALUE &&
+        addr < REG_TRANS0_VALUE + ADDR_W'(TRANS_STRIDE * GRAPH_TRANSITIONS)) begin
+      index = (addr - REG_TRANS0_VALUE) / TRANS_STRIDE;
+      case (addr[3:2])
+        2'd0: return info_of($sformatf("TRANS%0d_VALUE", index), ACCESS_RW, 32'hFFFF_FFFF);
+        2'd1: return info_of($sformatf("TRANS%0d_MASK", index), ACCESS_RW, 32'hFFFF_FFFF);
+        2'd2: return info_of($sformatf("TRANS%0d_STATE", index), ACCESS_RW, TRANS_STATE_FIELDS);
+        default:
+        return info_of($sformatf("TRANS%0d_ACTION", index), ACCESS_RW, TRANS_ACTION_FIELDS);
+      endcase
     end
     return info_of($sformatf("unmapped %h", addr), ACCESS_NONE, 32'h0);
+  endfunction
+
+  function automatic logic [31:0] state_a_word(input int unsigned kind, input int unsigned look_a,
+                                               input int unsigned look_b,
+                                               input int unsigned length_at, input bit by_8);
+    /* verilator no_inline_task */
+    logic [31:0] value;
+    value = '0;
+    value[STATE_KIND+:3] = 3'(kind);
+    value[STATE_LOOK_A+:6] = 6'(look_a);
+    value[STATE_LOOK_B+:6] = 6'(look_b);
+    value[STATE_LENGTH_AT+:4] = 4'(length_at);
+    value[STATE_LENGTH_BY_8] = by_8;
+    return value;
+  endfunction
+
+  // The reset graph register by register: Ethernet with two tags, IPv4, TCP,
+  // UDP and ICMP, every other state kind skip with all fields 0, and entries
+  // 4 to 63 invalid.
+  function automatic logic [31:0] graph_reset_value(input logic [ADDR_W-1:0] addr);
+    /* verilator no_inline_task */
+    int unsigned index;
+    case (addr)
+      REG_TPID0 + 12'h0: return {15'h0, 1'b1, 16'h8100};
+      REG_TPID0 + 12'h4: return {15'h0, 1'b1, 16'h88A8};
+      REG_STATE0_A + 12'h00: return state_a_word(7, 0, 0, 0, 1'b0);
+      REG_STATE0_A + 12'h08: return state_a_word(1, 6, 8, 0, 1'b0);
+      REG_STATE0_A + 12'h0C: return {16'h0, 8'd0, 8'h0F};
+      REG_STATE0_A + 12'h10: return state_a_word(4, 0, 2, 0, 1'b0);
+      REG_STATE0_A + 12'h14: return {16'h0, 8'd20, 8'h00};
+      REG_STATE0_A + 12'h18: return state_a_word(4, 2, 0, 0, 1'b0);
+      REG_STATE0_A + 12'h1C: return {16'h0, 8'd8, 8'h00};
+      REG_STATE0_A + 12'h20: return state_a_word(5, 0, 0, 0, 1'b0);
+      REG_STATE0_A + 12'h24: return {16'h0, 8'd4, 8'h00};
+      default: ;
+    endcase
+    if (addr >= REG_TRANS0_VALUE && addr < REG_TRANS0_VALUE + ADDR_W'(4 * TRANS_STRIDE)) begin
+      index = (addr - REG_TRANS0_VALUE) / TRANS_STRIDE;
+      case (addr[3:2])
+        2'd0: return (index == 0) ? 32'h0800_0000 : (index == 1) ? 32'h0000_0006 :
+                  (index == 2) ? 32'h0000_0011 : 32'h0000_0001;
+        2'd1: return (index == 0) ? 32'hFFFF_0000 : 32'h1FFF_00FF;
+        2'd2: return {1'b1, 18'h0, 5'h1F, 3'h0, 5'((index == 0) ? 0 : 1)};
+        default: return 32'(index + 1);
+      endcase
+    end
+    return 32'h0;
   endfunction
 
   function automatic bit mapped(input logic [ADDR_W-1:0] addr, input int unsigned ports);
     /* verilator no_inline_task */
     return reg_info(addr, ports).access != ACCESS_NONE;
+  endfunction
+
+  function automatic string reg_name(input logic [ADDR_W-1:0] addr, input int unsigned ports);
+    /* verilator no_inline_task */
+    return reg_info(addr, ports).name;
   endfunction
 
   // every mapped offset with the value of the specification after reset
@@ -687,6 +792,11 @@ module inv_host_bfm (
     values[12'h024] = 32'h0100_0100;
     values[12'h028] = 32'h0008_0010;
     values[12'h02C] = 32'h0008_0010;
+    if (ports == 2) begin
+      for (int offset = REG_GRAPH_CTRL; offset < ADDR_SPAN; offset += 4) begin
+        if (mapped(ADDR_W'(offset), ports)) values[ADDR_W'(offset)] = graph_reset_value(ADDR_W'(offset));
+      end
+    end
     return values;
   endfunction
 
@@ -808,8 +918,14 @@ module inv_host_bfm (
   // Each read-write register takes a set of patterns, written and read back
   // with random low address bits, strobes and protection bits. It must keep
   // exactly its field bits, and no other register may change.
+  //
+  // The graph registers are many, so the whole map is compared after every
+  // 32 of them instead of after each. Their last patterns are random, so a
+  // write that lands on another graph register is still seen.
   task automatic check_read_write(input int unsigned ports, input inv_rng rng,
                                   ref inv_reg_map_t expected);
+    int unsigned graph_written;
+    graph_written = 0;
     for (int offset = 0; offset < ADDR_SPAN; offset += 4) begin
       reg_info_t info;
       logic [ADDR_W-1:0] addr;
@@ -842,8 +958,13 @@ module inv_host_bfm (
               ));
         expected[addr] = patterns[idx] & info.fields;
       end
+      if (addr >= REG_GRAPH_CTRL) begin
+        graph_written++;
+        if (graph_written % 32 != 0) continue;
+      end
       compare_mapped(expected, ports, $sformatf("after writes to %s", info.name));
     end
+    if (graph_written % 32 != 0) compare_mapped(expected, ports, "after the graph writes");
   endtask
 
   // Writes to read-only registers answer OKAY and change nothing. Each

@@ -1240,6 +1240,7 @@ module tb_fce_nic #(
   `include "tb_fce_nic_spec_path.svh"
   `include "tb_fce_nic_spec_regs.svh"
   `include "tb_fce_nic_spec_age.svh"
+  `include "tb_fce_nic_graph.svh"
   `include "tb_fce_nic_wide.svh"
 
   // ===========================================================================
@@ -1271,6 +1272,9 @@ module tb_fce_nic #(
       "spec_idle_timers", "spec_aging_pass", "spec_insert_latency", "spec_counter_wrap64",
       // 512-bit key and records
       "wide_records", "wide_prefixes_nic", "family_split_nic":
+        return 1'b1;
+      "graph_regs", "commit_traffic", "commit_idle", "commit_pending_write", "commit_reset",
+      "custom_geneve", "graph_user_flags":
         return 1'b1;
       default: return 1'b0;
     endcase
