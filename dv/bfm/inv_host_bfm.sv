@@ -32,8 +32,6 @@ module inv_host_bfm (
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam int unsigned NUM_COUNTERS = 15;
-  // EDIT_HOST follows the counters that the accounting checks read
-  localparam int unsigned COUNTER_WORDS = 16;
 
   // CPL_HEAD fields
   localparam int unsigned CPL_VALID_BIT = 0;
@@ -543,13 +541,15 @@ module inv_host_bfm (
       values[addr] = 32'h0;
     end
     for (int port = 0; port < int'(ports); port++) begin
-      for (int idx = 0; idx < COUNTER_WORDS; idx++) begin
+      for (int idx = 0; idx < NUM_COUNTERS; idx++) begin
         values[REG_CNT_BASE+ADDR_W'(port)*REG_CNT_STRIDE+ADDR_W'(4*idx)] = 32'h0;
       end
     end
     if (ports == 2) begin
       for (int offset = REG_GRAPH_CTRL; offset < ADDR_SPAN; offset += 4) begin
-        if (mapped(ADDR_W'(offset), ports)) values[ADDR_W'(offset)] = graph_reset_value(ADDR_W'(offset));
+        logic [ADDR_W-1:0] addr;
+        addr = ADDR_W'(offset);
+        if (mapped(addr, ports)) values[addr] = graph_reset_value(addr);
       end
     end
     return values;
@@ -596,6 +596,12 @@ module inv_host_bfm (
     return info;
   endfunction
 
+  // the graph cause exists in the nic only
+  function automatic logic [31:0] irq_fields(input int unsigned ports);
+    /* verilator no_inline_task */
+    return (ports == 2) ? 32'h0000_000F : 32'h0000_0007;
+  endfunction
+
   // The register summary of the specification, offset by offset. ports is
   // the number of counter blocks, 2 in the nic and 1 in the lookup variant.
   function automatic reg_info_t reg_info(input logic [ADDR_W-1:0] addr, input int unsigned ports);
@@ -608,8 +614,8 @@ module inv_host_bfm (
       12'h000: return info_of("ID", ACCESS_RO, 32'hFFFF_FFFF);
       12'h004: return info_of("CONFIG", ACCESS_RO, 32'h0001_FFFF);
       12'h008: return info_of("STATUS", ACCESS_RO, 32'h001F_1F07);
-      12'h00C: return info_of("IRQ_STATUS", ACCESS_RO, (ports == 2) ? 32'h0000_000F : 32'h0000_0007);
-      12'h010: return info_of("IRQ_ENABLE", ACCESS_RW, (ports == 2) ? 32'h0000_000F : 32'h0000_0007);
+      12'h00C: return info_of("IRQ_STATUS", ACCESS_RO, irq_fields(ports));
+      12'h010: return info_of("IRQ_ENABLE", ACCESS_RW, irq_fields(ports));
       12'h014: return info_of("ERROR", ACCESS_W1C, 32'h0000_0003);
       12'h018: return info_of("DB_REFUSED", ACCESS_RO, 32'hFFFF_FFFF);
       12'h01C: return info_of("AGE_TICK", ACCESS_RW, 32'hFFFF_FFFF);
@@ -659,7 +665,7 @@ module inv_host_bfm (
       return info_of($sformatf("CMD_MASK%0d", index), ACCESS_RW, 32'hFFFF_FFFF);
     end
 
-    // counter blocks of 16 words at 0x100 and 0x140
+    // counter blocks of 15 words at 0x100 and 0x140
     if (addr[1:0] == 2'b00 && addr >= 12'h100 && addr < 12'h100 + 12'(ports) * 12'h040) begin
       int unsigned port;
       int unsigned index;
@@ -669,7 +675,6 @@ module inv_host_bfm (
         return info_of($sformatf("%s of port %0d", counter_name(index), port), ACCESS_RO,
                        32'hFFFF_FFFF);
       end
-      return info_of($sformatf("EDIT_HOST of port %0d", port), ACCESS_RO, 32'hFFFF_FFFF);
     end
 
     // parse graph, nic only
@@ -702,8 +707,9 @@ module inv_host_bfm (
         return info_of($sformatf("STATE%0d_A", index), (index == 0) ? ACCESS_RO : ACCESS_RW,
                        STATE_A_FIELDS);
       end
-      return info_of($sformatf("STATE%0d_B", index), (index == 0) ? ACCESS_RO : ACCESS_RW,
-                     STATE_B_FIELDS);
+      return info_of(
+          $sformatf("STATE%0d_B", index), (index == 0) ? ACCESS_RO : ACCESS_RW, STATE_B_FIELDS
+      );
     end
     if (addr >= REG_TRANS0_VALUE &&
         addr < REG_TRANS0_VALUE + ADDR_W'(TRANS_STRIDE * GRAPH_TRANSITIONS)) begin
@@ -756,8 +762,14 @@ module inv_host_bfm (
     if (addr >= REG_TRANS0_VALUE && addr < REG_TRANS0_VALUE + ADDR_W'(4 * TRANS_STRIDE)) begin
       index = (addr - REG_TRANS0_VALUE) / TRANS_STRIDE;
       case (addr[3:2])
-        2'd0: return (index == 0) ? 32'h0800_0000 : (index == 1) ? 32'h0000_0006 :
-                  (index == 2) ? 32'h0000_0011 : 32'h0000_0001;
+        2'd0: begin
+          case (index)
+            0: return 32'h0800_0000;
+            1: return 32'h0000_0006;
+            2: return 32'h0000_0011;
+            default: return 32'h0000_0001;
+          endcase
+        end
         2'd1: return (index == 0) ? 32'hFFFF_0000 : 32'h1FFF_00FF;
         2'd2: return {1'b1, 18'h0, 5'h1F, 3'h0, 5'((index == 0) ? 0 : 1)};
         default: return 32'(index + 1);
@@ -794,7 +806,9 @@ module inv_host_bfm (
     values[12'h02C] = 32'h0008_0010;
     if (ports == 2) begin
       for (int offset = REG_GRAPH_CTRL; offset < ADDR_SPAN; offset += 4) begin
-        if (mapped(ADDR_W'(offset), ports)) values[ADDR_W'(offset)] = graph_reset_value(ADDR_W'(offset));
+        logic [ADDR_W-1:0] addr;
+        addr = ADDR_W'(offset);
+        if (mapped(addr, ports)) values[addr] = graph_reset_value(addr);
       end
     end
     return values;

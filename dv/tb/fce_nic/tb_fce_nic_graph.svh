@@ -53,8 +53,7 @@ class graph_image;
 
   function void set_state(int unsigned state, int unsigned kind_in, int unsigned look_a_in,
                           int unsigned look_b_in, int unsigned length_at_in,
-                          int unsigned length_mask_in, bit by_8_in,
-                          int unsigned length_base_in);
+                          int unsigned length_mask_in, bit by_8_in, int unsigned length_base_in);
     kind[state]        = 3'(kind_in);
     look_a[state]      = 6'(look_a_in);
     look_b[state]      = 6'(look_b_in);
@@ -218,9 +217,18 @@ class graph_image;
   endfunction
 
   function bit same(graph_image other);
-    for (int offset = REG_TPID0; offset < REG_TRANS0_VALUE + TRANS_STRIDE * GRAPH_TRANSITIONS;
-         offset += 4) begin
-      if (holds_graph(ADDR_W'(offset)) && word(ADDR_W'(offset)) != other.word(ADDR_W'(offset))) begin
+    for (
+        int offset = REG_TPID0;
+        offset < REG_TRANS0_VALUE + TRANS_STRIDE * GRAPH_TRANSITIONS;
+        offset += 4
+    ) begin
+      if (holds_graph(
+              ADDR_W'(offset)
+          ) && word(
+              ADDR_W'(offset)
+          ) != other.word(
+              ADDR_W'(offset)
+          )) begin
         return 1'b0;
       end
     end
@@ -230,7 +238,7 @@ endclass
 
 // Graphs of the specification. Kinds: 0 skip, 1 IPv4, 2 IPv6, 3 IPv6
 // fragment, 4 ports, 5 ICMP-like, 6 tunnel, 7 L2.
-function automatic graph_image reset_graph();
+function automatic graph_image reset_image();
   graph_image graph;
   graph = new("reset");
   graph.set_tpid(0, 16'h8100, 1'b1);
@@ -258,9 +266,9 @@ function automatic void ipv6_dispatch(graph_image graph, int unsigned first, int
   end
 endfunction
 
-function automatic graph_image vxlan_graph();
+function automatic graph_image vxlan_image();
   graph_image graph;
-  graph = reset_graph();
+  graph = reset_image();
   graph.name = "IPv6 and VXLAN";
   graph.set_state(5, 2, 6, 0, 0, 8'h00, 1'b0, 40);
   graph.set_state(6, 0, 0, 0, 1, 8'hFF, 1'b1, 8);
@@ -283,9 +291,9 @@ endfunction
 localparam int unsigned GENEVE_STATE = 10;
 localparam logic [15:0] TPID_THIRD = 16'h9100;
 
-function automatic graph_image geneve_graph();
+function automatic graph_image geneve_image();
   graph_image graph;
-  graph = vxlan_graph();
+  graph = vxlan_image();
   graph.name = "GENEVE";
   graph.set_tpid(2, TPID_THIRD, 1'b1);
   graph.set_state(GENEVE_STATE, 6, 2, 0, 0, 8'h3F, 1'b0, 8);
@@ -303,9 +311,9 @@ localparam logic [2:0] USER_UDP = 3'b010;
 localparam logic [2:0] USER_GRE = 3'b010;
 localparam logic [2:0] USER_HTTPS = 3'b011;
 
-function automatic graph_image user_flags_graph();
+function automatic graph_image user_flags_image();
   graph_image graph;
-  graph = reset_graph();
+  graph = reset_image();
   graph.name = "user flags";
   graph.set_trans(0, 0, 5'h1F, 32'h0800_0000, 32'hFFFF_0000, 1, 1'b0, 1'b0, USER_L2);
   graph.set_trans(1, 1, 5'h1F, 32'h0000_0006, 32'h1FFF_00FF, 2, 1'b0, 1'b0, USER_TCP);
@@ -325,7 +333,7 @@ endfunction
 bit graph_model_missing = 1'b0;
 
 function automatic inv_key_t graph_key(graph_image graph, byte_q_t data, int unsigned port);
-  if (graph.same(reset_graph())) return parse_frame(data, port).key;
+  if (graph.same(reset_image())) return parse_frame(data, port).key;
   if (!graph_model_missing) begin
     fail($sformatf("the model gives no key for a frame under the %s graph", graph.name));
   end
@@ -351,18 +359,18 @@ typedef struct {
   bit [47:0]  eth_dst;
   bit [47:0]  eth_src;
   int         tags;
-  bit [15:0]  tpid        [2];
-  bit [15:0]  tci         [2];
-  bit [15:0]  ether_type;  // used when ip is 0
-  int         ip;  // 0, 4 or 6
+  bit [15:0]  tpid[2];
+  bit [15:0]  tci[2];
+  bit [15:0]  ether_type;   // used when ip is 0
+  int         ip;           // 0, 4 or 6
   bit [7:0]   tos;
   bit [19:0]  label;
   bit [31:0]  v4_src;
   bit [31:0]  v4_dst;
   bit [127:0] v6_src;
   bit [127:0] v6_dst;
-  int         ip_options;  // IPv4, bytes
-  bit [7:0]   ext         [$];  // IPv6 extension headers in order, by next header value
+  int         ip_options;   // IPv4, bytes
+  bit [7:0]   ext[$];       // IPv6 extension headers in order, by next header value
   bit [12:0]  frag_offset;
   bit [7:0]   proto;
   bit [15:0]  l4_src;
@@ -370,11 +378,11 @@ typedef struct {
 } graph_layer_t;
 
 typedef struct {
-  graph_layer_t    outer;
-  int        tunnel;
-  bit [23:0] vni;
-  int        geneve_words;  // option length of a GENEVE header
-  graph_layer_t    inner;
+  graph_layer_t outer;
+  int           tunnel;
+  bit [23:0]    vni;
+  int           geneve_words;  // option length of a GENEVE header
+  graph_layer_t inner;
 } graph_flow_t;
 
 function automatic graph_layer_t plain_layer(int unsigned seed, int ip, bit [7:0] proto);
@@ -445,8 +453,7 @@ function automatic byte_q_t layer_bytes(graph_layer_t layer, byte_q_t tunnel);
     push_bytes(data, ETYPE_IPV6, 2);
     ext_bytes = 8 * layer.ext.size();
     next = (layer.ext.size() != 0) ? layer.ext[0] : layer.proto;
-    push_bytes(data, {4'd6, layer.tos, layer.label, 16'(ext_bytes + upper.size()), next, 8'd64},
-               8);
+    push_bytes(data, {4'd6, layer.tos, layer.label, 16'(ext_bytes + upper.size()), next, 8'd64}, 8);
     push_bytes(data, layer.v6_src, 16);
     push_bytes(data, layer.v6_dst, 16);
     foreach (layer.ext[idx]) begin
@@ -485,7 +492,7 @@ function automatic byte_q_t flow_bytes(graph_flow_t flow, int unsigned length);
 endfunction
 
 function automatic graph_flow_t tunnel_flow(int unsigned seed, int kind, int outer_ip, int inner_ip,
-                                      bit [7:0] inner_proto);
+                                            bit [7:0] inner_proto);
   graph_flow_t flow;
   flow.outer = plain_layer(seed, outer_ip, PROTO_UDP);
   flow.outer.l4_dst = (kind == TUNNEL_VXLAN) ? 16'd4789 : 16'd6081;
@@ -519,10 +526,10 @@ bit [31:0] graph_counts[2][NUM_COUNTERS];
 inv_key_t graph_rule_keys[$];
 
 function automatic void graph_history_reset(longint from);
-  shadow_graph = reset_graph();
+  shadow_graph = reset_image();
   commit_graph.delete();
   commit_cycle.delete();
-  commit_graph.push_back(reset_graph());
+  commit_graph.push_back(reset_image());
   commit_cycle.push_back(from);
 endfunction
 
@@ -545,14 +552,17 @@ task automatic graph_load(input graph_image target);
   start = cycle;
   do graph_status(status); while (status[GRAPH_PENDING] && cycle - start < 1000);
   check(!status[GRAPH_PENDING], $sformatf("GRAPH_STATUS %h, commit still pending", status));
-  for (int offset = REG_TPID0; offset < REG_TRANS0_VALUE + TRANS_STRIDE * GRAPH_TRANSITIONS;
-       offset += 4) begin
+  for (
+      int offset = REG_TPID0;
+      offset < REG_TRANS0_VALUE + TRANS_STRIDE * GRAPH_TRANSITIONS;
+      offset += 4
+  ) begin
     logic [ADDR_W-1:0] addr;
     addr = ADDR_W'(offset);
     if (!graph_image::holds_graph(addr) || target.word(addr) == shadow_graph.word(addr)) continue;
     u_host.u_master.write_resp(addr, target.word(addr), resp);
-    check(resp == RESP_OK, $sformatf("graph write %h to %h: response %0d", target.word(addr), addr,
-                                     resp));
+    check(resp == RESP_OK, $sformatf(
+          "graph write %h to %h: response %0d", target.word(addr), addr, resp));
   end
   shadow_graph = target.copy(target.name);
 endtask
@@ -561,8 +571,11 @@ endtask
 task automatic graph_compare(input graph_image graph, input string what);
   int unsigned wrong;
   wrong = 0;
-  for (int offset = REG_TPID0; offset < REG_TRANS0_VALUE + TRANS_STRIDE * GRAPH_TRANSITIONS;
-       offset += 4) begin
+  for (
+      int offset = REG_TPID0;
+      offset < REG_TRANS0_VALUE + TRANS_STRIDE * GRAPH_TRANSITIONS;
+      offset += 4
+  ) begin
     logic [ADDR_W-1:0] addr;
     logic [31:0] data;
     addr = ADDR_W'(offset);
@@ -572,13 +585,23 @@ task automatic graph_compare(input graph_image graph, input string what);
     if (data != graph.word(addr)) begin
       wrong++;
       if (wrong <= 8) begin
-        fail($sformatf("%s: %s reads %h, %s graph gives %h", what, u_host.reg_name(addr, 2),
-                       data, graph.name, graph.word(addr)));
+        fail($sformatf(
+             "%s: %s reads %h, %s graph gives %h",
+             what,
+             u_host.reg_name(
+                 addr, 2
+             ),
+             data,
+             graph.name,
+             graph.word(
+                 addr
+             )
+             ));
       end
     end
   end
-  check(wrong == 0, $sformatf("%s: %0d graph registers differ from the %s graph", what, wrong,
-                              graph.name));
+  check(wrong == 0, $sformatf(
+        "%s: %0d graph registers differ from the %s graph", what, wrong, graph.name));
 endtask
 
 // Commit the shadow. The commit is checked to complete within its bound,
@@ -605,21 +628,31 @@ task automatic graph_commit(input string what, output longint response);
   end
 
   u_host.u_master.read_from(REG_GRAPH_STATUS, response + COMMIT_BOUND + 1, status_read);
-  check((status_read.data & GRAPH_STATUS_FIELDS) == 32'h2 && status_read.resp == RESP_OK,
-        $sformatf("%s: GRAPH_STATUS %h offered %0d cycles after bvalid, done expected", what,
-                  status_read.data, status_read.offered - response));
+  check((status_read.data & GRAPH_STATUS_FIELDS) == 32'h2 && status_read.resp == RESP_OK, $sformatf(
+        "%s: GRAPH_STATUS %h offered %0d cycles after bvalid, done expected",
+        what,
+        status_read.data,
+        status_read.offered - response
+        ));
   while (cycle < response + COMMIT_BOUND + IRQ_DELAY + 2) @(posedge clk);
-  check(irq_rises.size() == rises + 1, $sformatf("%s: irq_o rose %0d times for one commit", what,
-                                                 irq_rises.size() - rises));
+  check(irq_rises.size() == rises + 1, $sformatf(
+        "%s: irq_o rose %0d times for one commit", what, irq_rises.size() - rises));
   if (irq_rises.size() > rises) begin
     longint rise;
     rise = irq_rises[rises];
     check(rise >= accepted && rise <= response + COMMIT_BOUND + IRQ_DELAY, $sformatf(
-          "%s: irq_o rose %0d cycles after bvalid, bound %0d", what, rise - response,
-          COMMIT_BOUND + IRQ_DELAY));
+          "%s: irq_o rose %0d cycles after bvalid, bound %0d",
+          what,
+          rise - response,
+          COMMIT_BOUND + IRQ_DELAY
+          ));
     check(last_old < 0 || rise >= last_old + LAST_STAGE, $sformatf(
-          "%s: commit done at %0d, before the frame of %0d left stage %0d", what, rise, last_old,
-          LAST_STAGE));
+          "%s: commit done at %0d, before the frame of %0d left stage %0d",
+          what,
+          rise,
+          last_old,
+          LAST_STAGE
+          ));
   end
 
   // clear done
@@ -627,8 +660,8 @@ task automatic graph_commit(input string what, output longint response);
   repeat (IRQ_DELAY) @(posedge clk);
   check(!irq, $sformatf("%s: irq_o high after done was cleared", what));
   graph_status(status);
-  check((status & GRAPH_STATUS_FIELDS) == 0, $sformatf("%s: GRAPH_STATUS %h after the clear",
-                                                      what, status));
+  check((status & GRAPH_STATUS_FIELDS) == 0, $sformatf(
+        "%s: GRAPH_STATUS %h after the clear", what, status));
 endtask
 
 // =============================================================================
@@ -655,8 +688,8 @@ task automatic graph_rule(input inv_key_t key);
   inv_cmd_rec rec;
   foreach (graph_rule_keys[idx]) if (graph_rule_keys[idx] == port_free(key)) return;
   graph_rule_keys.push_back(port_free(key));
-  tcam_write(alloc_slot(), port_free(key), port_free_mask(), alloc_rule(), 100,
-             forward_to(1 + graph_rule_keys.size()), 1'b0, 0, rec);
+  tcam_write(alloc_slot(), port_free(key), port_free_mask(), alloc_rule(), 100, forward_to(
+             1 + graph_rule_keys.size()), 1'b0, 0, rec);
 endtask
 
 // rules for the keys of flows under each graph
@@ -704,8 +737,8 @@ task automatic graph_settle(input string what, input bit misses_allowed);
   outs[1] = u_tx1.frames;
   u_tx0.frames.delete();
   u_tx1.frames.delete();
-  index = '{0, 0};
-  hits = '{0, 0};
+  index  = '{0, 0};
+  hits   = '{0, 0};
   misses = '{0, 0};
   foreach (graph_frames[idx]) begin
     inv_frame frame;
@@ -726,8 +759,13 @@ task automatic graph_settle(input string what, input bit misses_allowed);
       misses[port]++;
       miss_keys[port].push_back(key);
       check(misses_allowed, $sformatf(
-            "%s: frame %0d port %0d at %0d misses under the %s graph", what, frame.id, port,
-            frame.first_cycle, graph.name));
+            "%s: frame %0d port %0d at %0d misses under the %s graph",
+            what,
+            frame.id,
+            port,
+            frame.first_cycle,
+            graph.name
+            ));
       queue = port_cfg[port].miss_queue;
       tuser = '0;
     end else begin
@@ -736,31 +774,61 @@ task automatic graph_settle(input string what, input bit misses_allowed);
       tuser = {1'b1, rule.rule_id};
     end
     if (index[port] >= outs[port].size()) begin
-      fail($sformatf("%s: frame %0d port %0d at %0d under the %s graph never left", what,
-                     frame.id, port, frame.first_cycle, graph.name));
+      fail($sformatf(
+           "%s: frame %0d port %0d at %0d under the %s graph never left",
+           what,
+           frame.id,
+           port,
+           frame.first_cycle,
+           graph.name
+           ));
       continue;
     end
     out = outs[port][index[port]];
     index[port]++;
     checks++;
-    if (first_difference(frame.data, out.data) >= 0 || out.tdest != queue || out.tuser != tuser)
-    begin
-      fail($sformatf({"%s: frame %0d port %0d len %0d at %0d under the %s graph: tdest %0d ",
-                      "tuser %h expected, seen len %0d tdest %0d tuser %h"}, what, frame.id,
-                     port, frame.data.size(), frame.first_cycle, graph.name, queue, tuser,
-                     out.data.size(), out.tdest, out.tuser));
+    if (first_difference(
+            frame.data, out.data
+        ) >= 0 || out.tdest != queue || out.tuser != tuser) begin
+      fail($sformatf(
+           {
+             "%s: frame %0d port %0d len %0d at %0d under the %s graph: tdest %0d ",
+             "tuser %h expected, seen len %0d tdest %0d tuser %h"
+           },
+           what,
+           frame.id,
+           port,
+           frame.data.size(),
+           frame.first_cycle,
+           graph.name,
+           queue,
+           tuser,
+           out.data.size(),
+           out.tdest,
+           out.tuser
+           ));
     end
     if (frame.last_cycle - frame.first_cycle <= CUT_SPAN) begin
       check(out.first_cycle - frame.first_cycle == PASS_LATENCY, $sformatf(
-            "%s: frame %0d port %0d latency %0d, PASS_LATENCY %0d", what, frame.id, port,
-            out.first_cycle - frame.first_cycle, PASS_LATENCY));
+            "%s: frame %0d port %0d latency %0d, PASS_LATENCY %0d",
+            what,
+            frame.id,
+            port,
+            out.first_cycle - frame.first_cycle,
+            PASS_LATENCY
+            ));
     end
   end
   for (int port = 0; port < 2; port++) begin
     while (index[port] < outs[port].size()) begin
-      fail($sformatf("%s: port %0d output of len %0d tuser %h at %0d matches no frame", what, port,
-                     outs[port][index[port]].data.size(), outs[port][index[port]].tuser,
-                     outs[port][index[port]].first_cycle));
+      fail($sformatf(
+           "%s: port %0d output of len %0d tuser %h at %0d matches no frame",
+           what,
+           port,
+           outs[port][index[port]].data.size(),
+           outs[port][index[port]].tuser,
+           outs[port][index[port]].first_cycle
+           ));
       index[port]++;
     end
   end
@@ -779,8 +847,13 @@ task automatic graph_settle(input string what, input bit misses_allowed);
     end
     if (records[port] < miss_keys[port].size()) begin
       check(seen == miss_keys[port][records[port]], $sformatf(
-            "%s: record %0d of port %0d has key\n  %h\nthe model gives\n  %h", what,
-            records[port], port, seen, miss_keys[port][records[port]]));
+            "%s: record %0d of port %0d has key\n  %h\nthe model gives\n  %h",
+            what,
+            records[port],
+            port,
+            seen,
+            miss_keys[port][records[port]]
+            ));
     end
     records[port]++;
   end
@@ -789,21 +862,34 @@ task automatic graph_settle(input string what, input bit misses_allowed);
   // counters moved by exactly these frames
   for (int port = 0; port < 2; port++) begin
     logic [31:0] counts[NUM_COUNTERS];
-    logic [31:0] moved[NUM_COUNTERS];
+    logic [31:0] moved [NUM_COUNTERS];
     u_host.read_counters(port, counts);
     foreach (counts[idx]) moved[idx] = counts[idx] - graph_counts[port][idx];
-    check(moved[C_HITS] == hits[port] && moved[C_MISSES] == misses[port] &&
-              moved[C_FRAMES_IN] == hits[port] + misses[port], $sformatf(
-          "%s: port %0d counted %0d in, %0d hits, %0d misses; %0d hits and %0d misses expected",
-          what, port, moved[C_FRAMES_IN], moved[C_HITS], moved[C_MISSES], hits[port],
-          misses[port]));
+    check(
+        moved[C_HITS] == hits[port] && moved[C_MISSES] == misses[port] &&
+              moved[C_FRAMES_IN] == hits[port] + misses[port],
+        $sformatf(
+        "%s: port %0d counted %0d in, %0d hits, %0d misses; %0d hits and %0d misses expected",
+        what,
+        port,
+        moved[C_FRAMES_IN],
+        moved[C_HITS],
+        moved[C_MISSES],
+        hits[port],
+        misses[port]
+        ));
     for (int idx = C_RUNT; idx <= C_MISS_DROP; idx++) begin
-      check(moved[idx] == 0, $sformatf("%s: port %0d %s moved by %0d", what, port,
-                                       counter_name(idx), moved[idx]));
+      check(moved[idx] == 0, $sformatf(
+            "%s: port %0d %s moved by %0d", what, port, counter_name(idx), moved[idx]));
     end
     check(records[port] == misses[port] && moved[C_EXC_SENT] == misses[port], $sformatf(
-          "%s: port %0d sent %0d records (EXC_SENT %0d) for %0d misses", what, port,
-          records[port], moved[C_EXC_SENT], misses[port]));
+          "%s: port %0d sent %0d records (EXC_SENT %0d) for %0d misses",
+          what,
+          port,
+          records[port],
+          moved[C_EXC_SENT],
+          misses[port]
+          ));
     note($sformatf("%s: port %0d, %0d hits, %0d misses", what, port, hits[port], misses[port]));
     foreach (counts[idx]) graph_counts[port][idx] = counts[idx];
   end
@@ -845,7 +931,7 @@ task automatic graph_traffic(input int unsigned port, input graph_flow_t flows[$
   for (int idx = 0; idx < int'(count); idx++) begin
     graph_flow_t flow;
     int unsigned length;
-    flow = flows[rng.below(flows.size())];
+    flow   = flows[rng.below(flows.size())];
     length = rng.chance(50) ? 0 : rng.range(60, 300);
     graph_send(port, flow_bytes(flow, length), 0);
   end
@@ -860,7 +946,8 @@ endtask
 
 // some old-graph frames must differ from their new-graph keys, or the test
 // could not tell the graphs apart
-function automatic void graph_flows_differ(graph_flow_t flows[$], graph_image one, graph_image other);
+function automatic void graph_flows_differ(graph_flow_t flows[$], graph_image one,
+                                           graph_image other);
   int unsigned differ;
   differ = 0;
   foreach (flows[idx]) begin
@@ -869,8 +956,12 @@ function automatic void graph_flows_differ(graph_flow_t flows[$], graph_image on
     if (graph_key(one, data, 0) != graph_key(other, data, 0)) differ++;
   end
   check(differ >= flows.size() / 2, $sformatf(
-        "only %0d of %0d flows parse differently under the %s and %s graphs", differ,
-        flows.size(), one.name, other.name));
+        "only %0d of %0d flows parse differently under the %s and %s graphs",
+        differ,
+        flows.size(),
+        one.name,
+        other.name
+        ));
 endfunction
 
 // =============================================================================
@@ -889,12 +980,19 @@ task automatic test_graph_regs();
   graph_start(1'b0);
 
   // the reset graph of the specification, also as the map test has it
-  expected = reset_graph();
+  expected = reset_image();
   for (int offset = REG_GRAPH_CTRL; offset < 12'hC00; offset += 4) begin
     if (!u_host.mapped(ADDR_W'(offset), 2)) continue;
     check(expected.word(ADDR_W'(offset)) == u_host.graph_reset_value(ADDR_W'(offset)), $sformatf(
-          "reset graph tables disagree at %h: %h and %h", offset, expected.word(ADDR_W'(offset)),
-          u_host.graph_reset_value(ADDR_W'(offset))));
+          "reset graph tables disagree at %h: %h and %h",
+          offset,
+          expected.word(
+              ADDR_W'(offset)
+          ),
+          u_host.graph_reset_value(
+              ADDR_W'(offset)
+          )
+          ));
   end
   graph_compare(expected, "after reset");
   reg_check(REG_GRAPH_STATUS, 32'h0, "GRAPH_STATUS after reset");
@@ -931,9 +1029,17 @@ task automatic test_graph_regs();
     u_host.reg_write(addr, pattern);
     expected.take_word(addr, pattern);
     u_host.reg_read(addr, data);
-    check(data == expected.word(addr), $sformatf("%s after a write of %h: %h, %h expected",
-                                                 u_host.reg_name(addr, 2), pattern, data,
-                                                 expected.word(addr)));
+    check(data == expected.word(addr), $sformatf(
+          "%s after a write of %h: %h, %h expected",
+          u_host.reg_name(
+              addr, 2
+          ),
+          pattern,
+          data,
+          expected.word(
+              addr
+          )
+          ));
   end
   graph_compare(expected, "after the random writes");
   reg_check(REG_GRAPH_STATUS, 32'h0, "GRAPH_STATUS after the shadow writes");
@@ -948,8 +1054,8 @@ task automatic test_graph_regs();
   // the IPv6 and VXLAN graph over the random one, committed with the ports
   // idle; the graph cause is set with its enable off, so irq_o stays low
   shadow_graph = expected;
-  graph_load(vxlan_graph());
-  graph_compare(vxlan_graph(), "IPv6 and VXLAN graph written");
+  graph_load(vxlan_image());
+  graph_compare(vxlan_image(), "IPv6 and VXLAN graph written");
   u_host.u_master.write_timed(REG_GRAPH_CTRL, 32'h1, resp, accepted, response);
   check(resp == RESP_OK, $sformatf("commit answered %0d", resp));
   repeat (COMMIT_BOUND + 1) @(posedge clk);
@@ -958,7 +1064,7 @@ task automatic test_graph_regs();
         "GRAPH_STATUS %h after a commit with the ports idle", data));
   reg_check(REG_IRQ_STATUS, 32'h1 << IRQ_GRAPH, "IRQ_STATUS with the commit done");
   check(!irq, "irq_o high with the graph cause disabled");
-  graph_compare(vxlan_graph(), "IPv6 and VXLAN graph committed");
+  graph_compare(vxlan_image(), "IPv6 and VXLAN graph committed");
 
   // enable, then clear by a write of 1 to done
   u_host.reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_GRAPH);
@@ -984,7 +1090,7 @@ task automatic test_graph_regs();
   check(!irq, "irq_o high with the graph cause disabled again");
   u_host.reg_write(REG_GRAPH_STATUS, 32'h2);
   reg_check(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after the second clear");
-  graph_compare(vxlan_graph(), "after the second commit");
+  graph_compare(vxlan_image(), "after the second commit");
 endtask
 
 // =============================================================================
@@ -993,13 +1099,12 @@ endtask
 // Commits of the IPv6 and VXLAN graph and back to the reset graph under
 // line-rate traffic on both ports. Every frame must get the key of the graph
 // active at its first beat, and every commit completes within its bound.
-task automatic commit_rounds(input string what, input int unsigned rounds,
-                             input bit port0_busy, input bit port1_busy,
-                             input graph_flow_t flows[$]);
+task automatic commit_rounds(input string what, input int unsigned rounds, input bit port0_busy,
+                             input bit port1_busy, input graph_flow_t flows[$]);
   for (int round = 0; round < int'(rounds); round++) begin
     graph_image target;
     longint response;
-    target = (round % 2 == 0) ? vxlan_graph() : reset_graph();
+    target = (round % 2 == 0) ? vxlan_image() : reset_image();
     graph_load(target);
     if (port0_busy) graph_traffic(0, flows, 150);
     if (port1_busy) graph_traffic(1, flows, 150);
@@ -1011,11 +1116,11 @@ task automatic commit_rounds(input string what, input int unsigned rounds,
 endtask
 
 task automatic test_commit_traffic();
-  graph_flow_t flows[$];
-  graph_image graphs[$];
+  graph_flow_t flows [$];
+  graph_image  graphs[$];
   graph_start(1'b1);
   commit_flows(flows);
-  graphs = '{reset_graph(), vxlan_graph()};
+  graphs = '{reset_image(), vxlan_image()};
   graph_flows_differ(flows, graphs[0], graphs[1]);
   graph_rules(flows, graphs);
   graph_counters_snapshot();
@@ -1029,11 +1134,11 @@ endtask
 // One port idle through each commit. The commit still completes within its
 // bound, and the idle port's next frame is parsed by the new graph.
 task automatic test_commit_idle();
-  graph_flow_t flows[$];
-  graph_image graphs[$];
+  graph_flow_t flows [$];
+  graph_image  graphs[$];
   graph_start(1'b1);
   commit_flows(flows);
-  graphs = '{reset_graph(), vxlan_graph()};
+  graphs = '{reset_image(), vxlan_image()};
   graph_rules(flows, graphs);
   graph_counters_snapshot();
   commit_rounds("port 1 idle", 2, 1'b1, 1'b0, flows);
@@ -1041,7 +1146,7 @@ task automatic test_commit_idle();
   commit_rounds("both ports idle", 2, 1'b0, 1'b0, flows);
 
   // the first frame of the idle port after a commit, then traffic on both
-  graph_load(vxlan_graph());
+  graph_load(vxlan_image());
   begin
     longint response;
     graph_commit("commit before the first frame of port 1", response);
@@ -1073,34 +1178,52 @@ task automatic pending_attempt(input string what, input graph_image target,
   int unsigned rises;
   logic [31:0] value;
   refused = 1'b0;
-  rises = irq_rises.size();
+  rises   = irq_rises.size();
   u_host.u_master.write_timed(REG_GRAPH_CTRL, 32'h1, resp, accepted, response);
   check(resp == RESP_OK, $sformatf("%s: commit answered %0d", what, resp));
   commit_graph.push_back(shadow_graph.copy(shadow_graph.name));
   commit_cycle.push_back(response);
   u_host.u_master.write_timed(addr, data, write_resp, write_accepted, write_done);
   while (cycle < response + COMMIT_BOUND + IRQ_DELAY + 2) @(posedge clk);
-  check(irq_rises.size() == rises + 1, $sformatf("%s: irq_o rose %0d times for one commit", what,
-                                                 irq_rises.size() - rises));
+  check(irq_rises.size() == rises + 1, $sformatf(
+        "%s: irq_o rose %0d times for one commit", what, irq_rises.size() - rises));
   done_at = (irq_rises.size() > rises) ? irq_rises[rises] : response + COMMIT_BOUND;
   check(done_at <= response + COMMIT_BOUND + IRQ_DELAY, $sformatf(
         "%s: irq_o rose %0d cycles after bvalid", what, done_at - response));
   if (write_done + IRQ_DELAY < done_at) begin
     check(write_resp == RESP_SLVERR, $sformatf(
-          "%s: write to %s answered %0d at %0d, commit pending until %0d", what,
-          u_host.reg_name(addr, 2), write_resp, write_done, done_at));
+          "%s: write to %s answered %0d at %0d, commit pending until %0d",
+          what,
+          u_host.reg_name(
+              addr, 2
+          ),
+          write_resp,
+          write_done,
+          done_at
+          ));
   end
   if (write_accepted > done_at) begin
-    check(write_resp == RESP_OK, $sformatf("%s: write to %s after completion answered %0d", what,
-                                           u_host.reg_name(addr, 2), write_resp));
+    check(
+        write_resp == RESP_OK, $sformatf(
+        "%s: write to %s after completion answered %0d", what, u_host.reg_name(addr, 2), write_resp
+        ));
   end
   if (write_resp == RESP_SLVERR) refused = 1'b1;
   else if (write_resp == RESP_OK) shadow_graph.take_word(addr, data);
   else fail($sformatf("%s: write answered %0d", what, write_resp));
   u_host.reg_read(addr, value);
   check(value == shadow_graph.word(addr), $sformatf(
-        "%s: %s reads %h after a write answered %0d, %h expected", what,
-        u_host.reg_name(addr, 2), value, write_resp, shadow_graph.word(addr)));
+        "%s: %s reads %h after a write answered %0d, %h expected",
+        what,
+        u_host.reg_name(
+            addr, 2
+        ),
+        value,
+        write_resp,
+        shadow_graph.word(
+            addr
+        )
+        ));
   u_host.reg_write(REG_GRAPH_STATUS, 32'h2);
 endtask
 
@@ -1114,10 +1237,10 @@ task automatic test_commit_pending_write();
   bit was_refused;
   graph_start(1'b1);
   commit_flows(flows);
-  tpid_graph = vxlan_graph();
+  tpid_graph = vxlan_image();
   tpid_graph.name = "IPv6 and VXLAN with TPID2";
   tpid_graph.set_tpid(2, TPID_THIRD, 1'b1);
-  graphs = '{reset_graph(), vxlan_graph(), tpid_graph};
+  graphs = '{reset_image(), vxlan_image(), tpid_graph};
   begin
     graph_flow_t flow;
     flow = simple_flow(20, 4, PROTO_TCP);
@@ -1130,15 +1253,18 @@ task automatic test_commit_pending_write();
 
   // TPID, state and transition writes in the pending window; each would
   // change the parse of frames still in flight under the old graph
-  targets = '{REG_TPID0 + 12'h8, REG_STATE0_A + ADDR_W'(STATE_STRIDE * 3) + STATE_B,
-              REG_TRANS0_VALUE + ADDR_W'(TRANS_STRIDE * 1) + TRANS_ACTION};
+  targets = '{
+      REG_TPID0 + 12'h8,
+      REG_STATE0_A + ADDR_W'(STATE_STRIDE * 3) + STATE_B,
+      REG_TRANS0_VALUE + ADDR_W'(TRANS_STRIDE * 1) + TRANS_ACTION
+  };
   refused = '{0, 0, 0};
   second_refused = 0;
   for (int round = 0; round < 12; round++) begin
     graph_image target;
     int pick;
-    target = (round % 2 == 0) ? vxlan_graph() : reset_graph();
-    pick = round % 3;
+    target = (round % 2 == 0) ? vxlan_image() : reset_image();
+    pick   = round % 3;
     graph_load(target);
     graph_traffic(0, flows, 60);
     graph_traffic(1, flows, 60);
@@ -1161,7 +1287,7 @@ task automatic test_commit_pending_write();
     longint second_accepted;
     longint second_done;
     int unsigned rises;
-    target = (round % 2 == 0) ? vxlan_graph() : reset_graph();
+    target = (round % 2 == 0) ? vxlan_image() : reset_image();
     graph_load(target);
     graph_traffic(0, flows, 60);
     graph_traffic(1, flows, 60);
@@ -1176,8 +1302,10 @@ task automatic test_commit_pending_write();
     if (second_resp == RESP_SLVERR) begin
       second_refused++;
       check(irq_rises.size() == rises + 1, $sformatf(
-            "second commit round %0d: irq_o rose %0d times for one commit", round,
-            irq_rises.size() - rises));
+            "second commit round %0d: irq_o rose %0d times for one commit",
+            round,
+            irq_rises.size() - rises
+            ));
     end else begin
       // taken after completion, so it commits the same graph again
       check(irq_rises.size() >= rises + 1 && second_accepted > irq_rises[rises], $sformatf(
@@ -1190,8 +1318,8 @@ task automatic test_commit_pending_write();
     wait_sources();
   end
   foreach (refused[pick]) begin
-    check(refused[pick] != 0, $sformatf("no write to %s fell in a pending commit",
-                                        u_host.reg_name(targets[pick], 2)));
+    check(refused[pick] != 0, $sformatf(
+          "no write to %s fell in a pending commit", u_host.reg_name(targets[pick], 2)));
   end
   check(second_refused != 0, "no second commit fell in a pending commit");
 
@@ -1230,10 +1358,10 @@ task automatic test_commit_reset();
   commit_flows(flows);
   // after reset only the reset graph's keys have rules, so a frame parsed
   // by any other graph misses
-  graphs = '{reset_graph()};
+  graphs = '{reset_image()};
 
   // reset the cycle after bvalid of a commit, frames on both ports
-  graph_load(vxlan_graph());
+  graph_load(vxlan_image());
   u_host.poll_enable = 1'b0;
   while (!u_host.u_master.idle()) @(posedge clk);
   graph_traffic(0, flows, 200);
@@ -1254,7 +1382,7 @@ task automatic test_commit_reset();
   // reset, each waiting for its ready
   release_frames[0] = null;
   release_frames[1] = null;
-  release_request = 1'b1;
+  release_request   = 1'b1;
   wait (release_pending);
   read_done = 1'b0;
   fork
@@ -1265,19 +1393,26 @@ task automatic test_commit_reset();
   join_none
   u_host.u_master.write_from(REG_TPID0 + 12'hC, 32'h0001_9100, release_cycle, first_write);
   wait (read_done);
-  check(reset_rise_cycle == release_cycle, $sformatf("reset rose at %0d, planned %0d",
-                                                     reset_rise_cycle, release_cycle));
+  check(reset_rise_cycle == release_cycle, $sformatf(
+        "reset rose at %0d, planned %0d", reset_rise_cycle, release_cycle));
   check(first_write.offered == release_cycle && first_write.resp == RESP_OK, $sformatf(
-        "TPID3 write offered at %0d, answered %0d, reset rose at %0d", first_write.offered,
-        first_write.resp, reset_rise_cycle));
-  check(first_read.offered == release_cycle && first_read.resp == RESP_OK &&
-            first_read.data == 32'h0, $sformatf(
-        "GRAPH_STATUS read offered at %0d: %h with response %0d", first_read.offered,
-        first_read.data, first_read.resp));
+        "TPID3 write offered at %0d, answered %0d, reset rose at %0d",
+        first_write.offered,
+        first_write.resp,
+        reset_rise_cycle
+        ));
+  check(
+      first_read.offered == release_cycle && first_read.resp == RESP_OK && first_read.data == 32'h0,
+      $sformatf(
+      "GRAPH_STATUS read offered at %0d: %h with response %0d",
+      first_read.offered,
+      first_read.data,
+      first_read.resp
+      ));
 
   // both copies at the reset graph but TPID3 in the shadow
   graph_history_reset(reset_rise_cycle);
-  written = reset_graph();
+  written = reset_image();
   written.name = "reset with TPID3";
   written.take_word(REG_TPID0 + 12'hC, 32'h0001_9100);
   graph_compare(written, "after reset");
@@ -1298,7 +1433,7 @@ task automatic test_commit_reset();
   graph_settle("after a reset in a pending commit", 1'b0);
 
   // a reset in mid-traffic with a committed graph, then the reset graph
-  graph_load(vxlan_graph());
+  graph_load(vxlan_image());
   graph_commit("commit before the second reset", response);
   u_host.poll_enable = 1'b0;
   while (!u_host.u_master.idle()) @(posedge clk);
@@ -1312,7 +1447,7 @@ task automatic test_commit_reset();
   scoreboard_reset();
   graph_frames.delete();
   graph_history_reset(reset_rise_cycle);
-  graph_compare(reset_graph(), "after a reset in mid-traffic");
+  graph_compare(reset_image(), "after a reset in mid-traffic");
   reg_check(REG_GRAPH_STATUS, 32'h0, "GRAPH_STATUS after a reset in mid-traffic");
   resync_ports();
   wait_ready();
@@ -1342,7 +1477,7 @@ task automatic test_custom_geneve();
   graph_start(1'b1);
   set_tokens(0, 8, 8);
   set_tokens(1, 8, 8);
-  geneve = geneve_graph();
+  geneve = geneve_image();
   graph_load(geneve);
   graph_commit("commit of the GENEVE graph", response);
   graph_compare(geneve, "GENEVE graph committed");
@@ -1350,8 +1485,13 @@ task automatic test_custom_geneve();
 
   for (int idx = 0; idx < 6; idx++) begin
     graph_flow_t flow;
-    flow = tunnel_flow(40 + idx, TUNNEL_GENEVE, (idx % 2 == 0) ? 6 : 4, (idx < 3) ? 4 : 6,
-                       (idx % 3 == 0) ? PROTO_TCP : PROTO_UDP);
+    flow = tunnel_flow(
+        40 + idx,
+        TUNNEL_GENEVE,
+        (idx % 2 == 0) ? 6 : 4,
+        (idx < 3) ? 4 : 6,
+        (idx % 3 == 0) ? PROTO_TCP : PROTO_UDP
+    );
     flow.geneve_words = (idx == 0) ? 0 : (idx == 1) ? 2 : (idx == 2) ? 5 : 1 + idx;
     flow.outer.tags = 1 + idx % 2;
     flow.outer.tpid = '{TPID_THIRD, (idx % 4 == 1) ? TPID_THIRD : TPID_CTAG};
@@ -1380,10 +1520,17 @@ task automatic test_custom_geneve();
     key = graph_key(geneve, flow_bytes(flows[idx], 0), 0);
     if (graph_model_missing) break;
     if (flows[idx].tunnel != TUNNEL_NONE) begin
-      check(key.flags.tunnel && key.tun_vni == flows[idx].vni && !key.flags.parse_incomplete &&
-                !key.flags.header_malformed && key.l4_dst == flows[idx].inner.l4_dst, $sformatf(
-            "flow %0d: the model gives tunnel %b vni %h, incomplete %b, l4_dst %0d", idx,
-            key.flags.tunnel, key.tun_vni, key.flags.parse_incomplete, key.l4_dst));
+      check(
+          key.flags.tunnel && key.tun_vni == flows[idx].vni && !key.flags.parse_incomplete &&
+                !key.flags.header_malformed && key.l4_dst == flows[idx].inner.l4_dst,
+          $sformatf(
+          "flow %0d: the model gives tunnel %b vni %h, incomplete %b, l4_dst %0d",
+          idx,
+          key.flags.tunnel,
+          key.tun_vni,
+          key.flags.parse_incomplete,
+          key.l4_dst
+          ));
     end
   end
 
@@ -1411,7 +1558,7 @@ task automatic test_graph_user_flags();
   graph_start(1'b1);
   set_tokens(0, 8, 8);
   set_tokens(1, 8, 8);
-  graph = user_flags_graph();
+  graph = user_flags_image();
   graph_load(graph);
   graph_commit("commit of the user flags graph", response);
   graph_counters_snapshot();
@@ -1442,8 +1589,10 @@ task automatic test_graph_user_flags();
   end
   if (!graph_model_missing) begin
     check(seen_user == 1 && seen_malformed == 2, $sformatf(
-          "the model gives %0d keys with every user flag and %0d malformed GRE keys", seen_user,
-          seen_malformed));
+          "the model gives %0d keys with every user flag and %0d malformed GRE keys",
+          seen_user,
+          seen_malformed
+          ));
   end
 
   for (int round = 0; round < 2; round++) begin
@@ -1453,7 +1602,7 @@ task automatic test_graph_user_flags();
   graph_settle("user flags graph", 1'b1);
 
   // back to the reset graph: the same frames carry no user flag
-  graph_load(reset_graph());
+  graph_load(reset_image());
   graph_commit("commit of the reset graph", response);
   foreach (flows[idx]) graph_send(idx % 2, flow_bytes(flows[idx], 0), 40);
   wait_sources();
