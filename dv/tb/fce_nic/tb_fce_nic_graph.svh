@@ -39,6 +39,8 @@ class graph_image;
   bit last[GRAPH_TRANSITIONS];
   bit malformed[GRAPH_TRANSITIONS];
   bit [2:0] user[GRAPH_TRANSITIONS];
+  // the same graph in the model's form, made when first needed
+  inv_graph model_graph;
 
   function new(string text);
     name = text;
@@ -54,6 +56,7 @@ class graph_image;
   function void set_state(int unsigned state, int unsigned kind_in, int unsigned look_a_in,
                           int unsigned look_b_in, int unsigned length_at_in,
                           int unsigned length_mask_in, bit by_8_in, int unsigned length_base_in);
+    model_graph        = null;
     kind[state]        = 3'(kind_in);
     look_a[state]      = 6'(look_a_in);
     look_b[state]      = 6'(look_b_in);
@@ -66,6 +69,7 @@ class graph_image;
   function void set_trans(int unsigned entry, int unsigned state, int unsigned state_mask_in,
                           bit [31:0] value_in, bit [31:0] mask_in, int unsigned next,
                           bit last_in = 1'b0, bit malformed_in = 1'b0, bit [2:0] user_in = 3'h0);
+    model_graph        = null;
     valid[entry]       = 1'b1;
     state_value[entry] = 5'(state);
     state_mask[entry]  = 5'(state_mask_in);
@@ -78,6 +82,7 @@ class graph_image;
   endfunction
 
   function void clear_trans(int unsigned entry);
+    model_graph        = null;
     valid[entry]       = 1'b0;
     state_value[entry] = '0;
     state_mask[entry]  = '0;
@@ -90,6 +95,7 @@ class graph_image;
   endfunction
 
   function void set_tpid(int unsigned index, logic [15:0] tpid_in, bit enable);
+    model_graph = null;
     tpid[index]    = tpid_in;
     tpid_en[index] = enable;
   endfunction
@@ -180,6 +186,7 @@ class graph_image;
   function void take_word(logic [ADDR_W-1:0] addr, logic [31:0] data);
     int unsigned index;
     if (!holds_graph(addr)) return;
+    model_graph = null;
     if (addr < REG_STATE0_A) begin
       index = (addr - REG_TPID0) / 4;
       tpid[index] = data[TPID_VALUE+:16];
@@ -214,6 +221,22 @@ class graph_image;
         end
       endcase
     end
+  endfunction
+
+  function inv_graph to_model();
+    if (model_graph == null) begin
+      model_graph = new();
+      for (
+          int offset = REG_TPID0;
+          offset < REG_TRANS0_VALUE + TRANS_STRIDE * GRAPH_TRANSITIONS;
+          offset += 4
+      ) begin
+        if (holds_graph(ADDR_W'(offset))) begin
+          void'(graph_apply_write(model_graph, 12'(offset), word(ADDR_W'(offset))));
+        end
+      end
+    end
+    return model_graph;
   endfunction
 
   function bit same(graph_image other);
@@ -326,19 +349,10 @@ endfunction
 // =============================================================================
 // Expected keys
 // =============================================================================
-// The reference model gives the key of a frame under a graph. Its fixed
-// parser is the reset graph of the specification, so that graph is parsed
-// there. Any other graph needs the model's graph interpreter, and a frame
-// whose key cannot be had from the model fails the test.
-bit graph_model_missing = 1'b0;
-
 function automatic inv_key_t graph_key(graph_image graph, byte_q_t data, int unsigned port);
-  if (graph.same(reset_image())) return parse_frame(data, port).key;
-  if (!graph_model_missing) begin
-    fail($sformatf("the model gives no key for a frame under the %s graph", graph.name));
-  end
-  graph_model_missing = 1'b1;
-  return '0;
+  inv_parse_t parsed;
+  parsed = parse_frame_graph(data, port, graph.to_model());
+  return parsed.key;
 endfunction
 
 // =============================================================================
@@ -967,6 +981,33 @@ endfunction
 // =============================================================================
 // graph_regs
 // =============================================================================
+function automatic void graph_tables_agree(graph_image image, inv_graph graph);
+  int unsigned differ;
+  differ = 0;
+  for (int offset = REG_TPID0; offset < 12'hC00; offset += 4) begin
+    bit mapped;
+    logic [31:0] value;
+    if (!graph_image::holds_graph(ADDR_W'(offset))) continue;
+    value = graph_reg_value(graph, 12'(offset), mapped);
+    if (value != image.word(ADDR_W'(offset))) begin
+      differ++;
+      if (differ <= 4) begin
+        fail($sformatf(
+             "%s graph at %h: %h here, %h in the model",
+             image.name,
+             offset,
+             image.word(
+                 ADDR_W'(offset)
+             ),
+             value
+             ));
+      end
+    end
+  end
+  check(differ == 0, $sformatf("%s graph: %0d registers differ from the model's", image.name, differ
+        ));
+endfunction
+
 // Reset values of the graph window, read back of every graph register with
 // reserved bits set, state 0 read-only, SLVERR on the unmapped offsets of
 // the window, GRAPH_CTRL and GRAPH_STATUS, and the graph interrupt cause.
@@ -979,7 +1020,9 @@ task automatic test_graph_regs();
   int unsigned unmapped;
   graph_start(1'b0);
 
-  // the reset graph of the specification, also as the map test has it
+  // the graphs of the specification as the map test and the model have them
+  graph_tables_agree(reset_image(), reset_graph());
+  graph_tables_agree(vxlan_image(), ipv6_vxlan_graph());
   expected = reset_image();
   for (int offset = REG_GRAPH_CTRL; offset < 12'hC00; offset += 4) begin
     if (!u_host.mapped(ADDR_W'(offset), 2)) continue;
@@ -1518,7 +1561,6 @@ task automatic test_custom_geneve();
   foreach (flows[idx]) begin
     inv_key_t key;
     key = graph_key(geneve, flow_bytes(flows[idx], 0), 0);
-    if (graph_model_missing) break;
     if (flows[idx].tunnel != TUNNEL_NONE) begin
       check(
           key.flags.tunnel && key.tun_vni == flows[idx].vni && !key.flags.parse_incomplete &&
@@ -1587,13 +1629,11 @@ task automatic test_graph_user_flags();
     if (key.flags.user == (USER_L2 | USER_TCP | USER_HTTPS)) seen_user++;
     if (key.flags.header_malformed && key.flags.user == (USER_L2 | USER_GRE)) seen_malformed++;
   end
-  if (!graph_model_missing) begin
-    check(seen_user == 1 && seen_malformed == 2, $sformatf(
-          "the model gives %0d keys with every user flag and %0d malformed GRE keys",
-          seen_user,
-          seen_malformed
-          ));
-  end
+  check(seen_user == 1 && seen_malformed == 2, $sformatf(
+        "the model gives %0d keys with every user flag and %0d malformed GRE keys",
+        seen_user,
+        seen_malformed
+        ));
 
   for (int round = 0; round < 2; round++) begin
     foreach (flows[idx]) graph_send((idx + round) % 2, flow_bytes(flows[idx], 70 * round), 40);
