@@ -1220,13 +1220,38 @@ task automatic pending_attempt(input string what, input graph_image target,
   longint done_at;
   int unsigned rises;
   logic [31:0] value;
+  logic [ADDR_W-1:0] differ_addr;
+  inv_bus_req pending_read;
+  bit read_done;
   refused = 1'b0;
   rises   = irq_rises.size();
   u_host.u_master.write_timed(REG_GRAPH_CTRL, 32'h1, resp, accepted, response);
   check(resp == RESP_OK, $sformatf("%s: commit answered %0d", what, resp));
   commit_graph.push_back(shadow_graph.copy(shadow_graph.name));
   commit_cycle.push_back(response);
+
+  // A read in the pending window returns the committed graph. Entry 4
+  // differs between the two graphs that the rounds commit.
+  differ_addr = REG_TRANS0_VALUE + ADDR_W'(TRANS_STRIDE * 4);
+  read_done   = 1'b0;
+  fork
+    begin
+      u_host.u_master.read_from(differ_addr, response + 1, pending_read);
+      read_done = 1'b1;
+    end
+  join_none
   u_host.u_master.write_timed(addr, data, write_resp, write_accepted, write_done);
+  wait (read_done);
+  check(pending_read.data == target.word(differ_addr) && pending_read.resp == RESP_OK, $sformatf(
+        "%s: TRANS4_VALUE read %0d cycles after the commit: %h with response %0d, %h committed",
+        what,
+        pending_read.done - response,
+        pending_read.data,
+        pending_read.resp,
+        target.word(
+            differ_addr
+        )
+        ));
   while (cycle < response + COMMIT_BOUND + IRQ_DELAY + 2) @(posedge clk);
   check(irq_rises.size() == rises + 1, $sformatf(
         "%s: irq_o rose %0d times for one commit", what, irq_rises.size() - rises));
