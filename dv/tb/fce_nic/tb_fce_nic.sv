@@ -1260,6 +1260,7 @@ module tb_fce_nic #(
   `include "tb_fce_nic_spec_path.svh"
   `include "tb_fce_nic_spec_regs.svh"
   `include "tb_fce_nic_spec_age.svh"
+  `include "tb_fce_nic_graph.svh"
   `include "tb_fce_nic_wide.svh"
   `include "tb_fce_nic_parse.svh"
 
@@ -1295,6 +1296,9 @@ module tb_fce_nic #(
       // programmable parser and tunnel edits
       "line_rate_v6", "must_parse", "parse_limits", "ipv6_ext", "rewrite_v6", "dr26_families",
       "dr27_tunnel_edits":
+        return 1'b1;
+      "graph_regs", "commit_traffic", "commit_idle", "commit_pending_write", "commit_reset",
+      "custom_geneve", "graph_user_flags":
         return 1'b1;
       default: return 1'b0;
     endcase
