@@ -396,9 +396,10 @@ The commit is pending from its write until the last frame parsed by the
 previous graph has left stage 10, at most 12 cycles after ``bvalid``.
 The previous copy is then loaded with the committed graph, so that the
 shadow again equals the active graph, GRAPH_STATUS.pending falls and
-GRAPH_STATUS.done is set. While a commit is pending, every write to a
-TPID, state or transition register and a second commit get SLVERR and
-change nothing. Reads are always answered and return the graph written
+GRAPH_STATUS.done is set. A write of 1 to done in that same cycle leaves
+it set. While a commit is pending, every write to a TPID, state or
+transition register (the read-only registers of state 0 included) and a
+second commit get SLVERR and change nothing. Reads are always answered and return the graph written
 last, which during a pending commit is the committed one.
 
 A reset, also in the middle of a pending commit, sets both copies to the
