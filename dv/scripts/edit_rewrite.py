@@ -392,10 +392,10 @@ def header_steps(data, graph):
             data = data + bytes(offset + 64 - len(data))
         if cls is None:
             cls = icmp6_class(data[offset:])
-        payload = layer.payload
+        following = layer.payload
         if step["kind"] == "l2" and step["tags"]:
-            payload = step["tags"][-1].payload
-        layer = as_class(payload, cls, data, offset)
+            following = step["tags"][-1].payload
+        layer = as_class(following, cls, data, offset)
     return steps
 
 
