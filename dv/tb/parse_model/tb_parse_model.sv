@@ -61,7 +61,7 @@ module tb_parse_model;
   function automatic int open_cases(input string name);
     string path;
     int handle;
-    path = {folder_of(`__FILE__), "../../tests/cases/", name};
+    path   = {folder_of(`__FILE__), "../../tests/cases/", name};
     handle = $fopen(path, "r");
     if (handle == 0) begin
       $display("TEST FAILED");
@@ -106,7 +106,9 @@ module tb_parse_model;
     graphs["ipv6"] = ipv6_vxlan_graph();
     handle = open_cases("parse_keys.txt");
     count = 0;
-    while (!$feof(handle)) begin
+    while (!$feof(
+        handle
+    )) begin
       string line;
       string name;
       string graph;
@@ -126,36 +128,60 @@ module tb_parse_model;
       int seen_l4_kind;
       if ($fgets(line, handle) == 0) break;
       if (line.len() < 5 || line.substr(0, 4) != "case ") continue;
-      if ($sscanf(line, "case %s %s %d %s %s %d %d %d %d %d %d", name, graph, port, frame_hex,
-                  key_hex, tags, ip_kind, ip_offset, l4_kind, l4_offset, stage) != 11 ||
-          !graphs.exists(graph)) begin
+      if ($sscanf(
+              line,
+              "case %s %s %d %s %s %d %d %d %d %d %d",
+              name,
+              graph,
+              port,
+              frame_hex,
+              key_hex,
+              tags,
+              ip_kind,
+              ip_offset,
+              l4_kind,
+              l4_offset,
+              stage
+          ) != 11 || !graphs.exists(
+              graph
+          )) begin
         fail($sformatf("unreadable case line: %s", line));
         continue;
       end
-      data = hex_bytes_of(frame_hex);
-      want = inv_key_t'(hex_value(key_hex));
+      data   = hex_bytes_of(frame_hex);
+      want   = inv_key_t'(hex_value(key_hex));
       parsed = parse_frame_graph(data, port, graphs[graph]);
       count++;
 
-      check(parsed.key == want, $sformatf("%s (%s graph): key differs:%s", name, graph,
-                                          key_difference(parsed.key, want)));
-      check(parsed.tags == tags, $sformatf("%s: outer tags %0d, scapy %0d", name, parsed.tags,
-                                           tags));
+      check(parsed.key == want, $sformatf(
+            "%s (%s graph): key differs:%s", name, graph, key_difference(parsed.key, want)));
+      check(parsed.tags == tags, $sformatf("%s: outer tags %0d, scapy %0d", name, parsed.tags, tags
+            ));
       seen_ip_kind = parsed.ipv4 ? 4 : parsed.ipv6 ? 6 : 0;
-      check(seen_ip_kind == ip_kind && (ip_kind == 0 || parsed.l3_offset == ip_offset),
-            $sformatf("%s: IP header IPv%0d at %0d, scapy IPv%0d at %0d", name, seen_ip_kind,
-                      parsed.l3_offset, ip_kind, ip_offset));
+      check(seen_ip_kind == ip_kind && (ip_kind == 0 || parsed.l3_offset == ip_offset), $sformatf(
+            "%s: IP header IPv%0d at %0d, scapy IPv%0d at %0d",
+            name,
+            seen_ip_kind,
+            parsed.l3_offset,
+            ip_kind,
+            ip_offset
+            ));
       seen_l4_kind = parsed.icmp ? 2 : (parsed.key.l4_src != 0 || parsed.key.l4_dst != 0 ||
                                         parsed.l4_ports) ? 1 : 0;
       if (l4_kind == 0) begin
         check(!parsed.icmp && !parsed.l4_ports, $sformatf("%s: L4 header found, scapy none", name));
       end else begin
         check((parsed.icmp == (l4_kind == 2)) && parsed.l4_offset == l4_offset, $sformatf(
-              "%s: L4 kind %0d at %0d, scapy %0d at %0d", name, seen_l4_kind, parsed.l4_offset,
-              l4_kind, l4_offset));
+              "%s: L4 kind %0d at %0d, scapy %0d at %0d",
+              name,
+              seen_l4_kind,
+              parsed.l4_offset,
+              l4_kind,
+              l4_offset
+              ));
       end
-      check(parsed.end_stage == stage, $sformatf("%s: parse ends in stage %0d, scapy %0d", name,
-                                                 parsed.end_stage, stage));
+      check(parsed.end_stage == stage, $sformatf(
+            "%s: parse ends in stage %0d, scapy %0d", name, parsed.end_stage, stage));
     end
     $fclose(handle);
     check(count >= 200, $sformatf("%0d parse cases read", count));
@@ -212,7 +238,7 @@ module tb_parse_model;
     key.flags.ip_fragment = data[offset+6][5] || ({data[offset+6][4:0], data[offset+7]} != 0);
     if ({data[offset+6][4:0], data[offset+7]} != 0) return key;
 
-    l4 = offset + header_bytes;
+    l4   = offset + header_bytes;
     need = (proto == 8'd6) ? 20 : (proto == 8'd17) ? 8 : (proto == 8'd1) ? 4 : 0;
     if (need == 0) return key;
     if (l4 + need > length) begin
@@ -259,7 +285,9 @@ module tb_parse_model;
       positions = '{12, 13, 16, 17, ip - 2, ip, ip + 6, ip + 7, ip + 9};
       at = positions[rng.below(positions.size())];
       if (at < data.size()) begin
-        case (rng.below(4))
+        case (rng.below(
+            4
+        ))
           0: data[at] = 8'(rng.next());
           1: data[at] = 8'h81;
           2: data[at] = {4'd4, 4'(rng.next())};
@@ -289,13 +317,20 @@ module tb_parse_model;
       int unsigned port;
       inv_key_t want;
       inv_parse_t parsed;
-      data = release1_frame(stimulus);
-      port = stimulus.rng.below(2);
-      want = release1_key(data, port);
+      data   = release1_frame(stimulus);
+      port   = stimulus.rng.below(2);
+      want   = release1_key(data, port);
       parsed = parse_frame(data, port);
       check(parsed.key == want, $sformatf(
-            "frame %0d %s: reset graph key differs from release 1.0:%s", frame,
-            hex_bytes(data, 0, 64), key_difference(parsed.key, want)));
+            "frame %0d %s: reset graph key differs from release 1.0:%s",
+            frame,
+            hex_bytes(
+                data, 0, 64
+            ),
+            key_difference(
+                parsed.key, want
+            )
+            ));
       check(parsed.end_stage <= 4, $sformatf(
             "frame %0d: the reset graph parse ends in stage %0d", frame, parsed.end_stage));
 
@@ -304,8 +339,9 @@ module tb_parse_model;
                                           want.l4_dst == PORT_VXLAN)) begin
         inv_parse_t wide;
         wide = parse_frame_graph(data, port, ipv6_graph);
-        check(wide.key == want, $sformatf("frame %0d: IPv6 graph key differs on IPv4:%s", frame,
-                                          key_difference(wide.key, want)));
+        check(wide.key == want, $sformatf(
+              "frame %0d: IPv6 graph key differs on IPv4:%s", frame, key_difference(wide.key, want)
+              ));
         same_on_ipv6++;
       end
     end
@@ -327,7 +363,9 @@ module tb_parse_model;
     cfg = '{miss_to_queue: 1'b1, miss_queue: '0};
     handle = open_cases("nic_rewrite.txt");
     count = 0;
-    while (!$feof(handle)) begin
+    while (!$feof(
+        handle
+    )) begin
       string line;
       string name;
       string frame_hex;
@@ -342,8 +380,9 @@ module tb_parse_model;
       string why;
       if ($fgets(line, handle) == 0) break;
       if (line.len() < 5 || line.substr(0, 4) != "case ") continue;
-      if ($sscanf(line, "case %s %s %s %s %s", name, frame_hex, action_hex, outcome,
-                  expect_hex) != 5) begin
+      if ($sscanf(
+              line, "case %s %s %s %s %s", name, frame_hex, action_hex, outcome, expect_hex
+          ) != 5) begin
         fail($sformatf("unreadable case line: %s", line));
         continue;
       end
@@ -362,7 +401,8 @@ module tb_parse_model;
         FATE_TO_HOST: fate = "to_host";
         FATE_DROP_TTL: fate = "ttl";
         FATE_DROP_ACTION: fate = "drop";
-        FATE_EDIT_HOST: fate = (result.reason == EXC_TUNNEL_EDIT) ? "tunnel_edit" :
+        FATE_EDIT_HOST:
+        fate = (result.reason == EXC_TUNNEL_EDIT) ? "tunnel_edit" :
             (result.reason == EXC_REACH) ? "reach" : "edit_host with another reason";
         default: fate = result.fate.name();
       endcase
@@ -372,15 +412,24 @@ module tb_parse_model;
         byte_q_t want;
         int at;
         want = hex_bytes_of(expect_hex);
-        at = first_difference(result.data, want);
-        check(at < 0, $sformatf("%s: edited frame differs at byte %0d, model %s scapy %s", name,
-                                at, hex_bytes(result.data, (at < 4) ? 0 : at - 4, 12),
-                                hex_bytes(want, (at < 4) ? 0 : at - 4, 12)));
+        at   = first_difference(result.data, want);
+        check(at < 0, $sformatf(
+              "%s: edited frame differs at byte %0d, model %s scapy %s",
+              name,
+              at,
+              hex_bytes(
+                  result.data, (at < 4) ? 0 : at - 4, 12
+              ),
+              hex_bytes(
+                  want, (at < 4) ? 0 : at - 4, 12
+              )
+              ));
         check(checksums_ok_graph(want, graph, why), $sformatf(
               "%s: scapy's frame fails the model's checksum check (%s)", name, why));
-        check(result.record == (outcome == "to_host") &&
+        check(
+            result.record == (outcome == "to_host") &&
               (outcome != "to_host" || result.reason == EXC_TO_HOST),
-              $sformatf("%s: record %0d reason %0d", name, result.record, result.reason));
+            $sformatf("%s: record %0d reason %0d", name, result.record, result.reason));
       end else begin
         check(result.record && !result.forwards(), $sformatf(
               "%s: %s raises no record or is delivered", name, outcome));
@@ -391,8 +440,8 @@ module tb_parse_model;
     $fclose(handle);
     check(count >= 60, $sformatf("%0d rewrite cases read", count));
     foreach (outcomes[kind]) $display("rewrite outcome %s: %0d cases", kind, outcomes[kind]);
-    check(outcomes.exists("tunnel_edit") && outcomes.exists("reach") && outcomes.exists("ttl") &&
-          outcomes.exists("forward"), "rewrite cases lack an outcome kind");
+    check(outcomes.exists("tunnel_edit") && outcomes.exists("reach") && outcomes.exists("ttl"
+          ) && outcomes.exists("forward"), "rewrite cases lack an outcome kind");
   endtask
 
   // ===========================================================================
@@ -458,11 +507,17 @@ module tb_parse_model;
     for (int trial = 0; trial < 64; trial++) begin
       inv_exc_reason_e reason;
       reason = inv_exc_reason_e'(3'(1 + rng.below(5)));
-      meta = '{reason: reason, port: SRC_W'(rng.below(2)), seq: SEQ_W'(rng.next()),
-               hit: 1'(rng.next()), rule_id: RULE_ID_W'(rng.next()), length: LEN_W'(rng.next())};
-      check(45'(meta) == exc_meta_word(reason, meta.port, meta.seq, meta.hit, meta.rule_id,
-                                       meta.length),
-            $sformatf("record metadata %h differs from the specification's layout", meta));
+      meta = '{
+          reason: reason,
+          port: SRC_W'(rng.below(2)),
+          seq: SEQ_W'(rng.next()),
+          hit: 1'(rng.next()),
+          rule_id: RULE_ID_W'(rng.next()),
+          length: LEN_W'(rng.next())
+      };
+      check(45'(meta) == exc_meta_word(
+            reason, meta.port, meta.seq, meta.hit, meta.rule_id, meta.length), $sformatf(
+            "record metadata %h differs from the specification's layout", meta));
     end
     check(3'(EXC_TUNNEL_EDIT) == 3'd4 && 3'(EXC_REACH) == 3'd5, "reason codes 4 and 5");
 
@@ -472,10 +527,10 @@ module tb_parse_model;
     spec.ip_options = 40;
     spec.length = 102;
     parsed = parse_frame(build_frame(spec), 0);
-    check(parsed.records == 3 && parsed.headers[2].offset + parsed.headers[2].length - 1 == 101 &&
+    check(
+        parsed.records == 3 && parsed.headers[2].offset + parsed.headers[2].length - 1 == 101 &&
           parsed.key.l4_dst == spec.l4_dst && !parsed.key.flags.header_malformed,
-          $sformatf("release 1.0 deepest frame: %0d headers, key %h", parsed.records,
-                    parsed.key));
+        $sformatf("release 1.0 deepest frame: %0d headers, key %h", parsed.records, parsed.key));
   endtask
 
   // ===========================================================================
