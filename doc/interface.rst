@@ -308,7 +308,8 @@ l4_src          ports: bytes 0 and 1. ICMP-like: {0x00, byte 0}
 l4_dst          ports: bytes 2 and 3. ICMP-like: {0x00, byte 1}
 tun_vni         bytes 4 to 6 of the last recorded tunnel header
 tunnel          1 when a tunnel header was recorded
-user            OR of the user bits of every transition that matched
+user            OR of the user bits of every transition that matched, one
+                with the malformed bit included
 in_port         the receive port, 0 or 1
 ==============  ===============================================================
 
@@ -491,7 +492,10 @@ A VXLAN frame gives the key of its inner frame, with tunnel = 1 and
 tun_vni the VNI. The outer headers are not in the key. The longest frame
 that this graph must parse in full is VXLAN over IPv6 with a tag on each
 Ethernet header and an extension header in the inner IPv6 frame. Its eight
-steps run in stages 1 to 8, the inner L4 header starting at byte 140.
+steps run in stages 1 to 8, the inner L4 header starting at byte 140. With
+two tags on each Ethernet header the same frame needs stage 9, and its last
+header must still end within the window, so an inner extension header of
+up to 32 bytes fits before a TCP header.
 
 3.7 Programming the graph
 -------------------------
