@@ -715,7 +715,11 @@ p+6 and p+7 for UDP, counts as written by every L4 port edit and by every
 IPv4 address edit on a frame with an L4 header, whatever its value. When
 one of these bytes lies past byte 127, no edit is made and rule 4 of
 section 5.2 sends the frame to the host. With the reset graph every
-written byte lies within the reach.
+written byte lies within the reach. The TCP and UDP states of a graph must
+give their headers a length that covers the checksum (20 and 8 bytes in the
+graphs of sections 3.5 and 3.6), because the frame's end is checked against
+the header length only. With a shorter ports header, a frame that ends
+before the checksum is edited without its checksum update.
 
 The cases in which an edit is not made are listed below with the outcome.
 
@@ -914,10 +918,10 @@ port after every run and is the accounting rule of the block.
 
 * FRAMES_IN = HITS + MISSES + DROP_RUNT + DROP_MAC_ERR + DROP_OVERSIZE +
   DROP_NOT_READY + DROP_LATE
-* frames on tx = HITS + MISSES - DROP_ACTION - DROP_TTL - DROP_MISS -
-  DROP_OUT_FULL
-* EXC_SENT + EXC_REFUSED = MISSES + DROP_TTL + TO_HOST hits that are not
-  TTL drops
+* frames on tx = HITS + MISSES - DROP_ACTION - DROP_TTL - EDIT_HOST -
+  DROP_MISS - DROP_OUT_FULL
+* EXC_SENT + EXC_REFUSED = MISSES + DROP_TTL + EDIT_HOST + TO_HOST hits
+  that are not counted in DROP_TTL or EDIT_HOST
 
 BYTES_IN adds the length of every frame counted in FRAMES_IN, limited to
 9,280 bytes (the bytes up to the beat that passes 9,216 bytes) for a longer
