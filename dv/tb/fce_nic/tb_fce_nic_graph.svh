@@ -536,6 +536,10 @@ graph_image shadow_graph;
 graph_image commit_graph[$];
 longint commit_cycle[$];
 inv_frame graph_frames[$];
+// a read forked beside a write; module variables, because a forked process
+// works on its own copies of the caller's automatic variables
+inv_bus_req graph_forked_read;
+bit graph_forked_done;
 bit [31:0] graph_counts[2][NUM_COUNTERS];
 inv_key_t graph_rule_keys[$];
 
@@ -654,6 +658,7 @@ task automatic graph_commit(input string what, output longint response);
   if (irq_rises.size() > rises) begin
     longint rise;
     rise = irq_rises[rises];
+    note($sformatf("%s: irq_o rose %0d cycles after bvalid", what, rise - response));
     check(rise >= accepted && rise <= response + COMMIT_BOUND + IRQ_DELAY, $sformatf(
           "%s: irq_o rose %0d cycles after bvalid, bound %0d",
           what,
@@ -1222,7 +1227,6 @@ task automatic pending_attempt(input string what, input graph_image target,
   logic [31:0] value;
   logic [ADDR_W-1:0] differ_addr;
   inv_bus_req pending_read;
-  bit read_done;
   refused = 1'b0;
   rises   = irq_rises.size();
   u_host.u_master.write_timed(REG_GRAPH_CTRL, 32'h1, resp, accepted, response);
@@ -1233,15 +1237,16 @@ task automatic pending_attempt(input string what, input graph_image target,
   // A read in the pending window returns the committed graph. Entry 4
   // differs between the two graphs that the rounds commit.
   differ_addr = REG_TRANS0_VALUE + ADDR_W'(TRANS_STRIDE * 4);
-  read_done   = 1'b0;
+  graph_forked_done = 1'b0;
   fork
     begin
-      u_host.u_master.read_from(differ_addr, response + 1, pending_read);
-      read_done = 1'b1;
+      u_host.u_master.read_from(differ_addr, response + 1, graph_forked_read);
+      graph_forked_done = 1'b1;
     end
   join_none
   u_host.u_master.write_timed(addr, data, write_resp, write_accepted, write_done);
-  wait (read_done);
+  wait (graph_forked_done);
+  pending_read = graph_forked_read;
   check(pending_read.data == target.word(differ_addr) && pending_read.resp == RESP_OK, $sformatf(
         "%s: TRANS4_VALUE read %0d cycles after the commit: %h with response %0d, %h committed",
         what,
@@ -1417,7 +1422,6 @@ task automatic test_commit_reset();
   graph_image written;
   inv_bus_req first_write;
   inv_bus_req first_read;
-  bit read_done;
   logic [1:0] resp;
   logic [31:0] value;
   longint accepted;
@@ -1452,15 +1456,16 @@ task automatic test_commit_reset();
   release_frames[1] = null;
   release_request   = 1'b1;
   wait (release_pending);
-  read_done = 1'b0;
+  graph_forked_done = 1'b0;
   fork
     begin
-      u_host.u_master.read_from(REG_GRAPH_STATUS, release_cycle, first_read);
-      read_done = 1'b1;
+      u_host.u_master.read_from(REG_GRAPH_STATUS, release_cycle, graph_forked_read);
+      graph_forked_done = 1'b1;
     end
   join_none
   u_host.u_master.write_from(REG_TPID0 + 12'hC, 32'h0001_9100, release_cycle, first_write);
-  wait (read_done);
+  wait (graph_forked_done);
+  first_read = graph_forked_read;
   check(reset_rise_cycle == release_cycle, $sformatf(
         "reset rose at %0d, planned %0d", reset_rise_cycle, release_cycle));
   check(first_write.offered == release_cycle && first_write.resp == RESP_OK, $sformatf(
