@@ -762,7 +762,8 @@ task automatic check_pflow_units();
         packets += counter.packets_low;
       end
     end
-    check(packets > 0, $sformatf("no frame hit a rule of unit %0d (-1 is the ternary table)", unit));
+    check(packets > 0, $sformatf("no frame hit a rule of unit %0d (-1 is the ternary table)",
+                                 unit));
   end
   foreach (pflows[idx]) begin
     if (pflows[idx].unit != -2 && pflows[idx].rec != null && pflows[idx].rec.done &&
@@ -1488,7 +1489,8 @@ task automatic check_edit_counters(input string what);
       if (edit_cases[idx].delivered) delivered++;
       if (edit_cases[idx].record) records++;
       if (edit_cases[idx].record && edit_cases[idx].reason == EXC_TTL) ttl++;
-      if (edit_cases[idx].record && edit_cases[idx].reason inside {EXC_TUNNEL_EDIT, EXC_REACH}) begin
+      if (edit_cases[idx].record &&
+          edit_cases[idx].reason inside {EXC_TUNNEL_EDIT, EXC_REACH}) begin
         host++;
       end
     end
@@ -1552,7 +1554,8 @@ task automatic check_edit_model(input string what);
     check(outcome.forwards() == item.delivered && outcome.record == item.record &&
             (!item.record || outcome.reason == item.reason) &&
             (!item.delivered || first_difference(outcome.data, item.want) < 0),
-          $sformatf("%s case %0d: model gives %s record %0d reason %s, expected delivered %0d record %0d reason %s (first byte difference %0d)",
+          $sformatf({"%s case %0d: model gives %s record %0d reason %s, expected delivered %0d ",
+                     "record %0d reason %s (first byte difference %0d)"},
                     what, idx, outcome.describe(), outcome.record, outcome.reason.name(),
                     item.delivered, item.record, item.reason.name(),
                     first_difference(outcome.data, item.want)));
@@ -1853,7 +1856,8 @@ function automatic byte_q_t hex_to_bytes(input string text);
   /* verilator no_inline_task */
   byte_q_t data;
   for (int idx = 0; idx + 1 < text.len(); idx += 2) begin
-    data.push_back({4'(text.substr(idx, idx).atohex()), 4'(text.substr(idx + 1, idx + 1).atohex())});
+    data.push_back({4'(text.substr(idx, idx).atohex()),
+                    4'(text.substr(idx + 1, idx + 1).atohex())});
   end
   return data;
 endfunction
@@ -1862,7 +1866,9 @@ function automatic logic [511:0] hex_to_wide(input string text);
   /* verilator no_inline_task */
   logic [511:0] value;
   value = '0;
-  for (int idx = 0; idx < text.len(); idx++) value = {value[507:0], 4'(text.substr(idx, idx).atohex())};
+  for (int idx = 0; idx < text.len(); idx++) begin
+    value = {value[507:0], 4'(text.substr(idx, idx).atohex())};
+  end
   return value;
 endfunction
 
@@ -1950,7 +1956,9 @@ task automatic nic_rewrite_cases();
     logic [235:0] action_word;
     inv_action_t action;
     int unsigned port;
-    if ($sscanf(line, "case %s %s %s %s %s", name, frame_hex, action_hex, outcome, expect_hex) != 5) begin
+    if ($sscanf(
+            line, "case %s %s %s %s %s", name, frame_hex, action_hex, outcome, expect_hex
+        ) != 5) begin
       continue;
     end
     action_word = '0;
