@@ -25,23 +25,23 @@ endmodule
 // Ingress: IPv4 options push the L4 ports into the second beat
 // =============================================================================
 module inv_cover_ingress (
-    input logic                       clk_i,
-    input logic                       rst_ni,
-    input logic                       s_axis_tvalid_i,
-    input logic [inv_pkg::BEAT_W-1:0] s_axis_tdata_i,
-    input logic                       s_axis_tlast_i
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input logic                         s_axis_tvalid_i,
+    input logic [inv_pkg::BEAT_W-1:0]   s_axis_tdata_i,
+    input logic                         s_axis_tlast_i
 );
 
   localparam int unsigned BEAT_BYTES = inv_pkg::BEAT_W / 8;
-  localparam int unsigned ETH_HDR = 14;
-  localparam int unsigned TAG_BYTES = 4;
+  localparam int unsigned ETH_HDR    = 14;
+  localparam int unsigned TAG_BYTES  = 4;
   localparam int unsigned PORT_BYTES = 4;
 
   typedef logic [BEAT_BYTES-1:0][7:0] beat_bytes_t;
 
   beat_bytes_t        beat;
   logic               in_frame_q;
-  logic        [15:0] type_at    [3];
+  logic        [15:0] type_at   [3];
   logic        [15:0] net_type;
   int unsigned        l3;
   logic        [ 7:0] ver_ihl;
@@ -74,16 +74,16 @@ module inv_cover_ingress (
         net_type = type_at[2];
       end
     end
-    ver_ihl = beat[l3];
-    proto = beat[l3+9];
-    frag = {beat[l3+6][4:0], beat[l3+7]};
+    ver_ihl    = beat[l3];
+    proto      = beat[l3+9];
+    frag       = {beat[l3+6][4:0], beat[l3+7]};
     ports_late = (net_type == 16'h0800) && (ver_ihl[7:4] == 4'd4) && (ver_ihl[3:0] > 4'd5)
               && (frag == '0) && (proto inside {8'd6, 8'd17})
               && (l3 + 4 * int'(ver_ihl[3:0]) + PORT_BYTES > BEAT_BYTES);
   end
 
-  `INV_COVER(l4_ports_in_second_beat,
-             s_axis_tvalid_i && !in_frame_q && !s_axis_tlast_i && ports_late)
+  `INV_COVER(l4_ports_in_second_beat, s_axis_tvalid_i && !in_frame_q && !s_axis_tlast_i
+                                      && ports_late)
 
 endmodule
 
@@ -91,11 +91,11 @@ endmodule
 // Parser: keys of the programmable parse and graph copies in use
 // =============================================================================
 module inv_cover_parser (
-    input logic                                                    clk_i,
-    input logic                                                    rst_ni,
-    input logic                                                    key_valid_o,
-    input inv_pkg::inv_key_req_t                                   key_o,
-    input logic                  [inv_parse_pkg::GRAPH_COPIES-1:0] busy_o
+    input logic                                   clk_i,
+    input logic                                   rst_ni,
+    input logic                                   key_valid_o,
+    input inv_pkg::inv_key_req_t                  key_o,
+    input logic [inv_parse_pkg::GRAPH_COPIES-1:0] busy_o
 );
 
   localparam int unsigned INFO_W = $bits(inv_parse_pkg::inv_parse_info_t);
@@ -107,11 +107,10 @@ module inv_cover_parser (
   assign info  = inv_parse_pkg::inv_parse_info_t'(key_o.meta[INFO_W-1:0]);
 
   `INV_COVER(ipv6_key, key_valid_o && (info.ip_kind == inv_parse_pkg::IP_V6))
-  `INV_COVER(
-      ipv6_udp_key,
-      key_valid_o && (info.ip_kind == inv_parse_pkg::IP_V6) && (info.l4_kind == inv_parse_pkg::L4_UDP))
-  `INV_COVER(tunnel_inner_ipv6,
-             key_valid_o && flags.tunnel && (info.ip_kind == inv_parse_pkg::IP_V6))
+  `INV_COVER(ipv6_udp_key, key_valid_o && (info.ip_kind == inv_parse_pkg::IP_V6)
+                           && (info.l4_kind == inv_parse_pkg::L4_UDP))
+  `INV_COVER(tunnel_inner_ipv6, key_valid_o && flags.tunnel
+                                && (info.ip_kind == inv_parse_pkg::IP_V6))
   `INV_COVER(tunnel_outer_tags, key_valid_o && flags.tunnel && (info.outer_tags == 2'd2))
   `INV_COVER(parse_incomplete, key_valid_o && flags.parse_incomplete)
   `INV_COVER(parse_malformed, key_valid_o && flags.header_malformed)
@@ -138,15 +137,15 @@ endmodule
 module inv_cover_cuckoo #(
     parameter int unsigned NUM_BANKS = 2
 ) (
-    input logic                                                             clk_i,
-    input logic                                                             rst_ni,
-    input logic                                                             cmd_valid_i,
-    input inv_pkg::inv_cmd_t                                                cmd_i,
-    input logic                                                             cmd_done_o,
-    input inv_pkg::inv_status_e                                             cmd_status_o,
-    input logic                 [NUM_BANKS-1:0]                             acc_write_a_o,
-    input logic                 [NUM_BANKS-1:0]                             acc_write_b_o,
-    input logic                 [NUM_BANKS-1:0][inv_pkg::STASH_ENTRIES-1:0] stash_valid_i
+    input logic                                                       clk_i,
+    input logic                                                       rst_ni,
+    input logic                                                       cmd_valid_i,
+    input inv_pkg::inv_cmd_t                                          cmd_i,
+    input logic                                                       cmd_done_o,
+    input inv_pkg::inv_status_e                                       cmd_status_o,
+    input logic                  [NUM_BANKS-1:0]                      acc_write_a_o,
+    input logic                  [NUM_BANKS-1:0]                      acc_write_b_o,
+    input logic                  [NUM_BANKS-1:0][inv_pkg::STASH_ENTRIES-1:0] stash_valid_i
 );
 
   import inv_pkg::*;
@@ -200,10 +199,10 @@ endmodule
 module inv_cover_stats #(
     parameter int unsigned NUM_SRCS = 2
 ) (
-    input logic                             clk_i,
-    input logic                             rst_ni,
-    input logic              [NUM_SRCS-1:0] fop_valid_i,
-    input inv_pkg::inv_fop_t [NUM_SRCS-1:0] fop_i
+    input logic                                    clk_i,
+    input logic                                    rst_ni,
+    input logic              [NUM_SRCS-1:0]        fop_valid_i,
+    input inv_pkg::inv_fop_t [NUM_SRCS-1:0]        fop_i
 );
 
   import inv_pkg::*;
@@ -382,7 +381,7 @@ bind inv_ctrl_seq inv_cover_ctrl_seq cover_points (
 );
 
 // the unit under test of every testbench
-bind inv_fce_nic inv_cover_reset cover_reset (
+bind inv_fce_nic    inv_cover_reset cover_reset (
     .clk_i (clk_i),
     .rst_ni(rst_ni)
 );
@@ -392,7 +391,7 @@ bind inv_fce_lookup inv_cover_reset cover_reset (
     .rst_ni(rst_ni)
 );
 
-bind inv_lookup inv_cover_reset cover_reset (
+bind inv_lookup     inv_cover_reset cover_reset (
     .clk_i (clk_i),
     .rst_ni(rst_ni)
 );
@@ -402,42 +401,42 @@ bind inv_exact_path inv_cover_reset cover_reset (
     .rst_ni(rst_ni)
 );
 
-bind inv_tcam_path inv_cover_reset cover_reset (
+bind inv_tcam_path  inv_cover_reset cover_reset (
     .clk_i (clk_i),
     .rst_ni(rst_ni)
 );
 
-bind inv_ctrl inv_cover_reset cover_reset (
+bind inv_ctrl       inv_cover_reset cover_reset (
     .clk_i (clk_i),
     .rst_ni(rst_ni)
 );
 
-bind inv_age inv_cover_reset cover_reset (
+bind inv_age        inv_cover_reset cover_reset (
     .clk_i (clk_i),
     .rst_ni(rst_ni)
 );
 
-bind inv_stats inv_cover_reset cover_reset (
+bind inv_stats      inv_cover_reset cover_reset (
     .clk_i (clk_i),
     .rst_ni(rst_ni)
 );
 
-bind inv_edit inv_cover_reset cover_reset (
+bind inv_edit       inv_cover_reset cover_reset (
     .clk_i (clk_i),
     .rst_ni(rst_ni)
 );
 
-bind inv_excp inv_cover_reset cover_reset (
+bind inv_excp       inv_cover_reset cover_reset (
     .clk_i (clk_i),
     .rst_ni(rst_ni)
 );
 
-bind inv_ingress inv_cover_reset cover_reset (
+bind inv_ingress    inv_cover_reset cover_reset (
     .clk_i (clk_i),
     .rst_ni(rst_ni)
 );
 
-bind inv_key_arb inv_cover_reset cover_reset (
+bind inv_key_arb    inv_cover_reset cover_reset (
     .clk_i (clk_i),
     .rst_ni(rst_ni)
 );
@@ -447,17 +446,17 @@ bind inv_parse_step inv_cover_reset cover_reset (
     .rst_ni(rst_ni)
 );
 
-bind inv_fifo inv_cover_reset cover_reset (
+bind inv_fifo       inv_cover_reset cover_reset (
     .clk_i (clk_i),
     .rst_ni(rst_ni)
 );
 
-bind inv_ram_sp inv_cover_reset cover_reset (
+bind inv_ram_sp     inv_cover_reset cover_reset (
     .clk_i (clk_i),
     .rst_ni(rst_ni)
 );
 
-bind inv_ram_1r1w inv_cover_reset cover_reset (
+bind inv_ram_1r1w   inv_cover_reset cover_reset (
     .clk_i (clk_i),
     .rst_ni(rst_ni)
 );

@@ -1496,13 +1496,11 @@ module tb_ingress;
         h.frag_offset = '0;
       end
       pick = $urandom_range(0, 9);
-      len = (pick < 3) ?
-          $urandom_range(60, 70) : (pick < 7) ? $urandom_range(92, 160) : $urandom_range(161, 700);
+      len  = (pick < 3) ? $urandom_range(60, 70)
+           : (pick < 7) ? $urandom_range(92, 160) : $urandom_range(161, 700);
       f = build_frame(h, len);
       beats = (len + BEAT_BYTES - 1) / BEAT_BYTES;
-      while (stim.size() < int'($floor(
-          start
-      ))) begin
+      while (stim.size() < int'($floor(start))) begin
         push_idle(1);
       end
       first = stim.size();
