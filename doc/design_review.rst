@@ -16,9 +16,8 @@ two later changes, the pipelined kick search and the grouped action write
 data with the early ternary slice request. That review found no fault, so
 their rows give the cases worked through, the reason no fix is needed and
 the tests that cover the changes. DR-23 to DR-27 come from the review of
-release 2.0, the 512-bit key and the programmable parser. The parser is not
-built yet, so the rows of its faults give the fix that it must carry and
-say which cover is still to come. A test is named as ``testbench/test``.
+release 2.0, the 512-bit key and the programmable parser. A test is named
+as ``testbench/test``.
 The known-issues list says which named tests do not pass.
 
 .. list-table:: Review findings
@@ -273,13 +272,17 @@ The known-issues list says which named tests do not pass.
        after t + 35 overruns the 32-entry delay line.
      - high
      - A fixed pipeline of ten parse stages (t + 1 to t + 10), each running
-       its step only when the step's bytes are usable, two cycles of
-       extraction and the key by t + 12. A frame not finished by the last
-       stage gets parse_incomplete. The delay line is sized from the new
-       result time. Planned for the programmable parser, not built yet.
-     - Not covered yet. The parser's top-level test of every listed frame
-       kind, paced and back to back, at constant latency, comes with the
-       parser.
+       its step only when the step's bytes are usable by the latest beat
+       times of the stream rules, so the key does not depend on the pacing.
+       The key is extracted at t + 11 from offsets kept during the stages
+       and leaves at t + 12. A frame not finished by the last stage gets
+       parse_incomplete. The delay line is 64 beats, and PASS_LATENCY is
+       48.
+     - ``fce_nic/must_parse`` (every listed frame kind, back to back and
+       paced, latency 48), ``fce_nic/parse_limits`` (eleventh stage,
+       header past the window), ``fce_nic/line_rate_v6``,
+       ``ingress/paced`` and the other ingress tests, and
+       ``parse_model/keys`` against scapy
    * - DR-24
      - The step's loop (lookahead select at a variable offset, 64 ternary
        compares, first-match select, next state and offset) was estimated
@@ -291,7 +294,8 @@ The known-issues list says which named tests do not pass.
        state's configuration into the transition entry follow from its
        slack.
      - ``make -C syn synth-one RUN=inv_parse_step:inv_fce_nic.f:default``
-       (implementation document, section 5.6)
+       and the same for the parse stage and inv_ingress (implementation
+       document, section 5.6)
    * - DR-25
      - With port 1 idle, a graph commit that waits for each port's next
        frame never completes. Under traffic, ports switch while a frame
@@ -299,14 +303,17 @@ The known-issues list says which named tests do not pass.
        write to the freed copy changes what those steps read. TPID values
        outside the graph change mid-frame the same way.
      - high
-     - Each port switches at its first cycle between frames, idle cycles
-       included. The commit completes when the last frame started under the
-       old graph has left the last stage, shadow writes before that get
-       SLVERR, and the TPID values are part of the graph. Planned for the
-       programmable parser, not built yet.
-     - Not covered yet. Commits under line-rate traffic and with one port
-       idle, and a shadow write during a pending commit, come with the
-       parser.
+     - A frame takes the graph copy that is active in the cycle of its
+       first beat and keeps it to its last step. Both ports take a new
+       graph in the cycle in which the commit's write response rises,
+       whether idle, between frames or inside a frame. The commit completes
+       when the last frame of the old copy has left the last stage, shadow
+       writes and a second commit before that get SLVERR, and the TPID
+       values are part of the graph (specification, section 3.4).
+     - ``fce_nic/commit_traffic``, ``fce_nic/commit_idle``,
+       ``fce_nic/commit_pending_write``, ``fce_nic/commit_reset`` and the
+       parse_graph unit tests (``parse_graph/commit_busy``,
+       ``parse_graph/flip_cycle``)
    * - DR-26
      - With IPv6 and VXLAN in the reset graph, a frame to UDP port 4789
        gets its inner headers in the key, so a release 1.0 rule on its
@@ -315,12 +322,12 @@ The known-issues list says which named tests do not pass.
        IPv6 2600::/8.
      - medium
      - IPv4 addresses are carried in IPv4-mapped form (specification,
-       section 3.1), built in the 512-bit key. Both graph copies will reset
-       to the release 1.0 graph, with the IPv6 and VXLAN graph given in the
-       specification for the driver to commit.
-     - ``fce_lookup/family_split``, ``fce_nic/family_split_nic``, and every
-       release 1.0 test on the 512-bit key. The reset graph is covered with
-       the parser.
+       section 3.1), built in the 512-bit key. Both graph copies reset to
+       the release 1.0 graph, and the IPv6 and VXLAN graph is given in the
+       specification (section 3.6) for the driver to commit.
+     - ``fce_nic/dr26_families``, ``fce_lookup/family_split``,
+       ``fce_nic/family_split_nic``, ``parse_model/release1`` and every
+       release 1.0 test of the nic on the reset graph
    * - DR-27
      - A VXLAN frame with inner TCP port 80 matches "l4_dst 80, set l4_dst
        8080", and the editor rewrites the outer UDP port 4789, so the
@@ -329,7 +336,7 @@ The known-issues list says which named tests do not pass.
      - medium
      - On a tunneled frame the L2 edits act on the outer Ethernet header,
        and an action with an L3 or L4 edit sends the frame to the host
-       with its key and its own exception reason. Planned for the editor
-       on parser offsets, not built yet.
-     - Not covered yet. The scapy cases of tunneled frames with each edit
-       kind come with the editor change.
+       with its key and its own exception reason (TUNNEL_EDIT), counted in
+       EDIT_HOST.
+     - ``fce_nic/dr27_tunnel_edits``, ``fce_nic/rewrite_v6`` (scapy cases
+       checked by tshark with ``make rewrite``), ``edit/tunnel``
