@@ -1424,8 +1424,112 @@ against its command.
      - The staging registers hold a 16-word key and mask at 0x200 and 0x240
      - 8.2, 8.4
      - register_map, every test that installs ternary rules
+   * - 183
+     - A frame is parsed by a chain of steps directed by the parse graph,
+       the first matching transition of lowest index deciding, and a step
+       without a match ending the parse after its header
+     - 3.2, 3.3
+     - must_parse, ipv6_ext, custom_geneve, graph_user_flags
+   * - 184
+     - An L2 step takes up to two tags whose TPID is an enabled TPID of
+       the graph, and a third tag is the EtherType
+     - 3.2
+     - must_parse, custom_geneve (third TPID value), parse_directed
+   * - 185
+     - The header checks come in the order of the specification's table:
+       a byte read past byte 191, the frame end, the window end, the IPv4
+       and IPv6 versions, a malformed transition
+     - 3.2
+     - parse_limits, graph_user_flags
+   * - 186
+     - A step runs in the first stage in which its bytes are usable (beat
+       1 from stage 4, beat 2 from stage 6), so the key does not depend
+       on the pacing, and a parse not ended after stage 10 sets
+       parse_incomplete
+     - 3.2
+     - must_parse (back to back and paced), parse_limits (eleventh stage)
+   * - 187
+     - Key fields come from the recorded headers after the last tunnel
+       header, with tun_vni, tunnel and the OR of the user bits
+     - 3.2
+     - must_parse, line_rate_v6, custom_geneve, graph_user_flags
+   * - 188
+     - ip_proto of IPv6 is the next header of the last extension or
+       fragment header, and ip_fragment of IPv6 comes from its fragment
+       header
+     - 3.2
+     - ipv6_ext
+   * - 189
+     - Every graph register resets to the reset graph, state 0 is read-
+       only, and reserved bits read 0
+     - 3.3, 3.5, 8.7
+     - graph_regs, register_map
+   * - 190
+     - With the reset graph every frame receives the release 1.0 key, and
+       a VXLAN frame keeps its outer fields in the key
+     - 3.5
+     - dr26_families, every release 1.0 test
+   * - 191
+     - The IPv6 and VXLAN graph of the specification parses every frame
+       of the must-parse list in full
+     - 3.6
+     - must_parse, ipv6_ext, line_rate_v6
+   * - 192
+     - Frames whose first beat comes in or after the cycle of bvalid of
+       the commit take the new graph, earlier frames the old, on both
+       ports, idle or not
+     - 3.4
+     - commit_traffic, commit_idle
+   * - 193
+     - A commit is pending until the old graph's last frame has left
+       stage 10, at most 12 cycles after bvalid, then done is set and the
+       graph cause raised
+     - 3.4, 12
+     - commit_traffic, commit_idle, graph_regs
+   * - 194
+     - During a pending commit, writes to the graph and a second commit
+       get SLVERR and change nothing, and reads return the committed
+       graph
+     - 3.4
+     - commit_pending_write
+   * - 195
+     - A reset, also in mid-commit, returns both copies to the reset
+       graph with GRAPH_STATUS zero
+     - 3.4, 13.1
+     - commit_reset
+   * - 196
+     - An IP or L4 edit on a tunneled frame sends it to the host with
+       reason TUNNEL_EDIT, not delivered and counted in EDIT_HOST, and
+       its L2 edits act on the outer Ethernet header
+     - 5.2, 5.3
+     - dr27_tunnel_edits, rewrite_v6
+   * - 197
+     - An edit that writes a byte past byte 127 sends the frame to the
+       host with reason REACH, counted in EDIT_HOST
+     - 5.2, 5.3
+     - rewrite_v6
+   * - 198
+     - On IPv6 the DSCP edit writes the upper six bits of the traffic
+       class, dec_ttl the hop limit with the TTL drop at 0 or 1, and the
+       address edits do not apply
+     - 5.2, 5.3
+     - rewrite_v6
+   * - 199
+     - An IPv6 UDP checksum is always updated and never made zero, and
+       edited frames carry valid checksums
+     - 5.4
+     - rewrite_v6 (scapy, and tshark through make rewrite)
+   * - 200
+     - Record metadata carries the reason at bits 44:42 with codes 1 to 5
+     - 7.1
+     - wide_records, rewrite_v6, dr27_tunnel_edits
+   * - 201
+     - EDIT_HOST at 0x3C of each port block counts the frames not
+       delivered for an edit, and enters the accounting identities
+     - 6.6, 8.6
+     - rewrite_v6, dr27_tunnel_edits, register_map
 
-Of the 182 statements, 177 are checked, 4 are checked in part (rows 29,
+Of the 201 statements, 196 are checked, 4 are checked in part (rows 29,
 34, 132 and 141) and 1 is unchecked (row 152).
 
 3.3 Specification trace, lookup variant
