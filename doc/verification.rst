@@ -218,7 +218,7 @@ fce_nic      Both ports end to end against the model: line rate with 60- to
              register offset, one rule hit on every cycle, and a delete
              with hits in flight. Paced rx beats within the timing rules of
              the specification with L4 ports in the second beat (latency
-             exactly 43 cycles), one-beat frames on every cycle of both ports
+             exactly 48 cycles), one-beat frames on every cycle of both ports
              with stalled sinks, STATS_READ and aging, TOKEN_CFG refill on a
              repeated value, and the aging pass, STATS_READ latency and
              expiry windows under line rate. A bank filled to its first
@@ -325,7 +325,22 @@ ctrl         Register reset values, staging and doorbell, FIFO full, in-order
              counters, rule-op join, reset mid-operation.
 ingress      Parser and drop rules for every header case, runt and oversize
              limits, MAC errors, not-ready, reset in mid-frame, back-to-back
-             frames and random traffic.
+             frames and random traffic, on the reset graph and on the IPv6
+             and VXLAN graph loaded into the graph inputs: IPv6 and VXLAN
+             frames, the eight-step frame, parse limits, paced beats, graph
+             copies taken per frame, and the key exactly 12 cycles after the
+             first beat.
+parse_graph  The graph store against a register image typed from the
+             specification: reset values, read back, the folded next-state
+             entries after writes in either order, commits with a port busy,
+             SLVERR while pending, done and its clear, reset in mid-commit
+             and the cycle of the copy switch.
+parse_model  The reference model's parser and editor alone: every case of
+             dv/tests/cases/parse_keys.txt against the key fields of scapy's
+             own dissection, the reset graph against the release 1.0 rules
+             written out separately (20,000 random frames a seed), the
+             outcomes of dv/tests/cases/nic_rewrite.txt and the graph
+             register writes.
 key_arb      Line-rate arbitration with no discarded key, paced beats, key
              shedding, and a cycle-exact model under overload.
 edit         Delay line, cut-through and store-and-forward, late and stale
@@ -710,7 +725,7 @@ against its command.
      - 6.1
      - every test (resynchronization frame), reset_mid_traffic
    * - 55
-     - A cut-through frame leaves PASS_LATENCY = 43 cycles after it came in,
+     - A cut-through frame leaves PASS_LATENCY = 48 cycles after it came in,
        back to back or paced
      - 6.2
      - line_rate, line_rate_paced, push_burst, accounting_paced,
