@@ -248,15 +248,18 @@ at an even offset.
 
 Header checks. The table below gives the checks of a step, in the order in
 which they are made. The first that applies decides. A header that fails
-one is not recorded, so none of its fields reaches the key.
+one is not recorded, so none of its fields reaches the key. A header that
+ends past the window sets parse_incomplete also when the frame ends before
+it, because the length of a frame longer than 320 bytes is not known by
+the time the key leaves.
 
 =====================================================  ====================
 Case                                                   Outcome
 =====================================================  ====================
 a byte that the step reads (below) lies past byte 191  parse_incomplete, end
-the header ends past the frame (offset + length > L)   header_malformed, end
 the header ends past the window (offset + length       parse_incomplete, end
 > 192)
+the header ends past the frame (offset + length > L)   header_malformed, end
 kind IPv4 with version (byte 0 bits 7:4) not 4 or      header_malformed, end
 IHL (byte 0 bits 3:0) below 5
 kind IPv6 with version (byte 0 bits 7:4) not 6         header_malformed, end
