@@ -293,9 +293,10 @@ The known-issues list says which named tests do not pass.
        is built, and the stage and table sizes and the folding of the next
        state's configuration into the transition entry follow from its
        slack.
-     - ``make -C syn synth-one RUN=inv_parse_step:inv_fce_nic.f:default``
-       and the same for the parse stage and inv_ingress (implementation
-       document, section 5.6)
+     - ``make -C syn synth-one RUN=inv_parse_step:inv_fce_nic.f:default``,
+       alone and with the L2 step (implementation document, section 5.6).
+       The synthesis of inv_ingress with the ten stages has not finished
+       (known issues)
    * - DR-25
      - With port 1 idle, a graph commit that waits for each port's next
        frame never completes. Under traffic, ports switch while a frame
