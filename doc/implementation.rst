@@ -3196,6 +3196,214 @@ figures are worked out from the tiling, not synthesized.
 and likely its parts, has grown as well, so the layout scope of section 4
 must be revisited before the release 2.0 layouts.
 
+5.8 Parser, graph store and editor
+----------------------------------
+
+The programmable parser replaces the fixed parser inside each
+``inv_ingress``. Each of its ten stages holds one ``inv_parse_step`` and
+the frame's 192-byte window. Beats 1 and 2 are merged into the window
+from the rx input register while the frame passes stages 2 to 4 and 3 to
+6, and bytes past ``tkeep`` are cleared. Each stage selects the tables of
+the frame's graph copy (a 2:1 multiplexer) and carries out an L2 step or a
+graph step. The step keeps the structure of section 5.6 and adds the L2
+kind (two tag compares against the four TPID values on the words that the
+lookahead select already reads), the IPv4 and IPv6 version checks and the
+header end. A header whose end is not yet known to lie within the frame is
+held as pending and is committed or dropped once the length is known, at
+the latest at the extraction. The stages keep the offsets of the headers
+that the key needs, so the key is extracted in a single cycle at t + 11
+and leaves at t + 12 (INGRESS_KEY_LAT = 12). With LOOKUP_LATENCY at 20 the
+result deadline moves by five cycles, the editor's delay line grows from
+32 to 64 beats, and PASS_LATENCY is 48 cycles.
+
+``inv_parse_graph`` holds the two copies of the graph in flops, because
+every stage of both ports reads all 64 transitions in the same cycle. The
+host's writes keep the folded next-state entry of every transition right
+(section 5.6): a write of a transition's next state loads the entry of
+that state, and a write of a state entry updates every transition that
+names it. At a commit the copy index flips at the edge that raises the
+write response, and the old copy is loaded from the new one when both
+ports show no frame of the old copy.
+
+The editor takes the header kinds and offsets of each frame from the
+parse summary that rides in the meta field of its result, and no longer
+parses the first beat. The old values of the DSCP, the IPv4 addresses and
+the L4 ports for the checksum updates come from the key, so the IPv4
+header checksum can be updated in beat 0 while the addresses lie in beat
+1 without a wait cycle.
+
+The units were synthesized alone at 450 MHz at the slow corner by ``make
+-C syn synth-one RUN=<unit>:inv_fce_nic.f:default``, with the results
+below. Cell counts exclude macros.
+
+.. list-table:: Parser, graph store and editor at the slow corner
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Worst setup slack (ps)
+   * - ``inv_parse_step`` with the L2 step, input registers in place
+     - 33,799
+     - 0
+     - +252.4
+   * - ``inv_parse_graph``
+     - 114,619
+     - 0
+     - +296.1
+   * - ``inv_edit_rewrite``
+     - 23,581
+     - 0
+     - +611.1
+   * - ``inv_edit_disp``
+     - 9,287
+     - 18
+     - +483.7
+   * - ``inv_ingress`` with the ten stages
+     - not finished
+     - n/a
+     - not known
+
+The step's worst path now runs from the cursor offset through the L2 type
+word select and the TPID compare, against the window word select and the
+ternary match before the L2 step was added (+677.4 ps). The worst path of
+``inv_parse_graph`` is the combinational register read from the held read
+address to the read data, with a third of the period allowed at each port.
+Its 16,266 flops are the two graph copies and the state table. The
+synthesis of ``inv_ingress`` was stopped after 65 minutes in technology
+mapping, so the step inside the stages, behind the copy and window
+multiplexers, is not timed yet (known issues).
+
+5.9 Layouts on the release 2.0 RTL
+----------------------------------
+
+The runs below were laid out again on the RTL with the 512-bit key, one
+after the other on a copy of the repository, with ``NUM_CORES=2`` beside
+simulations, by ``make -C syn pnr-one RUN=<run>``. Their RTL is unchanged
+by the parser work. The rows are those of ``syn/report_table.py final
+--minutes``, with the columns of section 5.4.1 up to the run time, and
+each run signed off at both corners. The run of ``inv_lookup_action`` at
+the minimum point was stopped in placement to free memory for the
+simulations and is not counted as an attempt. The other runs of ``make
+pnr`` have not been laid out on this RTL yet.
+
+.. list-table:: Layout results at 450 MHz on the release 2.0 RTL
+   :header-rows: 1
+
+   * - Unit
+     - Point
+     - Cells
+     - Macros
+     - Hold buffers
+     - WC clock min (ps)
+     - WC clock max (ps)
+     - BC clock min (ps)
+     - BC clock max (ps)
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - Unrouted nets
+     - DRC
+     - Run time (min)
+   * - ``inv_resolve``
+     - default
+     - 1,322
+     - 0
+     - 0
+     - 106.6
+     - 125.2
+     - 49.7
+     - 58.3
+     - +870.9
+     - +59.6
+     - +1,243.4
+     - +27.6
+     - 0
+     - 0
+     - 4
+   * - ``inv_exact_issue``
+     - default
+     - 2,584
+     - 0
+     - 0
+     - 0.2
+     - 0.3
+     - 0.2
+     - 0.3
+     - +364.7
+     - +116.1
+     - +674.6
+     - +81.5
+     - 0
+     - 0
+     - 4
+   * - ``inv_tcam_upd``
+     - default
+     - 6,382
+     - 0
+     - 0
+     - 142.9
+     - 170.7
+     - 79.6
+     - 99.6
+     - +682.4
+     - +81.4
+     - +787.7
+     - +36.1
+     - 0
+     - 0
+     - 18
+   * - ``inv_cuckoo_fill``
+     - min
+     - 5,832
+     - 0
+     - 0
+     - 114.8
+     - 132.4
+     - 62.5
+     - 75.3
+     - +176.5
+     - +82.2
+     - +525.5
+     - +37.7
+     - 0
+     - 0
+     - 15
+   * - ``inv_tcam_prio``
+     - min
+     - 8,696
+     - 0
+     - 0
+     - 107.7
+     - 126.8
+     - 57.6
+     - 70.8
+     - +472.8
+     - +62.5
+     - +1,057.7
+     - +30.6
+     - 0
+     - 0
+     - 14
+   * - ``inv_profile``
+     - default
+     - 13,479
+     - 0
+     - 0
+     - 156.3
+     - 183.6
+     - 86.9
+     - 106.4
+     - +752.5
+     - +82.2
+     - +1,171.7
+     - +36.0
+     - 0
+     - 0
+     - 25
+
+
 6. Gate-level simulation
 ========================
 
