@@ -3078,8 +3078,8 @@ synthesized from edits that were not kept.
 The units that hold or carry the key were synthesized again on the RTL
 with the 512-bit key, each alone at 450 MHz at the slow corner by ``make
 -C syn synth-one RUN=<unit>:inv_fce_nic.f:<point>``. Every one meets the
-clock, and no stage was added, so LOOKUP_LATENCY stays at 20 cycles and
-PASS_LATENCY at 43. Two units missed on the first run and were fixed in
+clock, and no stage was added, so LOOKUP_LATENCY stays at 20 cycles (and
+PASS_LATENCY was 43 until the parser of section 5.8). Two units missed on the first run and were fixed in
 the RTL. ``inv_exact`` at the minimum point, whose half table is one row
 of 35 tiles, drove the request and write enable of every tile from an
 unbuffered net (-388.1 ps), and now registers them one stage ahead.
