@@ -62,12 +62,12 @@ POINT_WEIGHT = {"na": 1.0, "min": 1.5, "slice4": 2.5, "default": 2.5, "max": 3.0
 BUILD_GUESS = 60.0
 TEST_GUESS = 20.0
 
-# The compiler of a top-level testbench build peaks at about 3.5 GB with
-# the 512-bit key, beside Verilator's own 1 GB, so at most one such build a
-# HEAVY_BUILD_GB of memory runs at once. Eight of them side by side ran a
-# machine of 24 GB out of memory.
+# The compiler of a top-level testbench build peaks at about 4.4 GB with
+# the programmable parser, beside Verilator's own 1.2 GB, so at most one
+# such build a HEAVY_BUILD_GB of memory runs at once. Eight of them side by
+# side ran a machine of 24 GB out of memory.
 HEAVY_TBS = ("fce_nic", "fce_lookup")
-HEAVY_BUILD_GB = 5
+HEAVY_BUILD_GB = 6
 
 
 def heavy_build_limit():
