@@ -15,13 +15,11 @@ Every unit of the requirements is built. Both variants are built and
 tested at the minimum, default and maximum points and with 4-bit slices
 (verification document, section 2). Of the first item of the
 requirements' later work, IPv6 and VXLAN keys from a programmable parser,
-the 512-bit key is built through every unit and tested at the top level.
-The programmable parser is not built beyond its parse step, which is
-synthesized and tested alone, and neither are the graph registers and
-the editor on IPv6 and tunneled frames. Until they are, the nic parses
-with the fixed parser of release 1.0, so an IPv6 or VXLAN frame gets the
-key of a frame that is not IPv4 (specification, section 3.2). Release 2.0
-needs all three.
+the 512-bit key is built through every unit, and the programmable parser,
+its graph registers with commits and the editor on IPv6 and tunneled
+frames are built and tested at the top level. Release 2.0 still needs the
+closing runs listed below (synthesis, layout, mutants, proofs and the
+mark), and the ID register still reads release 1.0.
 
 1. Failing tests
 ================
@@ -123,17 +121,25 @@ fully measured. Measured figures name the make target that measured them.
        the four larger units, because each of their parts was synthesized
        again alone after them, at the maximum point or for its layout, and
        meets 450 MHz.
-   * - 450 MHz and layout with the 512-bit key
+   * - 450 MHz and layout with the 512-bit key and the parser
      - The units that the key changed meet 450 MHz at synthesis alone
        (``make -C syn synth-one``, implementation document, section 5.7):
        ``inv_exact_path`` +939.5 ps, ``inv_cuckoo`` +568.8 ps, ``inv_tcam_path``
        +1,194.2 ps, ``inv_ctrl`` +424.6 ps and ``inv_excp`` +468.6 ps at the
-       default point, and ``inv_exact`` +854.8 ps at the minimum point. Not
-       yet run on this RTL: ``make synth`` of both variants, the maximum
-       point, and every layout of ``make pnr``, whose figures below are of
-       the release 1.0 RTL. ``inv_excp`` (63,195 cells) and ``inv_cuckoo``
-       have grown, so the layout scope must be revisited. A release may not
-       carry this.
+       default point, and ``inv_exact`` +854.8 ps at the minimum point. Of
+       the parser work, ``inv_parse_step`` with the L2 step (+252.4 ps),
+       ``inv_parse_graph`` (114,619 cells, +296.1 ps), ``inv_edit_rewrite``
+       (+611.1 ps) and ``inv_edit_disp`` (+483.7 ps) meet it alone (section
+       5.8). The synthesis of ``inv_ingress`` with its ten stages was
+       stopped after 65 minutes in technology mapping, so the parse stage
+       in place, behind its copy and window multiplexers, is not timed.
+       Six layouts of ``make pnr`` were run again on this RTL and signed
+       off (section 5.9). Not yet run on this RTL: ``make synth`` of both
+       variants, the maximum point, and the other layouts of ``make pnr``,
+       whose figures below are of the release 1.0 RTL. ``inv_excp`` (63,195
+       cells), ``inv_cuckoo`` and ``inv_parse_graph`` are past 40,000
+       cells, and ``inv_ingress`` has grown with the stages, so the layout
+       scope must be revisited. A release may not carry this.
    * - Full-size synthesis (``make synth``)
      - Met at the default point. ``make synth`` synthesized both variants
        on the release RTL and both meet 450 MHz: nic 1,185,007 cells,
