@@ -330,6 +330,30 @@ regress TESTS='/spec_.*/max'`` runs them alone).
 The points below were found by reasoning or by probes and are not covered
 by a failing test. Each says why a release may carry it.
 
+- A custom graph may give a TCP or UDP state a header length shorter than
+  the checksum position. A frame that ends before the checksum then gets
+  its port edit without the checksum update, because the frame's end is
+  checked against the header length only. The specification states the
+  limit (section 5.3), and the reset graph and the IPv6 and VXLAN graph
+  give 20 and 8 bytes, so a release may carry it.
+- Beats that come later than rule 1 of the stream rules allow are read as
+  zero by the parse steps that the fixed schedule runs before them. Such
+  input breaks the stream rules, whose handling is not specified, and the
+  frame is still classified, delivered and counted as one frame, so a
+  release may carry it.
+- The editor takes the old values of the DSCP, the IPv4 addresses and the
+  L4 ports for its checksum updates from the key, not from the frame. This
+  holds because the key fields are extracted from the same header bytes
+  that the parse summary points at. ``fce_nic/rewrite_v6``,
+  ``fce_nic/rewrite`` and the scapy cases check the checksums of every
+  edited frame, and tshark finds none bad.
+- A graph register write whose AXI4-Lite write is accepted before a commit
+  completes and answered after it is decided by the cycle in which the
+  block carries it out. The top-level test accepts either answer for such
+  a write, as long as the read back agrees with the answer given, so the
+  exact cycle of that boundary is checked only in the unit
+  (``parse_graph/commit_busy``).
+
 - Discard operations of late frames may reach the statistics unit after
   later frames' hit and miss operations. Only their count is used, by the
   drain. A discard operation changes no counter, and the hit and miss
