@@ -3244,9 +3244,9 @@ below. Cell counts exclude macros.
      - Macros
      - Worst setup slack (ps)
    * - ``inv_parse_step`` with the L2 step, input registers in place
-     - 33,799
+     - 34,837
      - 0
-     - +252.4
+     - +374.6
    * - ``inv_parse_graph``
      - 114,619
      - 0
@@ -3266,7 +3266,10 @@ below. Cell counts exclude macros.
 
 The step's worst path now runs from the cursor offset through the L2 type
 word select and the TPID compare, against the window word select and the
-ternary match before the L2 step was added (+677.4 ps). The worst path of
+ternary match before the L2 step was added (+677.4 ps, section 5.6). An
+earlier version of the step with the L2 step, which checked a header's end
+against the frame before the window, gave +252.4 ps to +409.3 ps on
+successive revisions. The worst path of
 ``inv_parse_graph`` is the combinational register read from the held read
 address to the read data, with a third of the period allowed at each port.
 Its 16,266 flops are the two graph copies and the state table. The

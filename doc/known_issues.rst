@@ -127,7 +127,7 @@ fully measured. Measured figures name the make target that measured them.
        ``inv_exact_path`` +939.5 ps, ``inv_cuckoo`` +568.8 ps, ``inv_tcam_path``
        +1,194.2 ps, ``inv_ctrl`` +424.6 ps and ``inv_excp`` +468.6 ps at the
        default point, and ``inv_exact`` +854.8 ps at the minimum point. Of
-       the parser work, ``inv_parse_step`` with the L2 step (+252.4 ps),
+       the parser work, ``inv_parse_step`` with the L2 step (+374.6 ps),
        ``inv_parse_graph`` (114,619 cells, +296.1 ps), ``inv_edit_rewrite``
        (+611.1 ps) and ``inv_edit_disp`` (+483.7 ps) meet it alone (section
        5.8). The synthesis of ``inv_ingress`` with its ten stages was
