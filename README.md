@@ -30,9 +30,12 @@ The block ships as two tops, listed below.
 ## Features
 
 - 512-bit key with the OpenFlow 1.0 fields, 128-bit addresses (IPv4 in
-  IPv4-mapped form), the IPv6 flow label and a tunnel VNI. The nic's parser
-  takes Ethernet with up to two VLAN tags, IPv4 with options and
-  fragments, TCP, UDP and ICMP.
+  IPv4-mapped form), the IPv6 flow label and a tunnel VNI. The nic's
+  programmable parser follows a parse graph committed by the host under
+  traffic. Its reset graph takes Ethernet with up to two VLAN tags, IPv4
+  with options and fragments, TCP, UDP and ICMP, and the IPv6 and VXLAN
+  graph of the specification adds IPv6 with extension headers and
+  fragments, ICMPv6 and VXLAN with its inner frame.
 - 2 to 8 exact banks of 1K to 16K entries, each with its own mask profile,
   two-choice cuckoo hashing on CRC-32C with a per-bank seed, 4-way buckets,
   an 8-entry stash and full-key verify.
@@ -42,7 +45,9 @@ The block ships as two tops, listed below.
 - Insert, delete and modify under full traffic with one commit point per
   command; relocation and ternary column rewrites never hide a rule.
 - Header rewrite: VLAN set, push and pop, MAC, IPv4 address, DSCP and L4
-  port rewrite, TTL decrement, incremental IPv4 and TCP/UDP checksums.
+  port rewrite, TTL or hop limit decrement, incremental IPv4 and TCP/UDP
+  checksums, on IPv4 and IPv6, and on the outer Ethernet header of a
+  tunneled frame.
 - 64-bit packet and byte counters per rule, idle timeouts with expiry
   events, and exception records under a per-port token bucket.
 
@@ -226,21 +231,28 @@ Release 2.0 adds IPv6 and VXLAN keys from a programmable parser. The
 512-bit key is built through every unit of both variants, with IPv4
 addresses in IPv4-mapped form, profiles of address prefixes up to 128 bits,
 64 ternary slices, 16-word key and mask staging registers and a two-beat
-exception record header. LOOKUP_LATENCY stays at 20 cycles and the frame
-latency at 43. The parse step of the programmable parser is built and
-synthesized alone. The parser itself, its graph registers and the editor
-on IPv6 and tunneled frames are not built yet, so the nic still parses
-with the fixed parser of release 1.0, and the ID register still reads
-release 1.0. The units that the key changed were synthesized again at 450
-MHz, and none of the layouts was run again (implementation document,
-sections 5.6 and 5.7, and known issues).
+exception record header. The nic parses every frame with a programmable
+parser of ten stages per port, directed by a parse graph of 32 states and
+64 ternary transitions with four TPID values, which the host writes into a
+shadow copy and commits under traffic (specification, sections 3.2 to
+3.7). After reset the graph is that of release 1.0, so every frame gets the
+key of release 1.0. The specification gives the IPv6 and VXLAN graph
+(IPv6 with its extension headers, fragments, ICMPv6 and VXLAN on UDP port
+4789) for the driver to commit. The editor takes its header offsets from
+the parser, edits the traffic class, hop limit and L4 ports of IPv6
+frames, and sends a tunneled frame whose action edits its L3 or L4 headers
+to the host with its own exception reason. LOOKUP_LATENCY stays at 20
+cycles, the key leaves ingress 12 cycles after the first beat, and the
+frame latency is 48 cycles. The ID register still reads release 1.0 until
+the closing runs of the release are done (known issues).
 
 | quantity | measured | make target (test) |
 |---|---|---|
-| tests of `make test` on the 512-bit key | 398 passed, 0 failed | `make test` |
-| CI on the 512-bit key, clean clone, empty HOME, eight CPUs | passed in 1,312 s: `make lint elab test` 994 s, mutants 309 s (31 rows), formal 340 s, coverage 99.4% of 2,907 lines and 98.6% of 1,106 branches; not run on two CPUs | `.ci/run` |
-| parse step alone, default point | 26,163 cells, +677.4 ps at 450 MHz, slow corner | `make -C syn synth-one RUN=inv_parse_step:inv_fce_nic.f:default` |
+| first rx beat to first tx beat with the parser, sink ready | constant at 48 cycles on both ports, for IPv6 and VXLAN frames at line rate and for every frame of the must-parse list back to back and paced | `make test` (fce_nic/line_rate_v6, fce_nic/must_parse, fce_nic/line_rate) |
+| parse step with the L2 step, alone, default point | 34,837 cells, +374.6 ps at 450 MHz, slow corner | `make -C syn synth-one RUN=inv_parse_step:inv_fce_nic.f:default` |
+| graph store, editor units, alone, default point | inv_parse_graph 114,619 cells +296.1 ps, inv_edit_rewrite +611.1 ps, inv_edit_disp +483.7 ps at 450 MHz, slow corner; inv_ingress with the ten stages not finished | `make -C syn synth-one RUN=...` (implementation document, section 5.8) |
 | units changed by the key, at 450 MHz, slow corner | inv_exact_path +939.5 ps, inv_cuckoo +568.8 ps, inv_tcam_path +1,194.2 ps, inv_ctrl +424.6 ps, inv_excp +468.6 ps at the default point, inv_exact +854.8 ps at the minimum point | `make -C syn synth-one RUN=...` |
+| layouts run again on the release 2.0 RTL | six runs signed off at WC and BC (inv_resolve, inv_exact_issue, inv_tcam_upd, inv_profile at the default point, inv_cuckoo_fill and inv_tcam_prio at the minimum point); the other 22 not run | `make -C syn pnr-one RUN=...` (implementation document, section 5.9) |
 | ternary update under keys on two cycles of three | 794 cycles worst with 8-bit slices, 66 with 4-bit slices, against 1,024 | `make test` (tcam_path/update_time, tcam_path/update_worst) |
 | exact bank occupancy at the first FULL, 512-bit keys | 97.3% to 99.3% in the unit | `make test` (exact_path/table_fill) |
 | exact insert after a kick search, in the unit | 330 cycles worst against 500, FULL 356 cycles worst | `make test` (exact_path tests) |
