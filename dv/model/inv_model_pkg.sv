@@ -897,12 +897,12 @@ package inv_model_pkg;
       end
 
       // header checks, in the order of the specification
-      if (offset + length > frame_len) begin
-        result.ending = END_MALFORMED;
-        return;
-      end
       if (offset + length > int'(SPEC_WINDOW_BYTES)) begin
         result.ending = END_INCOMPLETE;
+        return;
+      end
+      if (offset + length > frame_len) begin
+        result.ending = END_MALFORMED;
         return;
       end
       first_byte = window_byte(data, offset);

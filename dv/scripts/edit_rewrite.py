@@ -419,11 +419,11 @@ def expected_parse(frame, length, graph, port):
             ending = "incomplete"
             break
         end = step["offset"] + step["length"]
-        if end > length:
-            ending = "malformed"
-            break
         if end > WINDOW:
             ending = "incomplete"
+            break
+        if end > length:
+            ending = "malformed"
             break
         layer = step["layer"]
         if step["kind"] == "ipv4" and (layer.version != 4 or layer.ihl < 5):

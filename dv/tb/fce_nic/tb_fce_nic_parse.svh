@@ -1066,8 +1066,12 @@ task automatic test_parse_limits();
   list.push_back(ext_hdr(PH_DEST, 8 * 20));
   list.push_back(l4_hdr(PH_TCP, 16'd1, 16'd2));
   send_parsed(0, list, 300, 2, incomplete_flag(), frame);
-  // the same header past the end of a shorter frame
-  send_parsed(1, list, 150, 2, malformed_flag(), frame);
+  // The same header past the end of a shorter frame is still incomplete,
+  // because the window check comes before the frame end check.
+  send_parsed(1, list, 150, 2, incomplete_flag(), frame);
+  // a header that ends past the window and the end of a long frame
+  list[2].ext_bytes = 1024;
+  send_parsed(0, list, 400, 2, incomplete_flag(), frame);
 
   // a routing header at byte 190 that ends past the window
   list.delete();
@@ -1166,7 +1170,7 @@ task automatic test_parse_limits();
   repeat (PARSE_GROUP_GAP) @(posedge clk);
   settle();
   print_latency();
-  check(exc_total[0] + exc_total[1] == 17, $sformatf("%0d records, 17 expected",
+  check(exc_total[0] + exc_total[1] == 18, $sformatf("%0d records, 18 expected",
                                                      exc_total[0] + exc_total[1]));
 endtask
 
