@@ -205,21 +205,17 @@ package inv_parse_pkg;
     logic                      copy;
     logic                      open;
     logic                      ended;
-    logic                      short_known;
     logic [inv_pkg::LEN_W-1:0] length;
   } inv_parse_frame_t;
 
-  // A header past the window whose end may still lie past the frame is
-  // resolved at extraction.
+  // what the steps of a parse found so far
   typedef struct packed {
-    logic                    done;
-    logic                    malformed;
-    logic                    incomplete;
-    logic                    wide;
-    logic [HEADER_LEN_W-1:0] wide_end;
-    logic [1:0]              outer_tags;
-    inv_parse_pending_t      pending;
-    inv_parse_records_t      records;
+    logic               done;
+    logic               malformed;
+    logic               incomplete;
+    logic [1:0]         outer_tags;
+    inv_parse_pending_t pending;
+    inv_parse_records_t records;
   } inv_parse_book_t;
 
 endpackage

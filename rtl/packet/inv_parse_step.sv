@@ -239,8 +239,8 @@ module inv_parse_step #(
   end
 
   // a frame of odd length ends inside its last word
-  assign out_frame  = !read_past && (LEN_W'(header_end) > (frame_len >> 1));
-  assign out_window = read_past || (!out_frame && (header_end > HEADER_LEN_W'(WINDOW_WORDS)));
+  assign out_window = !read_past && (header_end > HEADER_LEN_W'(WINDOW_WORDS));
+  assign out_frame  = !read_past && !out_window && (LEN_W'(header_end) > (frame_len >> 1));
 
   // ===========================================================================
   // Version checks
@@ -305,7 +305,7 @@ module inv_parse_step #(
   inv_parse_result_t result_d;
 
   assign stepped  = valid && cursor.live && (ready || read_past);
-  assign recorded = !out_frame && !out_window;
+  assign recorded = !read_past && !out_window && !out_frame;
   assign carry_on = recorded && !bad_version && matched && !chosen.last && !chosen.malformed;
 
   always_comb begin
@@ -362,12 +362,14 @@ module inv_parse_step #(
   `INV_ASSERT(live_offset_in_window,
               valid_o && cursor_o.live |-> 32'(cursor_o.offset) <= WINDOW_WORDS)
   `INV_ASSERT(record_is_step, result_o.recorded |-> result_o.stepped)
-  `INV_ASSERT(one_end_reason, !(result_o.past_frame && result_o.past_window))
+  `INV_ASSERT(one_end_reason, $onehot0({result_o.read_past, result_o.past_window,
+                                        result_o.past_frame}))
   `INV_ASSERT_KNOWN(valid_known, valid_o)
   `INV_ASSERT_KNOWN(live_known, valid_o && cursor_o.live)
   `INV_COVER(step_waits, valid && cursor.live && !stepped)
   `INV_COVER(no_match_ends, stepped && recorded && !matched)
   `INV_COVER(later_entry_wins, stepped && matched && !first[0] && hit[PARSE_TRANSITIONS-1])
+  `INV_COVER(window_before_frame, stepped && out_window && (LEN_W'(header_end) > (frame_len >> 1)))
 
 endmodule
 

@@ -33,12 +33,6 @@ module inv_parser #(
   localparam int unsigned INFO_W = $bits(inv_parse_info_t);
   localparam int unsigned WORD_SPAN = 2 ** (WORD_OFFSET_W + 1);
   localparam int unsigned CHECK_W = WORD_OFFSET_W + 2;
-  localparam int unsigned WIDE_W = HEADER_LEN_W + 1;
-
-  // Under the stream rules every frame of up to five beats has ended by the
-  // extraction, so only such frames are compared with the end of a header
-  // past the window. A longer frame takes the header as past the window.
-  localparam int unsigned LENGTH_SURE_BYTES = 5 * KEEP_W;
 
   localparam logic [7:0] PROTO_TCP = 8'd6;
   localparam logic [7:0] PROTO_UDP = 8'd17;
@@ -80,7 +74,6 @@ module inv_parser #(
         next.length = beat_length;
       end
     end
-    next.short_known = next.ended && (next.length <= LEN_W'(LENGTH_SURE_BYTES));
     return next;
   endfunction
 
@@ -148,7 +141,6 @@ module inv_parser #(
         next.done          = 1'b1;
         next.malformed     = 1'b1;
         next.incomplete    = 1'b0;
-        next.wide          = 1'b0;
       end else if (pass) begin
         next.pending.valid = 1'b0;
         next.records = commit(
@@ -170,16 +162,12 @@ module inv_parser #(
     inv_parse_book_t next;
     next = book;
     if (result.stepped && !book.done) begin
-      if (result.read_past) begin
+      if (result.read_past || result.past_window) begin
         next.incomplete = 1'b1;
         next.done       = 1'b1;
       end else if (result.past_frame) begin
         next.malformed = 1'b1;
         next.done      = 1'b1;
-      end else if (result.past_window) begin
-        next.wide     = 1'b1;
-        next.wide_end = result.header_end;
-        next.done     = 1'b1;
       end else if (result.recorded) begin
         next.pending.valid      = 1'b1;
         next.pending.record     = !result.malformed;
@@ -241,16 +229,15 @@ module inv_parser #(
   window_t          start_window;
 
   always_comb begin
-    start_frame             = '0;
-    start_frame.valid       = beat_valid_i && beat_first_i;
-    start_frame.seq         = seq_i;
-    start_frame.copy        = copy_i;
-    start_frame.open        = !beat_last_i;
-    start_frame.ended       = beat_last_i;
-    start_frame.length      = beat_length_i;
-    start_frame.short_known = beat_last_i;
-    start_window            = '0;
-    start_window[0]         = beat_masked;
+    start_frame        = '0;
+    start_frame.valid  = beat_valid_i && beat_first_i;
+    start_frame.seq    = seq_i;
+    start_frame.copy   = copy_i;
+    start_frame.open   = !beat_last_i;
+    start_frame.ended  = beat_last_i;
+    start_frame.length = beat_length_i;
+    start_window       = '0;
+    start_window[0]    = beat_masked;
   end
 
   assign frame_q[0]     = start_frame;
@@ -290,7 +277,7 @@ module inv_parser #(
       window_t                      window_reg;
 
       assign graph    = graph_i[frame_q[s-1].copy];
-      assign step_len = frame_q[s-1].short_known ? frame_q[s-1].length : '1;
+      assign step_len = frame_q[s-1].ended ? frame_q[s-1].length : '1;
 
       inv_parse_step #(
           .REGISTER_INPUTS(1'b0)
@@ -379,14 +366,12 @@ module inv_parser #(
   // ===========================================================================
   // A parse that the book has not seen end after stage 10 is incomplete,
   // unless a header still waiting turns out to be cut.
-  inv_parse_book_t                 book_last;
-  inv_parse_book_t                 book_final;
-  logic                            wide_cut;
-  logic                            flag_malformed;
-  logic                            flag_incomplete;
-  logic               [WIDE_W-1:0] wide_bytes;
-  inv_parse_records_t              records;
-  window_t                         window;
+  inv_parse_book_t    book_last;
+  inv_parse_book_t    book_final;
+  logic               flag_malformed;
+  logic               flag_incomplete;
+  inv_parse_records_t records;
+  window_t            window;
 
   assign window = window_now[STAGES];
 
@@ -408,11 +393,9 @@ module inv_parser #(
     book_final = resolve(book_last, frame_now[STAGES].ended, frame_now[STAGES].length, 1'b1);
   end
 
-  assign wide_bytes = {book_final.wide_end, 1'b0};
-  assign wide_cut        = frame_now[STAGES].short_known && (WIDE_W'(frame_now[STAGES].length) < wide_bytes);
-  assign flag_malformed = book_final.malformed || (book_final.wide && wide_cut);
-  assign flag_incomplete = book_final.incomplete || (book_final.wide && !wide_cut);
-  assign records = book_final.records;
+  assign flag_malformed  = book_final.malformed;
+  assign flag_incomplete = book_final.incomplete;
+  assign records         = book_final.records;
 
   // ===========================================================================
   // Key extraction
@@ -599,10 +582,7 @@ module inv_parser #(
   `INV_ASSERT(step_follows_frame, step_valid[STAGES] == frame_q[STAGES].valid)
   `INV_ASSERT_KNOWN(key_valid_known, key_valid_o)
   `INV_ASSERT_KNOWN(busy_known, busy_o)
-  `INV_COVER(
-      pending_cut,
-      frame_q[STAGES].valid && book_q[STAGES].pending.valid && flag_malformed && !book_final.wide)
-  `INV_COVER(wide_header_cut, frame_q[STAGES].valid && book_final.wide && wide_cut)
+  `INV_COVER(pending_cut, frame_q[STAGES].valid && book_q[STAGES].pending.valid && flag_malformed)
   `INV_COVER(tunnel_key, key_valid_o && key_o.key.flags.tunnel)
   `INV_COVER(tag_dei_ignored,
              frame_q[STAGES].valid && records.l2.valid && (records.l2_tags != '0) && tci[12])

@@ -530,12 +530,12 @@ module tb_ingress;
       end
 
       // header checks
-      if (offset + length > len) begin
-        malformed = 1'b1;
-        break;
-      end
       if (offset + length > 192) begin
         incomplete = 1'b1;
+        break;
+      end
+      if (offset + length > len) begin
+        malformed = 1'b1;
         break;
       end
       if (entry.kind == inv_parse_pkg::HDR_IPV4 && ((byte_at(
@@ -1845,8 +1845,8 @@ module tb_ingress;
     end
   endfunction
 
-  // a header past the window in a frame longer than five beats whose end
-  // lies past the frame end
+  // a header past the window and past the end of a frame longer than five
+  // beats, incomplete whatever the frame length
   function automatic void seq_past_window_long();
     load_v6_graph();
     for (int i = 0; i < 20; i++) begin
@@ -2045,6 +2045,10 @@ module tb_ingress;
     end
     if (test_name == "parse_limits") begin
       check(key_incomplete > 0 && key_malformed > 0, "incomplete and malformed keys");
+    end
+    if (test_name == "past_window_long") begin
+      check(key_incomplete == d_keys && key_malformed == 0, $sformatf(
+            "incomplete keys %0d of %0d, malformed %0d", key_incomplete, d_keys, key_malformed));
     end
     if (test_name == "ipv6" || test_name == "copies") begin
       check(key_ipv6 > d_keys / 5 && key_malformed > 0, "IPv6 and malformed keys");

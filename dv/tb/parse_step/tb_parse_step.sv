@@ -95,10 +95,11 @@ module tb_parse_step;
   // a step may use only bytes below 64 * usable. A step that needs a byte
   // past the window ends the parse as incomplete. Otherwise the header
   // length in bytes is (field & mask) * (4 or 8) + 2 * base, a header past
-  // the frame ends it as malformed and one past the window as incomplete.
-  // A header inside both is recorded, an IPv4 or IPv6 header of the wrong
-  // version ends the parse as malformed, and the transitions pick the next
-  // state: none matching, a last entry or a malformed marker ends the parse.
+  // the window ends it as incomplete, whatever the frame length, and one
+  // past the frame as malformed. A header inside both is recorded, an IPv4
+  // or IPv6 header of the wrong version ends the parse as malformed, and
+  // the transitions pick the next state: none matching, a last entry or a
+  // malformed marker ends the parse.
   // An L2 header reads bytes up to 21, takes up to two tags by the TPID
   // values and looks ahead with {EtherType, 0}.
   typedef struct {
@@ -190,7 +191,6 @@ module tb_parse_step;
 
     if (last_byte >= WINDOW_BYTES) begin
       out.stepped = 1'b1;
-      out.past_window = 1'b1;
       out.read_past = 1'b1;
       out.cursor.live = 1'b0;
       return out;
@@ -208,13 +208,13 @@ module tb_parse_step;
     end
     header_end   = start + header_bytes;
     out.end_byte = header_end;
-    if (header_end > length) begin
-      out.past_frame  = 1'b1;
+    if (header_end > WINDOW_BYTES) begin
+      out.past_window = 1'b1;
       out.cursor.live = 1'b0;
       return out;
     end
-    if (header_end > WINDOW_BYTES) begin
-      out.past_window = 1'b1;
+    if (header_end > length) begin
+      out.past_frame  = 1'b1;
       out.cursor.live = 1'b0;
       return out;
     end
@@ -591,6 +591,17 @@ module tb_parse_step;
     apply();
     check(last_expect.past_window && !last_expect.past_frame && !last_expect.recorded,
           "reference: header past the window");
+    frame_len = LEN_W'(WINDOW_BYTES - 10);
+    apply();
+    check(last_expect.past_window && !last_expect.past_frame && !last_expect.cursor.live,
+          "reference: header past the window and the frame is incomplete");
+    frame_len = LEN_W'(WINDOW_BYTES - 1);
+    cursor.offset = WORD_OFFSET_W'((WINDOW_BYTES - 20) / 2);
+    set_byte(WINDOW_BYTES - 20, 8'h45);
+    apply();
+    check(last_expect.past_frame && !last_expect.past_window,
+          "reference: header at the window end past the frame end");
+    frame_len = LEN_W'(1500);
     cursor.offset = WORD_OFFSET_W'((WINDOW_BYTES - 20) / 2);
     set_byte(WINDOW_BYTES - 20, 8'h45);
     apply();
@@ -600,13 +611,13 @@ module tb_parse_step;
         "reference: header ends at window end");
     cursor.offset = WORD_OFFSET_W'(WINDOW_WORDS - 4);
     apply();
-    check(last_expect.past_window && !last_expect.cursor.live, "reference: lookahead past window");
+    check(last_expect.read_past && !last_expect.cursor.live, "reference: lookahead past window");
     cursor.offset = WORD_OFFSET_W'(WINDOW_WORDS);
     apply();
-    check(last_expect.past_window, "reference: header starting at window end");
+    check(last_expect.read_past, "reference: header starting at window end");
     frame_len = LEN_W'(100);
     apply();
-    check(last_expect.past_window && !last_expect.past_frame,
+    check(last_expect.read_past && !last_expect.past_frame,
           "reference: unreadable header is incomplete even past the frame end");
 
     // waiting for beats: the lookahead at bytes 70-79 needs beat 1
@@ -622,7 +633,7 @@ module tb_parse_step;
     usable = USABLE_W'(0);
     cursor.offset = WORD_OFFSET_W'(WINDOW_WORDS - 1);
     apply();
-    check(last_expect.stepped && last_expect.past_window,
+    check(last_expect.stepped && last_expect.read_past,
           "reference: unreadable header ends without waiting");
 
     // an ended parse and an empty cycle pass through
@@ -639,6 +650,7 @@ module tb_parse_step;
   int unsigned matched_steps;
   int unsigned order_steps;
   int unsigned waits;
+  int unsigned both_steps;
 
   initial begin
     int unsigned seed;
@@ -668,11 +680,16 @@ module tb_parse_step;
       if (last_expect.recorded && last_expect.cursor.live) matched_steps++;
       if (last_expect.recorded && last_expect.hits > 1) order_steps++;
       if (valid && cursor.live && !last_expect.stepped) waits++;
+      if (last_expect.past_window && last_expect.end_byte > frame_len) begin
+        both_steps++;
+      end
     end
     drain();
 
     check(matched_steps > RANDOM_VECTORS / 10, $sformatf("continuing steps %0d", matched_steps));
     check(waits > RANDOM_VECTORS / 100, $sformatf("waiting steps %0d", waits));
+    check(both_steps > RANDOM_VECTORS / 200, $sformatf(
+          "headers past the window and the frame %0d", both_steps));
     check(order_steps > RANDOM_VECTORS / 20, $sformatf("steps with several matches %0d", order_steps
           ));
     check(alone_queue.size() == 2 && chained_queue.size() == 1, "every vector compared");
