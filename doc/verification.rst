@@ -1452,7 +1452,7 @@ against its command.
      - must_parse, custom_geneve (third TPID value), parse_directed
    * - 185
      - The header checks come in the order of the specification's table:
-       a byte read past byte 191, the frame end, the window end, the IPv4
+       a byte read past byte 191, the window end, the frame end, the IPv4
        and IPv6 versions, a malformed transition
      - 3.2
      - parse_limits, graph_user_flags
