@@ -2779,29 +2779,65 @@ The check also requires every cover point below to be hit at least once.
 The points named in the RTL are ``INV_COVER`` properties of the unit. The
 others are bound into the unit from dv/cover and read its ports only.
 
-=================  =========================  ===================================
-Unit               Cover point                Hit when
-=================  =========================  ===================================
-inv_key_arb        key_discarded              A queued key is discarded (RTL).
-inv_key_arb        key_bypassed               A key is granted past an empty
-                                              queue (RTL).
-inv_key_arb        keys_both_ports            Both ports offer a key in one cycle.
-inv_ingress        l4_ports_in_second_beat    An IPv4 header with options puts
-                                              the TCP or UDP ports past byte 63.
-inv_edit_disp      result_backlog             Four or more results wait for
-                                              their frames (RTL).
-inv_edit_disp      stale_discard              A stale result is discarded (RTL).
-inv_edit_disp      ttl_expired                A frame with TTL 1 and a TTL
-                                              decrement is dropped.
-inv_cuckoo         insert_relocated           An insert completes after moving
-                                              at least one rule.
-inv_cuckoo         insert_full_stash          An insert fails FULL with a full
-                                              stash.
-inv_drain          drain_wait                 A rule change waits for the keys
-                                              in flight.
-inv_stats          hit_back_to_back           One rule is counted on two
-                                              cycles in a row.
-inv_excp           token_refused              A record is refused for lack of
-                                              tokens or room.
-inv_ctrl_seq       cmd_fifo_full              The command FIFO is full.
-=================  =========================  ===================================
+=================  ===========================  ===================================
+Unit               Cover point                  Hit when
+=================  ===========================  ===================================
+inv_key_arb        key_discarded                A queued key is discarded (RTL).
+inv_key_arb        key_bypassed                 A key is granted past an empty
+                                                queue (RTL).
+inv_key_arb        keys_both_ports              Both ports offer a key in one cycle.
+inv_ingress        l4_ports_in_second_beat      An IPv4 header with options puts
+                                                the TCP or UDP ports past byte 63.
+inv_edit_disp      result_backlog               Four or more results wait for
+                                                their frames (RTL).
+inv_edit_disp      stale_discard                A stale result is discarded (RTL).
+inv_edit_disp      ttl_expired                  A frame with TTL 1 and a TTL
+                                                decrement is dropped.
+inv_cuckoo         insert_relocated             An insert completes after moving
+                                                at least one rule.
+inv_cuckoo         insert_full_stash            An insert fails FULL with a full
+                                                stash.
+inv_drain          drain_wait                   A rule change waits for the keys
+                                                in flight.
+inv_stats          hit_back_to_back             One rule is counted on two
+                                                cycles in a row.
+inv_excp           token_refused                A record is refused for lack of
+                                                tokens or room.
+inv_ctrl_seq       cmd_fifo_full                The command FIFO is full.
+inv_parse_step     step_waits                   A live parse passes a stage without
+                                                a step (RTL).
+inv_parse_step     no_match_ends                A step matches no transition (RTL).
+inv_parse_step     later_entry_wins             A later transition matches while
+                                                entry 0 does not (RTL).
+inv_parse_step     window_before_frame          A header ends past both the window
+                                                and the frame (RTL).
+inv_parser         pending_cut                  A header held as pending turns out
+                                                cut by the frame end (RTL).
+inv_parser         tunnel_key                   A key is taken after a tunnel
+                                                header (RTL).
+inv_parser         ipv6_key                     A key has an IPv6 header.
+inv_parser         ipv6_udp_key                 A key has IPv6 and UDP.
+inv_parser         ipv6_fragment_key            A key has an IPv6 fragment header.
+inv_parser         icmpv6_key                   A key has ICMPv6.
+inv_parser         tunnel_inner_ipv6            A tunneled key has an inner IPv6
+                                                header.
+inv_parser         tunnel_outer_tags            A tunneled frame has two outer
+                                                tags.
+inv_parser         parse_incomplete             A key has parse_incomplete.
+inv_parser         parse_malformed              A key has header_malformed.
+inv_parser         user_flags_key               A key has a user flag.
+inv_parser         both_copies_busy             Frames of both graph copies are in
+                                                the stages.
+inv_parse_graph    graph_commit                 A commit is taken.
+inv_parse_graph    graph_second_commit_refused  A second commit gets SLVERR.
+inv_parse_graph    graph_table_write_refused    A graph write during a commit gets
+                                                SLVERR.
+inv_parse_graph    graph_flip_port0_busy        The copy flips with a frame of port
+                                                0 in the stages.
+inv_parse_graph    graph_flip_port1_busy        The copy flips with a frame of port
+                                                1 in the stages.
+inv_parse_graph    graph_flip_idle              The copy flips with both ports
+                                                idle.
+inv_parse_graph    graph_done_cleared           GRAPH_STATUS.done is cleared.
+inv_parse_graph    graph_clear_meets_done       A clear of done meets a completion.
+=================  ===========================  ===================================

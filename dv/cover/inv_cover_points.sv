@@ -115,6 +115,11 @@ module inv_cover_parser (
   `INV_COVER(parse_incomplete, key_valid_o && flags.parse_incomplete)
   `INV_COVER(parse_malformed, key_valid_o && flags.header_malformed)
   `INV_COVER(both_copies_busy, &busy_o)
+  `INV_COVER(ipv6_fragment_key, key_valid_o && (info.ip_kind == inv_parse_pkg::IP_V6)
+                                && flags.ip_fragment)
+  `INV_COVER(icmpv6_key, key_valid_o && (info.ip_kind == inv_parse_pkg::IP_V6)
+                         && (key_o.key.ip_proto == 8'd58))
+  `INV_COVER(user_flags_key, key_valid_o && (flags.user != '0))
 
 endmodule
 
