@@ -69,6 +69,11 @@ TEST_GUESS = 20.0
 HEAVY_TBS = ("fce_nic", "fce_lookup")
 HEAVY_BUILD_GB = 6
 
+# Testbenches of the reference model alone hold no RTL, so they have no
+# line of rtl/ to count and no unit to take a reset snapshot of. --coverage
+# builds them without instrumentation, and run.json marks their tests.
+MODEL_ONLY_TBS = ("parse_model",)
+
 
 def heavy_build_limit():
     """Top-level builds that fit the machine's memory at once."""
@@ -526,7 +531,7 @@ def main():
                 error = ""
                 try:
                     passed, log, seconds, cpu = run(tb, name, plusargs, obj, out, 1, args.timeout,
-                                                    args.coverage)
+                                                    args.coverage and tb not in MODEL_ONLY_TBS)
                 except Exception as exc:
                     passed, log, seconds, cpu = False, out / f"{name}.log", 0.0, 0.0
                     error = f"{type(exc).__name__}: {exc}"
@@ -557,7 +562,8 @@ def main():
             ok, seconds, cpu, unoptimized, error = False, 0.0, 0.0, False, ""
             try:
                 unoptimized = args.optimize == "auto" and short_tests(entry)
-                ok, seconds, cpu = build(entry["tb"], entry["params"], entry["out"], args.coverage,
+                ok, seconds, cpu = build(entry["tb"], entry["params"], entry["out"],
+                                         args.coverage and entry["tb"] not in MODEL_ONLY_TBS,
                                          granted, args.build_timeout, unoptimized)
             except Exception as exc:
                 ok, error = False, f"{type(exc).__name__}: {exc}"
@@ -607,10 +613,11 @@ def main():
         shown = log.relative_to(ROOT) if log.is_relative_to(ROOT) else log
         print(f"{status:5} {full} ({seconds:.1f} s) {shown}"
               f"{': ' + errors[full] if full in errors else ''}")
+        counted = args.coverage and tb not in MODEL_ONLY_TBS
         records.append({"test": full, "status": status, "seconds": round(seconds, 1),
-                        "cpu": round(cpu, 1), "log": str(log),
-                        "data": str(log.with_suffix(".dat")) if args.coverage else None,
-                        "reset_data": str(log.with_suffix(".reset.dat")) if args.coverage else None})
+                        "cpu": round(cpu, 1), "log": str(log), "model_only": tb in MODEL_ONLY_TBS,
+                        "data": str(log.with_suffix(".dat")) if counted else None,
+                        "reset_data": str(log.with_suffix(".reset.dat")) if counted else None})
         # durations are kept as if optimized, so that the choice stays stable
         if ok:
             factor = 1.0 / O0_SLOWDOWN if full in unoptimized_tests else 1.0

@@ -188,6 +188,9 @@ def check(sim, report):
     reset_data = []
     skipped = []
     for test in record["tests"]:
+        # a testbench of the model alone has no RTL to count
+        if test.get("model_only"):
+            continue
         path = pathlib.Path(test["data"] or "")
         reset_path = pathlib.Path(test.get("reset_data") or "")
         if test["status"] == "PASS":
