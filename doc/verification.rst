@@ -2768,6 +2768,12 @@ assignments once, when the model settles at time zero, however often it is
 evaluated later. The report also gives both figures counted from the first
 reset only, for information.
 
+The parser's RTL cover point ``pending_cut`` (a header held as pending
+until the extraction and found cut there) is not in the table. Under the
+stream rules a frame of up to 192 bytes has ended by stage 6, so a pending
+header is decided before the last stage, and only input with beats later
+than the stream rules allow reaches it.
+
 The default arms of the state machines of the ternary update, the cuckoo
 sequencer and the command sequencer are excluded because each state
 register is reset and is only ever assigned named states. A random start
@@ -2811,8 +2817,6 @@ inv_parse_step     later_entry_wins             A later transition matches while
                                                 entry 0 does not (RTL).
 inv_parse_step     window_before_frame          A header ends past both the window
                                                 and the frame (RTL).
-inv_parser         pending_cut                  A header held as pending turns out
-                                                cut by the frame end (RTL).
 inv_parser         tunnel_key                   A key is taken after a tunnel
                                                 header (RTL).
 inv_parser         ipv6_key                     A key has an IPv6 header.
