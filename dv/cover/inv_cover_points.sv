@@ -505,6 +505,11 @@ bind inv_parse_step inv_cover_reset cover_reset (
     .rst_ni(rst_ni)
 );
 
+bind inv_parse_graph inv_cover_reset cover_reset (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni)
+);
+
 bind inv_fifo       inv_cover_reset cover_reset (
     .clk_i (clk_i),
     .rst_ni(rst_ni)
