@@ -24,9 +24,9 @@ mark), and the ID register still reads release 1.0.
 1. Failing tests
 ================
 
-No test fails. In the latest CI run (section 2, CI run time), on the
-last commit that changed code or tests, every test of ``make test``
-passed (398 tests), and dv/known_failures.txt lists none.
+No test fails. In the latest run of .ci/run with the parser (section 2,
+CI run time), every test of ``make test`` passed (442 tests), and
+dv/known_failures.txt lists none.
 
 A soak ran every test of both tops at the minimum point on seeds that CI
 does not use, 1001 to 1090 for the 45 nic tests and 1001 to 1114 for the
@@ -292,6 +292,18 @@ fully measured. Measured figures name the make target that measured them.
        proofs (about 3,500 s, the relocation proof grown from 66 s to about
        340 s a task), a two-core run is estimated at about 100 minutes,
        within the limit but with little margin, and it must be measured.
+       With the parser, .ci/run on a clean clone with an empty HOME on all
+       eight CPUs ran ``make lint elab test`` in 1,815 s (442 tests passed,
+       37 builds, each top-level build about 950 s of one CPU), ``make
+       mutants`` in 642 s (34 rows, every one killed or waived) and ``make
+       formal`` in 362 s beside them. Its coverage step found the parse
+       graph testbench without reset snapshots and the pending-cut cover
+       point unreachable, both fixed since on the same RTL, with 98.1% of
+       3,246 lines and 98.8% of 1,205 branches. The builds' CPU time grew
+       to about 6,900 s, so a two-core run is now estimated at about two
+       hours, at the limit, and the ten-minute aim of ``make lint elab
+       test`` is missed further. A release may not carry an unmeasured
+       two-core run.
 
 3. Reduced checks at the maximum point
 ======================================
