@@ -78,6 +78,15 @@ MAX_RUNS   ?= inv_exact_issue:inv_fce_nic.f:max \
               inv_age:inv_fce_nic.f:max \
               inv_ctrl:inv_fce_nic.f:max
 
+# The ternary parts that take the slice width, at 4-bit slices with 512
+# and with 2,048 entries, synthesized side by side by make synth-slice4.
+# The priority tree and the updater take no slice width, so their netlists
+# at these points are those of the default and maximum points.
+SLICE4_RUNS ?= inv_tcam_slice:inv_fce_nic.f:slice4 \
+               inv_tcam_match:inv_fce_nic.f:slice4 \
+               inv_tcam_slice:inv_fce_nic.f:max_slice4 \
+               inv_tcam_match:inv_fce_nic.f:max_slice4
+
 run_design = $(word 1,$(subst :, ,$(1)))
 run_point  = $(word 3,$(subst :, ,$(1)))
 run_rtl    = $(BUILD_DIR)/rtl/$(call run_design,$(1))/$(call run_point,$(1))
@@ -92,7 +101,7 @@ snapshot = mkdir -p $(call run_rtl,$(1)) && \
 
 summary_of = $(BUILD_DIR)/reports/asap7/$(call run_design,$(1))/$(call run_point,$(1))/$(2)_summary.txt
 
-.PHONY: synth synth-units synth-max synth-one pnr pnr-one
+.PHONY: synth synth-units synth-max synth-slice4 synth-one pnr pnr-one
 
 # -----------------------------------------------------------------------------
 # Synthesis, timed at the slow corner
@@ -115,6 +124,9 @@ synth-units:
 
 synth-max:
 	$(MAKE) --no-print-directory synth SYNTH_RUNS="$(MAX_RUNS)"
+
+synth-slice4:
+	$(MAKE) --no-print-directory synth SYNTH_RUNS="$(SLICE4_RUNS)"
 
 synth-one:
 	rm -f $(call summary_of,$(RUN),synth)

@@ -20,6 +20,7 @@ POINT_min           := 2        1024          64            8
 POINT_default       := 4        8192          512           8
 POINT_max           := 8        16384         2048          8
 POINT_slice4        := 4        8192          512           4
+POINT_max_slice4    := 8        16384         2048          4
 
 POINT_VALUES := $(POINT_$(INV_POINT))
 ifeq ($(words $(POINT_VALUES)),0)
