@@ -228,7 +228,9 @@ module inv_edit_disp
   assign classify    = due_i && !in_drop && !late;
   assign to_host     = (head.action.kind == ACT_TO_HOST);
 
-  // Kind 3 is reserved and handled as DROP, so an unknown action never
+  // A fate is decoded only for a classified frame, because the head of the
+  // result FIFO belongs to another frame, or to none, when the frame is
+  // late. Kind 3 is reserved and handled as DROP, so an unknown action never
   // delivers a frame.
   always_comb begin
     drop_miss   = 1'b0;
@@ -237,19 +239,21 @@ module inv_edit_disp
     drop_ttl    = 1'b0;
     past_reach  = 1'b0;
     forward     = 1'b0;
-    if (!head.hit) begin
-      drop_miss = !miss_to_queue_i;
-      forward   = miss_to_queue_i;
-    end else if ((head.action.kind != ACT_FORWARD) && !to_host) begin
-      drop_action = 1'b1;
-    end else if (head.facts.tunnel_edit) begin
-      tunnel_edit = 1'b1;
-    end else if (head.facts.ttl_expired) begin
-      drop_ttl = 1'b1;
-    end else if (head.facts.past_reach) begin
-      past_reach = 1'b1;
-    end else begin
-      forward = 1'b1;
+    if (classify) begin
+      if (!head.hit) begin
+        drop_miss = !miss_to_queue_i;
+        forward   = miss_to_queue_i;
+      end else if ((head.action.kind != ACT_FORWARD) && !to_host) begin
+        drop_action = 1'b1;
+      end else if (head.facts.tunnel_edit) begin
+        tunnel_edit = 1'b1;
+      end else if (head.facts.ttl_expired) begin
+        drop_ttl = 1'b1;
+      end else if (head.facts.past_reach) begin
+        past_reach = 1'b1;
+      end else begin
+        forward = 1'b1;
+      end
     end
   end
 
@@ -257,8 +261,8 @@ module inv_edit_disp
 
   assign need       = cut_through ? end_i.beats + BEATS_W'(push_op) : BEATS_W'(SF_RESERVE);
   assign fits       = (OUT_LEVEL_W'(need) <= out_free_i);
-  assign admit      = classify && forward && fits;
-  assign out_full   = classify && forward && !fits;
+  assign admit      = forward && fits;
+  assign out_full   = forward && !fits;
   assign has_record = classify && (!head.hit || drop_ttl || edit_host || to_host);
 
   always_comb begin
@@ -475,10 +479,10 @@ module inv_edit_disp
       cnt_d.hit              = classify && head.hit;
       cnt_d.miss             = classify && !head.hit;
       cnt_d.drop_late        = late;
-      cnt_d.drop_miss        = classify && drop_miss;
-      cnt_d.drop_action      = classify && drop_action;
-      cnt_d.drop_ttl         = classify && drop_ttl;
-      cnt_d.edit_host        = classify && edit_host;
+      cnt_d.drop_miss        = drop_miss;
+      cnt_d.drop_action      = drop_action;
+      cnt_d.drop_ttl         = drop_ttl;
+      cnt_d.edit_host        = edit_host;
       cnt_d.drop_output_full = out_full;
     end else if (resolve_count) begin
       cnt_d.hit              = sf_classified_q && sf_hit_q;
@@ -515,6 +519,8 @@ module inv_edit_disp
   `INV_ASSERT_NEVER(edit_host_admitted, admit && edit_host)
   `INV_ASSERT(one_fate, classify |-> $onehot({drop_miss, drop_action, tunnel_edit, drop_ttl,
                                               past_reach, forward}))
+  `INV_ASSERT_NEVER(fate_unclassified,
+                    !classify && (drop_miss || drop_action || edit_host || drop_ttl || forward))
 
 `ifndef SYNTHESIS
   // Sequence numbers wrap, so results are compared only when they are close
