@@ -106,18 +106,20 @@ module inv_edit_ofifo
   // ===========================================================================
   // Reservation
   // ===========================================================================
-  // Free beats are neither held nor reserved by an admitted frame.
+  // Free beats are neither held nor reserved by an admitted frame. The
+  // reservation is taken off last, because it comes through the disposition
+  // late in the cycle.
   logic [OUT_LEVEL_W-1:0] free_q;
+  logic [OUT_LEVEL_W-1:0] free_back;
   logic                   pop;
+
+  assign free_back = free_q + OUT_LEVEL_W'(release_beats) + OUT_LEVEL_W'(pop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_q <= OUT_LEVEL_W'(OUT_DEPTH);
     end else begin
-      free_q <= free_q
-              - (reserve_valid_i ? OUT_LEVEL_W'(reserve_beats_i) : '0)
-              + OUT_LEVEL_W'(release_beats)
-              + OUT_LEVEL_W'(pop);
+      free_q <= free_back - (reserve_valid_i ? OUT_LEVEL_W'(reserve_beats_i) : '0);
     end
   end
 
