@@ -157,8 +157,10 @@ i is valid and ``L_i`` is its length.
    floor(s_i).
 
 Consecutive 60-byte frames are thus 3 cycles apart, with a fourth cycle
-about every 42 frames. Input beyond line rate, for example a one-beat frame
-on every cycle, is legal. Section 6 gives its outcome.
+about every 42 frames. Every frame must meet rule 1. A beat later than
+rule 1 allows breaks the stream rules, and the frame's key is then not
+specified. Input beyond line rate, for example a one-beat frame on every
+cycle, is legal. Section 6 gives its outcome.
 
 3. Key
 ======
@@ -311,14 +313,16 @@ l4_src          ports: bytes 0 and 1. ICMP-like: {0x00, byte 0}
 l4_dst          ports: bytes 2 and 3. ICMP-like: {0x00, byte 1}
 tun_vni         bytes 4 to 6 of the last recorded tunnel header
 tunnel          1 when a tunnel header was recorded
-user            OR of the user bits of every transition that matched, one
-                with the malformed bit included
+user            OR of the user bits of the matching transition of every step
+                that fails none of the header checks above it, one with the
+                malformed bit included
 in_port         the receive port, 0 or 1
 ==============  ===============================================================
 
-A field without a source is 0, and the IP and L4 fields are 0 when there
-is no IP header or L4 header. header_malformed and parse_incomplete come
-from the checks above, and at most one of them is set.
+A field without a source is 0. The IP fields are 0 when there is no IP
+header, and the L4 fields are 0 when there is no IP header or no L4 header.
+header_malformed and parse_incomplete come from the checks above, and at
+most one of them is set.
 
 In the lookup variant there is no parser. ``key_i`` is used as given,
 including in_port and the flags.
@@ -810,7 +814,9 @@ of section 2.3 then delivers its last beat by t + ceil((1,008 - 64) x
 0.036) = t + 34. A longer frame is held in the output FIFO until its last
 beat has arrived (store-and-forward), so a MAC error or oversize drop
 still removes it whole. The constant latency holds for cut-through frames
-that find their port's output FIFO empty.
+that find their port's output FIFO empty and no earlier frame of the port
+in its editor input FIFO, which only tag pushes on frames beyond line rate
+can fill.
 
 With input within line rate (section 2.3) on both ports and every sink
 ready, no frame is dropped as late or output-full.
@@ -823,9 +829,10 @@ admitted only if the FIFO has room for it when its first beat is due,
 counting beats held or reserved by frames already admitted. A cut-through
 frame needs ceil(L / 64) beats, plus one when its action pushes a tag. A
 store-and-forward frame needs 145 beats, the maximum frame with a push. A
-frame without room is dropped whole and counted in DROP_OUT_FULL. The FIFO
-is never overrun, and back-to-back 9,216-byte frames pass without drop
-while the sink is ready.
+frame releases the beats that it does not use when its last beat is written
+to the FIFO. A frame without room is dropped whole and counted in
+DROP_OUT_FULL. The FIFO is never overrun, and back-to-back 9,216-byte
+frames pass without drop while the sink is ready.
 
 6.4 Late frames
 ---------------
@@ -879,8 +886,9 @@ the first frames can therefore be late for a few cycles more.
 A missed frame offers an exception record with reason MISS. The frame
 itself follows the port's miss policy in register MISS_CFG. It is
 delivered unedited to the port's miss queue with ``tuser`` = {0, 0}, or
-dropped and counted in DROP_MISS. The record does not depend on the policy
-or on output FIFO room.
+dropped and counted in DROP_MISS. A frame takes the MISS_CFG value in force
+when its result is taken, 38 cycles after its first rx beat. The record
+does not depend on the policy or on output FIFO room.
 
 6.6 Frame completion and accounting
 -----------------------------------
@@ -908,7 +916,7 @@ the delay line (from l = t + 35), that is before the lookup result is
 needed. The completion still never waits for the lookup, because the
 result is taken by cycle t + 38, at least one cycle before l + 4. This
 holds for every span from 35 cycles up, whether the beats come back to
-back, paced or with idle cycles of any length between them.
+back or paced as rule 1 allows.
 
 The completion counts HITS or MISSES of the port and, for a hit, adds one
 packet and the frame's received length to the rule's counters (section
@@ -942,10 +950,7 @@ tlast on the last beat. A record is therefore 3 or 4 beats. The first
 header beat carries the frame's key as parsed, unmasked, in ``tdata[511:0]``
 (``inv_exc_hdr_t.key``). The second carries the metadata below
 (``inv_exc_meta_t``) in ``tdata[44:0]``, with zeros above. Both header beats
-have ``tkeep`` all ones. The frame beats use ``tkeep`` as on rx. A record is
-offered when its frame's fate is known (section 6.6), so a frame dropped at
-ingress, including a long frame that ends with a MAC error, never raises
-one.
+have ``tkeep`` all ones. The frame beats use ``tkeep`` as on rx.
 
 =========  ========  ============================================================
 Field      Bits      Content
@@ -958,21 +963,34 @@ rule_id    31:14     rule ID, 0 for MISS
 length     13:0      received frame length in bytes
 =========  ========  ============================================================
 
+A port's records are offered in frame order, each once its frame beats have
+been read from the delay line. With t the cycle of the frame's first rx
+beat, c its completion (section 6.6) and n the number of frame beats of the
+record (1 for a frame of up to 64 bytes, otherwise 2), a record is offered
+in cycle max(c + 1, t + 39 + n), and no earlier than one cycle per frame
+beat after the port's previous record. The record of a cut-through frame
+is thus offered at c + 2 or c + 3 when the previous record does not hold it
+back. A record whose store-and-forward frame is dropped at ingress after
+its result was taken holds the next record back in the same way but is not
+offered, so a frame dropped at ingress, including a long frame that ends
+with a MAC error, never raises one.
+
 7.2 Rate limit and merge
 ------------------------
 
-Every record needs a token from its port's token bucket and room for a
-whole record in its port's record FIFO. Each bucket holds up to
-``token_burst`` tokens and gains one every ``token_period`` cycles while
-it holds fewer (register TOKEN_CFGn). A record offered at least
-``token_period`` cycles after the bucket was emptied finds a token. The
-bucket is full after reset and after every write of its TOKEN_CFGn
-register, including a write that repeats the value the register holds. A
-write of one port's register leaves the other port's bucket unchanged.
-A write and a record of its port that meet in one cycle are taken write
-first. The record is decided against the refilled bucket and, when
-accepted, takes one of its tokens, so at most token_burst records are
-accepted between a write and the next token gain.
+Every record needs, in the cycle in which it is offered (section 7.1), a
+token from its port's token bucket and room for a whole record in its
+port's record FIFO. Each bucket holds up to ``token_burst`` tokens and
+gains one every ``token_period`` cycles (register TOKEN_CFGn) while it
+holds fewer, counted from the cycle in which it fell below ``token_burst``.
+A record offered at least ``token_period`` cycles after the record that
+emptied the bucket finds a token. The bucket is full after reset and after
+every write of its TOKEN_CFGn register, including a write that repeats the
+value the register holds. A write of one port's register leaves the other
+port's bucket unchanged. A write and a record of its port offered in the
+same cycle are taken write first. The record is decided against the
+refilled bucket and, when accepted, takes one of its tokens, so at most
+token_burst records are accepted between a write and the next token gain.
 
 Each port's record FIFO holds 8 whole records, the largest burst. A record
 stops counting against its port's room when the exc sink accepts its key
@@ -983,7 +1001,7 @@ affected. An accepted record is counted in EXC_SENT.
 
 Records of one port leave in frame order. The two ports' records are
 merged round-robin, one whole record at a time, so beats of two records
-never interleave. Records raised by both ports in the same cycle are both
+never interleave. Records offered by both ports in the same cycle are both
 accepted if each has a token and room, and their order on the stream is
 free.
 
@@ -1093,7 +1111,8 @@ Bits    Field      Meaning
 ======  =========  =============================================================
 
 IRQ_STATUS and IRQ_ENABLE share the bit layout below. Section 12 describes
-the causes.
+the causes. In the lookup variant IRQ_ENABLE.graph reads 0 and ignores
+writes.
 
 ====  =====  ===========================================
 Bit   Field  Cause
@@ -1150,7 +1169,9 @@ Bits    Field         Reset   Meaning
 The host writes a command into the staging registers below and then writes
 any value to DOORBELL (section 9). Each command uses only the fields listed
 for its opcode in section 9.1 and ignores the rest. The staging registers
-keep their values after a doorbell and read back as written.
+keep their values after a doorbell and read back as written. Every bit of
+CMD_KEYn and CMD_MASKn, the key's reserved bits included, is stored and
+reads back as written.
 
 =========  ======  ============  ===============================================
 Register   Bits    Field         Meaning
@@ -1180,8 +1201,9 @@ CMD_ACTn   31:0    action        action bits 32n+31 to 32n (ACT7: 9:0 only)
 The completion queue and the event queue hold 16 entries each. The head
 registers show the oldest entry and reading them never removes it. A write
 of any value to CPL_POP or EVT_POP removes the oldest entry, and has no
-effect on an empty queue. While a queue is empty its head and data
-registers read 0.
+effect on an empty queue. A pop in the cycle in which an entry is posted
+into the empty queue has no effect, and the entry stays. While a queue is
+empty its head and data registers read 0.
 
 ========  ======  =======  =====================================================
 Register  Bits    Field    Meaning
@@ -1389,7 +1411,8 @@ rule only after this completion. Drain waits for frames still being
 received on rx to end.
 
 Under full line-rate traffic on both ports a TCAM_WRITE completes within
-1,024 cycles of its start, drain excluded. EXACT_INSERT may move up to four
+1,024 cycles of the response to its doorbell write when no other command
+is queued or executing, drain excluded. EXACT_INSERT may move up to four
 installed entries of its bank before its commit point, and each moved rule
 keeps matching in every cycle of the move.
 
@@ -1443,10 +1466,11 @@ every table, profile and action as they stand in that cycle. Keys are
 looked up one per cycle. Table updates use only cycles without a key, so
 updates never delay or drop a key. In the nic each port's keys are looked
 up in frame order, so once a frame of a port sees a commit, every later
-frame of that port sees it too. In the lookup variant keys are looked up in
-the order they are accepted. A key accepted, or a frame whose first beat
-arrives, after the host has read a command's completion in CPL_HEAD is
-looked up after that command's commit point.
+frame of that port sees it too. In the nic a frame is looked up between
+t + 12 and t + 18, t being the cycle of its first rx beat. In the lookup
+variant keys are looked up in the order they are accepted. A key accepted,
+or a frame whose first beat arrives, after the host has read a command's
+completion in CPL_HEAD is looked up after that command's commit point.
 
 10.2 Meeting requests
 ---------------------
@@ -1479,13 +1503,15 @@ Delete and frames in flight            frames looked up before the commit are co
                                        the completion (section 9.3)
 Rule ID reuse                          only after the completion of the removing command
 Doorbell with the command FIFO full    refused with SLVERR, not queued (section 9)
-Both ports raise records in one cycle  both accepted if each has a token and room, order on
+Both ports offer records in one cycle  both accepted if each has a token and room, order on
                                        the stream free (section 7.2)
 TOKEN_CFGn write and a record of its   write first: the record is decided against the refilled
-port in one cycle                      bucket and takes one of its tokens (section 7.2)
+port offered in one cycle              bucket and takes one of its tokens (section 7.2)
 Completion between a queue read and    the cpl cause stays asserted while the queue is not
 an interrupt service                   empty and cannot be cleared by a write, so no
                                        completion is missed
+CPL_POP or EVT_POP and a posting into  the pop has no effect and the entry stays (section 8.5)
+the empty queue
 ERROR set and its clear in one cycle   the bit stays set
 Read and write on AXI4-Lite together   order free, the read returns the old or the new value
 =====================================  ========================================================
