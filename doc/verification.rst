@@ -256,7 +256,17 @@ fce_nic      Both ports end to end against the model: line rate with 60- to
              96 + n bits and ternary rules on all 512 bits
              (wide_prefixes_nic), and an IPv4 rule and an IPv6 rule of the
              same leading bits take only their own family
-             (family_split_nic).
+             (family_split_nic). One-beat frames on every cycle of port 1,
+             24 or 60 of them, are dropped by a DROP action, expire a TTL
+             of 1, go to the host as tunnel edits or are forwarded, and a
+             miss of 60, 2,240, 2,241 or 3,000 bytes follows right behind
+             them, the burst starting on an even and on an odd cycle. A
+             late frame counts in DROP_LATE alone, with no record, rule
+             count or tx frame, every port counter grows by exactly what
+             the model gives the classified frames, at least one
+             store-and-forward and one cut-through frame of each case is
+             late, and the same frames within line rate are all classified
+             (late_store_forward).
 fce_lookup   The lookup variant: the worked example of the FlowCache thesis
              (section 2.3, Tables 2 and 3), the update reservation, lane
              toggling, table fill to 90% occupancy per bank, random traffic
@@ -511,7 +521,7 @@ against its command.
    * - 12
      - Input beyond line rate is legal and has the outcome of section 6
      - 2.3
-     - late_burst, overload, rule_hit_every_cycle
+     - late_burst, overload, rule_hit_every_cycle, late_store_forward
    * - 13
      - The 512-bit key holds its fields at the bit positions of the key
        layout
@@ -764,7 +774,11 @@ against its command.
      - A late frame is dropped whole and counted in DROP_LATE, with no
        completion, rule count or record
      - 6.4
-     - late_burst, overload, rule_hit_every_cycle
+     - late_burst, overload, rule_hit_every_cycle, late_store_forward (a
+       store-and-forward or cut-through miss late behind hits of a DROP,
+       TTL, tunnel edit or forwarding rule adds to DROP_LATE alone, with
+       every port counter, the records, the tx frames and the rule
+       counters read by STATS_READ compared exactly)
    * - 61
      - Results and frames are matched by sequence number, so a late frame
        never shifts later results
@@ -774,7 +788,7 @@ against its command.
      - Under any rx input every frame is classified or dropped whole and no
        queue overflows
      - 6.4
-     - overload, late_burst
+     - overload, late_burst, late_store_forward
    * - 63
      - With 8 discard operations waiting, later frames are late and not
        looked up
@@ -804,17 +818,17 @@ against its command.
    * - 67
      - FRAMES_IN = HITS + MISSES + ingress drops + DROP_LATE per port
      - 6.6
-     - every test (settle)
+     - every test (settle), late_store_forward (also over each burst)
    * - 68
      - frames on tx = HITS + MISSES - DROP_ACTION - DROP_TTL - DROP_MISS -
        DROP_OUT_FULL
      - 6.6
-     - every test (settle)
+     - every test (settle), late_store_forward (also over each burst)
    * - 69
      - EXC_SENT + EXC_REFUSED = MISSES + DROP_TTL + TO_HOST hits that are not
        TTL drops
      - 6.6
-     - every test (settle)
+     - every test (settle), late_store_forward (exactly, over each burst)
    * - 70
      - BYTES_IN adds each frame's length, at most 9,280
      - 6.6
@@ -997,7 +1011,7 @@ against its command.
      - The port counters count as in the counter table and are cleared only
        by reset
      - 8.6
-     - every test (settle), reset_mid_traffic
+     - every test (settle), reset_mid_traffic, late_store_forward
    * - 105
      - Commands execute in FIFO order and each posts exactly one completion,
        in the same order
@@ -1542,7 +1556,7 @@ against its command.
      - EDIT_HOST at 0x3C of each port block counts the frames not
        delivered for an edit, and enters the accounting identities
      - 6.6, 8.6
-     - rewrite_v6, dr27_tunnel_edits, register_map
+     - rewrite_v6, dr27_tunnel_edits, register_map, late_store_forward
 
 Of the 201 statements, 196 are checked, 4 are checked in part (rows 29,
 34, 132 and 141) and 1 is unchecked (row 152).

@@ -1263,6 +1263,7 @@ module tb_fce_nic #(
   `include "tb_fce_nic_graph.svh"
   `include "tb_fce_nic_wide.svh"
   `include "tb_fce_nic_parse.svh"
+  `include "tb_fce_nic_late.svh"
 
   // ===========================================================================
   // Dispatch
@@ -1299,6 +1300,9 @@ module tb_fce_nic #(
         return 1'b1;
       "graph_regs", "commit_traffic", "commit_idle", "commit_pending_write", "commit_reset",
       "custom_geneve", "graph_user_flags":
+        return 1'b1;
+      // late frames
+      "late_store_forward":
         return 1'b1;
       default: return 1'b0;
     endcase
