@@ -114,7 +114,7 @@ set connections {
   { 1300  inv_lookup_cmd/cmd_ready_o         {inv_ctrl/lk_cmd_ready_i} }
   { 1300  inv_lookup_cmd/ready_o             {inv_nic_route/lookup_ready_i inv_pipe_port/lookup_ready_i} }
   { 1400  inv_cuckoo_seq/prof_set_o          {inv_profile/set_i} }
-  { 1200  inv_exact_issue/profile_key_o      {inv_profile/key_i} }
+  { 1300  inv_exact_issue/profile_key_o      {inv_profile/key_i} }
 
   {  600  inv_cuckoo_seq/bank_o              {inv_cuckoo_slots/bank_i inv_cuckoo_fill/bank_i} }
   {  600  inv_cuckoo_search/query_row_o      {inv_cuckoo_fill/query_row_i} }
