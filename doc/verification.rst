@@ -735,13 +735,14 @@ against its command.
      - 6.1
      - every test (resynchronization frame), reset_mid_traffic
    * - 55
-     - A cut-through frame leaves PASS_LATENCY = 48 cycles after it came in,
-       back to back or paced
+     - A cut-through frame that finds its output FIFO empty and no earlier
+       frame in its editor input FIFO leaves PASS_LATENCY = 48 cycles after
+       it came in, back to back or paced
      - 6.2
      - line_rate, line_rate_paced, push_burst, accounting_paced,
        rewrite_paced, full_insert
    * - 56
-     - Frames whose last beat comes at most W_CT = 29 cycles after the first
+     - Frames whose last beat comes at most W_CT = 34 cycles after the first
        are cut through, longer ones stored and forwarded
      - 6.2
      - spec_output_fifo (frames whose last beat comes 30, 31, 45, 60, 100 or
@@ -807,7 +808,7 @@ against its command.
      - 6.5
      - accounting, parse_directed
    * - 65
-     - A classified frame completes in cycle max(t + 33, l + 4)
+     - A classified frame completes in cycle max(t + 38, l + 4)
      - 6.6
      - stats_edge
    * - 66
@@ -820,13 +821,13 @@ against its command.
      - 6.6
      - every test (settle), late_store_forward (also over each burst)
    * - 68
-     - frames on tx = HITS + MISSES - DROP_ACTION - DROP_TTL - DROP_MISS -
-       DROP_OUT_FULL
+     - frames on tx = HITS + MISSES - DROP_ACTION - DROP_TTL - EDIT_HOST -
+       DROP_MISS - DROP_OUT_FULL
      - 6.6
      - every test (settle), late_store_forward (also over each burst)
    * - 69
-     - EXC_SENT + EXC_REFUSED = MISSES + DROP_TTL + TO_HOST hits that are not
-       TTL drops
+     - EXC_SENT + EXC_REFUSED = MISSES + DROP_TTL + EDIT_HOST + TO_HOST hits
+       that are not counted in DROP_TTL or EDIT_HOST
      - 6.6
      - every test (settle), late_store_forward (exactly, over each burst)
    * - 70
@@ -845,8 +846,9 @@ against its command.
      - 7.1
      - drops
    * - 73
-     - Each record needs a token and room, the bucket holds token_burst
-       tokens and gains one every token_period cycles
+     - Each record needs a token and room in its offer cycle, the bucket
+       holds token_burst tokens and gains one every token_period cycles,
+       counted from the cycle in which it fell below token_burst
      - 7.2
      - exc_burst, token_refill
    * - 74
@@ -856,8 +858,8 @@ against its command.
      - 7.2
      - exc_burst, token_refill
    * - 75
-     - A TOKEN_CFGn write and a record of its port in one cycle are taken
-       write first
+     - A TOKEN_CFGn write and a record of its port offered in one cycle are
+       taken write first
      - 7.2, 10.2
      - spec_tokens (the TOKEN_CFG0 write response placed from 6 cycles before
        to 14 after the record offer, one cycle a step, so that one step puts
@@ -881,8 +883,8 @@ against its command.
      - 7.2
      - every test with records (per-port order), exc_both_ports
    * - 79
-     - Records of both ports in one cycle are both accepted when each has a
-       token and room
+     - Records offered by both ports in one cycle are both accepted when each
+       has a token and room
      - 7.2, 10.2
      - exc_both_ports
    * - 80
@@ -1149,10 +1151,12 @@ against its command.
      - 9.3, 10.2
      - retire_reuse
    * - 131
-     - A TCAM_WRITE completes within 1,024 cycles of its start under full
-       line rate, drain excluded
+     - A TCAM_WRITE completes within 1,024 cycles of the response to its
+       doorbell write under full line rate when no other command is queued or
+       executing, drain excluded
      - 9.3
-     - tcam_retire_hitless
+     - tcam_retire_hitless in part (the bound is checked from the doorbell
+       with 64 cycles added)
    * - 132
      - A relocated rule keeps matching in every cycle of the move
      - 9.3, 10.2
@@ -1479,7 +1483,9 @@ against its command.
      - must_parse (back to back and paced), parse_limits (eleventh stage)
    * - 187
      - Key fields come from the recorded headers after the last tunnel
-       header, with tun_vni, tunnel and the OR of the user bits
+       header, with tun_vni, tunnel and the OR of the user bits of the
+       matching transitions of the steps that fail no header check above
+       them
      - 3.2
      - must_parse, line_rate_v6, custom_geneve, graph_user_flags
    * - 188
