@@ -46,58 +46,60 @@ to the period, and no path is relaxed to meet it.
 2.2 Ports
 ---------
 
-Every port is budgeted as if it met a flop of a neighbouring block on the
-same chip clock tree. The chip tree balances the neighbour's flops with
-the registers of the unit, so the port delays count from the neighbour's
-clock arrival and not from the ideal clock edge. Before clock tree
-synthesis the clock is ideal and the two are the same. After it,
-``syn/port_reference.tcl`` refers every port delay to a clock pin of the
-unit itself, with the ``-reference_pin`` option of the SDC port delay
-commands, chosen among the pins of the earliest and of the latest clock
-arrival at the corner being checked, over every flop and RAM macro. A
-setup check launches an input from the latest pin and captures an output
+Every port of a unit meets a port of a neighbouring unit inside
+``inv_fce_nic`` or ``inv_fce_lookup``, or a port of the top. The chip
+clock tree balances the neighbour's flops with the registers of the unit,
+so the port delays count from the clock arrival at the unit and not from
+the ideal clock edge. Before clock tree synthesis the two are the same.
+After it, ``syn/port_reference.tcl`` refers every port delay to a clock
+pin of the unit itself, with the ``-reference_pin`` option of the SDC port
+delay commands, chosen among the pins of the earliest and of the latest
+clock arrival at the corner being checked, over every flop and RAM macro.
+A setup check launches an input from the latest pin and captures an output
 at the earliest, and a hold check launches an input from the earliest pin
 and captures an output at the latest. Each of the four checks at both
 corners is then at least as hard as with the neighbour's flop on any clock
 pin of the unit.
 
-The timer keeps one reference pin per port and clock edge, shared by the
-minimum and maximum delay of that port, so a later reference replaces an
-earlier one. The timing report therefore sets the references of each check
-at each corner before it times that check, and timing repair sets those of
-setup at WC before the setup pass and those of hold at BC before the hold
-pass. The runs signed off before this was found had been timed with one
-reference per port, left by the last of several settings, so one of the two
-checks of each port was made against the nearer pin. Their routed
-databases were timed again with the references of each check (section
-5.4.1).
+The budgets of the two sides of every connection compose into one period.
+Each connection has an arrival time. The driving unit must deliver its
+output by that time, and the receiving unit takes the input one wire
+allowance later, so a path from a flop of one unit to a flop of the next
+never gets more than the period from the two runs together. For hold, an
+output must not change before the hold budget has passed after the latest
+clock pin, and an input is taken to change no earlier than the hold budget
+after the earliest clock pin, so neither side leaves hold delay to the
+other. The constraint file stops with an error when its values break
+either rule. The values are listed below.
 
-The references are taken again before every timing repair after the clock
-tree (``syn/repair_limits.tcl``) and in the timing report of each stage on
-that stage's wires, so the routed sign-off uses the tree as routed. The
-delay values are read back from the constraints in force, so
-``syn/constraint.sdc`` stays their only source. The report gives the
-earliest and latest clock arrival of each run at each corner. The delays
-below apply to every input except ``clk_i`` and to every output.
-
-.. list-table:: Port delays
+.. list-table:: Port budgets
    :header-rows: 1
 
-   * - Constraint
+   * - Budget
      - Value
-     - Reason
+     - Use
+   * - arrival time
+     - 1,055.5 ps (47.5%)
+     - default time by which an output is delivered
+   * - wire allowance
+     - 111.1 ps (5%)
+     - wiring between units and the one gate that ``inv_cuckoo`` and
+       ``inv_edit`` each put between two of their parts
+   * - hold budget
+     - 55.6 ps (2.5%)
+     - earliest change of an output, and of an input
    * - ``set_input_delay -max``
-     - 667 ps (30%) after the latest clock pin
-     - clock-to-output of the neighbour's flop and the wiring between blocks
+     - arrival time plus wire allowance, 1,166.6 ps by default
+     - after the latest clock pin
    * - ``set_input_delay -min``
-     - 111 ps (5%) after the earliest clock pin
-     - earliest change is the neighbour's fast-corner clock-to-output
+     - hold budget, 55.6 ps
+     - after the earliest clock pin
    * - ``set_output_delay -max``
-     - 667 ps (30%) before the earliest clock pin, one period later
-     - the neighbour's input logic, wiring and setup time
+     - period less arrival time, 1,166.6 ps by default
+     - before the earliest clock pin, one period later
    * - ``set_output_delay -min``
-     - 20 ps after the latest clock pin
-     - the neighbour's hold time
+     - minus the hold budget, -55.6 ps
+     - the output holds its value until 55.6 ps after the latest clock pin
    * - ``set_driving_cell``
      - ``BUFx2_ASAP7_75t_R``
      - a small buffer drives every input
@@ -105,10 +107,83 @@ below apply to every input except ``clk_i`` and to every output.
      - 4 fF
      - about four cell inputs on every output
 
-The runs of section 5.4.2 counted the port delays from the ideal clock
-edge. Every input that reaches a register then needed about the whole
-unit tree (about 450 ps at BC and 600 ps at WC) as hold delay, and every
-input path had that much more setup time than on the chip.
+Twelve units have outputs that depend on inputs within the cycle (53
+ports, all of them handshakes, grants, selects and the disposition of the
+editor). A path through such a unit crosses two connections in one cycle,
+and a path through two or three of them in a row crosses three or four.
+Uniform budgets cannot cover these paths, so each connection on them has an
+arrival time of its own, set in a table of ``syn/constraint.sdc``. The
+times rise along each path, so that the unit it passes through gets the
+difference between its input and output times, less the wire allowance.
+A connection later than the default names every unit that receives it,
+because a receiver left out would take the input too early, and one
+earlier than the default tightens only its driver. The groups are listed
+below with the arrival times of their connections in order.
+
+.. list-table:: Connections with their own arrival time
+   :header-rows: 1
+
+   * - Path
+     - Arrival times (ps)
+   * - rule operation from the kick engine or the ternary updater through
+       ``inv_lookup_cmd``, ``inv_ctrl`` and ``inv_stats`` to ``inv_age``
+     - 350, 700, 1,050, 1,500
+   * - completion of a rule operation back to its engine
+     - 600, 900
+   * - update slot request and grant through ``inv_lookup_cmd``, then
+       through ``inv_cuckoo_seq`` or ``inv_tcam_upd``
+     - 600 or 800, 1,250, 1,650
+   * - ternary slot read through ``inv_tcam_match`` and the column walk
+       start to every slice
+     - 500, 1,250, 1,650
+   * - slice busy flags through ``inv_tcam_match``
+     - 700, 1,250
+   * - ready of the exact banks through ``inv_exact_issue`` and
+       ``inv_lookup_cmd``
+     - 600, 900, 1,300 (and 1,400 to ``inv_profile``)
+   * - issued key through ``inv_exact_issue`` to ``inv_profile``
+     - 600 or 800, 1,300
+   * - kick engine selects through ``inv_cuckoo_slots``,
+       ``inv_cuckoo_fill`` and ``inv_cuckoo_seq`` to the banks and the
+       search
+     - 600, 1,100 to 1,400
+   * - delay line head, FIFO room and configuration through
+       ``inv_edit_disp`` to the shifter, output FIFO, record queue and
+       delay line
+     - 500 to 1,050, 1,400 to 1,550
+   * - lookup result through ``inv_nic_route`` to ``inv_edit_disp``
+     - 500, 800
+   * - frame operation ready through ``inv_edit_disp`` or
+       ``inv_pipe_port`` to ``inv_stats``
+     - 600, 900
+   * - key accept of the lookup variant through ``inv_pipe_port``
+     - 500 (reservation), 1,400
+
+The arrival times were chosen from the path delays of every run at
+synthesis, read through each port at the slow corner, with room left on
+each side for the wires and buffers that layout adds. The ports
+of the two tops keep the default budgets, which the integrating chip
+meets. The parse graph store is in no layout run (section 4.1), so its
+register read path between two ports of ``inv_ctrl`` is not budgeted.
+
+The timer keeps one reference pin per port and clock edge, shared by the
+minimum and maximum delay of that port, so a later reference replaces an
+earlier one. The timing report therefore sets the references of each check
+at each corner before it times that check, and timing repair sets those of
+setup at WC before the setup pass and those of hold at BC before the hold
+pass. The references are taken again before every timing repair after the
+clock tree (``syn/repair_limits.tcl``) and in the timing report of each
+stage on that stage's wires, so the routed sign-off uses the tree as
+routed. The delay values are read back from the constraints in force, so
+``syn/constraint.sdc`` stays their only source. The report gives the
+earliest and latest clock arrival of each run at each corner.
+
+The layouts of section 5.4 that predate these budgets were made with 30%
+of the period as the input and output maximum delay, 111 ps as the input
+minimum delay and +20 ps as the output minimum delay. Those budgets left a
+joined path up to 140% of the period and 131 ps of hold delay required of
+neither side, so their sign-off does not compose, and each run is laid out
+again under the budgets above (section 5.10).
 
 2.3 Reset
 ---------
@@ -1363,10 +1438,10 @@ technology mapping, at 3.7 GB, while larger layouts shared the machine.
 Neither variant is synthesized whole at the maximum point. The maximum
 point has four times the exact and ternary entries of the default point
 and 3,966 macros (section 3). Scaled from the default point, each variant
-would need about three hours and more than 10 GB, and it would add no path
-that its parts, timed with their port budgets, do not have. The parts
-whose logic grows with the table sizes are synthesized at the maximum point
-instead (section 5.5).
+would need about three hours and more than 10 GB. The parts whose logic
+grows with the table sizes are synthesized at the maximum point instead
+(section 5.5). Their port budgets compose (section 2.2), but the runs of
+section 5.5 were timed under the budgets that did not.
 
 5.4 Layout
 ----------
@@ -3542,3 +3617,255 @@ third attempt, with its 997 hold buffers.
 The open items of synthesis, layout and gate-level simulation are kept
 with every other open item of the block in the known-issues list (Known
 issues, section 2).
+
+5.10 Layouts under the composed port budgets
+--------------------------------------------
+
+The runs below were laid out again under the port budgets of section 2.2,
+on the RTL with the disposition fix and the output FIFO reservation taken
+off last, by ``make -C syn pnr-one RUN=<run>`` with ``NUM_CORES=4`` on a
+copy of the repository, two at a time beside simulations. The rows are
+those of ``syn/report_table.py final --minutes``.
+
+.. list-table:: Layout results at 450 MHz under the composed port budgets
+   :header-rows: 1
+
+   * - Unit
+     - Point
+     - Cells
+     - Macros
+     - Hold buffers
+     - WC clock min (ps)
+     - WC clock max (ps)
+     - BC clock min (ps)
+     - BC clock max (ps)
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - Unrouted nets
+     - DRC
+     - Run time (min)
+   * - ``inv_age``
+     - min
+     - 2,796
+     - 9
+     - 78
+     - 133.0
+     - 178.5
+     - 90.8
+     - 127.2
+     - +111.3
+     - +39.6
+     - +346.8
+     - +20.6
+     - 0
+     - 0
+     - 12
+   * - ``inv_cuckoo_fill``
+     - min
+     - 5,872
+     - 0
+     - 0
+     - 114.0
+     - 133.2
+     - 62.1
+     - 75.9
+     - +25.8
+     - +47.7
+     - +356.6
+     - +37.7
+     - 0
+     - 0
+     - 17
+   * - ``inv_edit_disp``
+     - default
+     - 12,598
+     - 18
+     - 1,361
+     - 189.2
+     - 237.6
+     - 111.2
+     - 142.7
+     - +5.3
+     - +47.1
+     - +96.6
+     - +20.4
+     - 0
+     - 0
+     - 26
+   * - ``inv_edit_ofifo``
+     - default
+     - 18,661
+     - 36
+     - 4,283
+     - 237.7
+     - 321.3
+     - 143.6
+     - 203.9
+     - -148.0
+     - +56.4
+     - +253.5
+     - +24.0
+     - 0
+     - 0
+     - 38
+   * - ``inv_exact_issue``
+     - default
+     - 2,597
+     - 0
+     - 2
+     - 0.3
+     - 0.3
+     - 0.3
+     - 0.3
+     - +33.4
+     - +62.3
+     - +131.1
+     - +29.0
+     - 0
+     - 0
+     - 10
+   * - ``inv_nic_route``
+     - default
+     - 17
+     - 0
+     - 2
+     - 0.0
+     - 0.0
+     - 0.0
+     - 0.0
+     - +79.9
+     - +55.6
+     - +136.8
+     - +27.4
+     - 0
+     - 0
+     - 2
+   * - ``inv_profile``
+     - default
+     - 17,602
+     - 0
+     - 4,112
+     - 153.6
+     - 185.7
+     - 86.8
+     - 108.9
+     - +76.9
+     - +46.3
+     - +443.6
+     - +14.7
+     - 0
+     - 0
+     - 29
+   * - ``inv_resolve``
+     - default
+     - 1,393
+     - 0
+     - 70
+     - 109.7
+     - 127.7
+     - 51.6
+     - 61.0
+     - +418.3
+     - +55.5
+     - +768.7
+     - +25.3
+     - 0
+     - 0
+     - 3
+   * - ``inv_tcam_upd``
+     - default
+     - 8,426
+     - 0
+     - 2,038
+     - 144.0
+     - 170.9
+     - 79.6
+     - 98.8
+     - +54.8
+     - +53.1
+     - +177.8
+     - +18.4
+     - 0
+     - 0
+     - 14
+
+Every run above signed off at both corners except ``inv_edit_ofifo``.
+``inv_exact_issue`` missed WC setup by 9.8 ps in its first attempt, on the
+path from ``key_valid_i`` through the 512-bit key select to
+``profile_key_o`` (6 levels), so its connection to ``inv_profile``, whose
+``key_i`` goes straight to flops, was moved from 1,200 to 1,300 ps, and
+the second attempt above signed off. ``inv_edit_ofifo`` misses WC setup by
+148.0 ps in its first attempt, on the path from ``reserve_valid_i`` into
+the free count (15 levels), which the reservation reaches at 1,611 ps
+through the disposition. Two earlier detailed routes of that run were
+stopped by the kernel for lack of memory and are not counted as attempts.
+
+Hold buffers grew with the hold budget, which now requires of each side
+what neither side had covered: ``inv_edit_ofifo`` has 4,283 against 198
+in section 5.4.1, and ``inv_tcam_upd`` 2,038 and ``inv_profile`` 4,112
+against none in section 5.9.
+
+The detailed route of ``inv_pipe_port`` was stopped by the kernel for lack
+of memory, and the runs of ``inv_tcam_prio`` and ``inv_lookup_cmd`` were
+stopped to free memory for the simulations. None of them counts as an
+attempt. The other runs of ``make pnr`` are not yet laid out under these
+budgets: ``inv_pipe_port``, ``inv_tcam_prio``, ``inv_lookup_cmd``,
+``inv_lookup_action``, ``inv_tcam_slice``, ``inv_edit_line``,
+``inv_ingress``, ``inv_key_arb``, ``inv_tcam_match``, ``inv_stats``,
+``inv_edit_excq``, ``inv_edit_rewrite``, ``inv_cuckoo_slots``,
+``inv_exact``, ``inv_cuckoo_seq``, ``inv_cuckoo_search``, ``inv_ctrl``,
+``inv_edit_shift`` and ``inv_excp``.
+
+5.11 Ternary parts with 4-bit slices
+------------------------------------
+
+With 4-bit slices the key is cut into 128 slices of 16 values, so each
+slice half holds 8 rows. At 512 entries a half is 4,096 bits and stays in
+flops, about 1,048,576 flop bits for the whole array, and at 2,048 entries
+it is 16,384 bits and is tiled on macros. The match part ANDs 128 slice
+vectors instead of 64. ``make -C syn synth-slice4`` synthesizes the two
+parts that take the slice width at both points, and ``make -C syn
+report-one RUN=<run> STAGE=synth`` times them at the slow corner under the
+port budgets of section 2.2. The priority tree and the updater take no
+slice width, so their netlists at these points are those of the default
+and maximum points (sections 5.5 and 5.9).
+
+.. list-table:: Ternary parts at 4-bit slices, slow corner
+   :header-rows: 1
+
+   * - Part
+     - Point
+     - Cells
+     - Macros
+     - WC setup (ps)
+   * - ``inv_tcam_slice``
+     - slice4 (512 entries)
+     - 47,201
+     - 0
+     - +273.3
+   * - ``inv_tcam_slice``
+     - max_slice4 (2,048 entries)
+     - 37,653
+     - 16
+     - +246.1
+   * - ``inv_tcam_match``
+     - slice4 (512 entries)
+     - 147,504
+     - 0
+     - not timed
+   * - ``inv_tcam_match``
+     - max_slice4 (2,048 entries)
+     - 571,609
+     - 0
+     - not timed
+
+The worst path of both slice runs is the column walk start, which arrives
+late by its connection row. The timer spends most of its time on the
+slice match inputs of ``inv_tcam_match``, 65,536 at 512 entries and
+262,144 at 2,048, as a run with only those inputs constrained showed. The
+timing reports of the two match runs were stopped twice each without a
+result, at 512 entries after 105 and 70 minutes and at 2,048 entries after
+67 and 21 minutes, the first attempt of each under the earlier port
+budgets, so neither run is timed.

@@ -140,6 +140,22 @@ fully measured. Measured figures name the make target that measured them.
        cells), ``inv_cuckoo`` and ``inv_parse_graph`` are past 40,000
        cells, and ``inv_ingress`` has grown with the stages, so the layout
        scope must be revisited. A release may not carry this.
+   * - 450 MHz with 4-bit slices
+     - ``make -C syn synth-slice4`` synthesizes the ternary parts that take
+       the slice width at 4-bit slices with 512 entries and with 2,048
+       entries, the largest legal combination, and ``make -C syn report-one
+       STAGE=synth`` times them under the composed port budgets
+       (implementation document, section 5.11). ``inv_tcam_slice`` meets
+       450 MHz at both (+273.3 ps with its arrays in flops, and +246.1 ps
+       at 2,048 entries on 16 macros). ``inv_tcam_match`` is synthesized at both (147,504 and
+       571,609 cells) but not timed: the timing report of each was stopped
+       in two attempts, after 105 and 70 minutes at 512 entries and after
+       67 and 21 minutes at 2,048 entries, while the timer worked through
+       the 65,536 and 262,144 slice match inputs. This is listed as a miss
+       after two attempts. The priority tree and
+       the updater take no slice width, so their netlists are those of the
+       8-bit runs. No layout is made at 4-bit slices. A release may not
+       carry an untimed build option.
    * - Full-size synthesis (``make synth``)
      - Met at the default point. ``make synth`` synthesized both variants
        on the release RTL and both meet 450 MHz: nic 1,185,007 cells,
@@ -147,11 +163,34 @@ fully measured. Measured figures name the make target that measured them.
        +764.3 ps (37 minutes, 5.5 GB peak, implementation document,
        section 5.3). Neither variant is synthesized whole at the maximum
        point, which would need about three hours and more than 10 GB
-       each, and it would add no path that the parts, timed with their
-       port budgets, do not have. Its parts are synthesized there instead
-       (row above), so a release may carry this.
+       each. Its parts are synthesized there instead (row above), under
+       the port budgets that did not compose (row below), so a release may
+       not carry this until they are timed again under the composed
+       budgets.
+   * - Port budgets that compose
+     - The budgets under which the layouts below were signed off gave each
+       side of a port 70% of the period, let an output change 20 ps before
+       the neighbour's clock and took the input to change 111 ps after it,
+       so a joined path could take 140% of the period and 131 ps of hold
+       delay was required of neither side. ``syn/constraint.sdc`` now
+       gives every connection one arrival time for both sides, a wire
+       allowance and a hold budget shared by both sides, with rows of
+       their own for the 53 outputs that depend on inputs within the
+       cycle, and it stops on budgets that break either rule (shown on
+       the earlier values). Laid out again under these budgets (``make -C
+       syn pnr-one``, implementation document, section 5.10) and signed
+       off at WC and BC: ``inv_age`` and ``inv_cuckoo_fill`` at the minimum point,
+       ``inv_edit_disp``, ``inv_exact_issue`` (in its second attempt),
+       ``inv_nic_route``, ``inv_profile``, ``inv_resolve`` and
+       ``inv_tcam_upd``. Missed: ``inv_edit_ofifo`` in its first attempt, by 148.0 ps of WC
+       setup on the path from its reservation input into its free count,
+       which comes through the disposition late in the cycle. Not yet
+       laid out under them: the other 19 runs of ``make pnr``, listed in that section. The parse graph store is in
+       no layout run, so its register read path between two ports of
+       ``inv_ctrl`` is budgeted nowhere. A release may not carry this.
    * - ``make pnr`` sign-off of every run
-     - The port delays are referred to each unit's own clock pins, the
+     - The sign-offs in this row were made under the port budgets that did
+       not compose (row above). The port delays are referred to each unit's own clock pins, the
        earliest or the latest at each corner, whichever makes the check at
        hand harder (implementation document, section 2.2), so every run was
        laid out again. Signed off with the port references on the current
@@ -350,9 +389,14 @@ by a failing test. Each says why a release may carry it.
   give 20 and 8 bytes, so a release may carry it.
 - Beats that come later than rule 1 of the stream rules allow are read as
   zero by the parse steps that the fixed schedule runs before them. Such
-  input breaks the stream rules, whose handling is not specified, and the
-  frame is still classified, delivered and counted as one frame, so a
-  release may carry it.
+  input breaks the stream rules, and the specification leaves the frame's
+  key unspecified (section 2.3). The frame is still classified, delivered
+  and counted as one frame, so a release may carry it. Some top-level
+  tests send such frames and expect the key of the whole frame
+  (``store_frame`` and ``store_latency`` of the specification path tests,
+  and a last beat 1,500 cycles late in the register tests). Their headers
+  lie in the first beat, so the expectation holds for this design, but it
+  rests on behaviour that the specification does not promise.
 - The editor takes the old values of the DSCP, the IPv4 addresses and the
   L4 ports for its checksum updates from the key, not from the frame. This
   holds because the key fields are extracted from the same header bytes
@@ -513,3 +557,31 @@ by a failing test. Each says why a release may carry it.
   register or RAM model by name, so a renamed instance fails the build
   rather than the check. This is a limit of the testbench, and it cannot
   let a check pass unnoticed.
+- The reference model fills the L4 fields from a recorded L4 header even
+  without an IP header, where the specification and the design give 0
+  (specification, section 3.2). The reset graph and the IPv6 and VXLAN
+  graph always put an IP header before an L4 header, so no test reaches
+  the difference, and a release may carry it until a custom graph test
+  does.
+- The nic testbench applies a MISS_CFG write to frames as soon as it is
+  written, while the design takes the value in force when the frame's
+  result is taken (specification, section 6.5). Every test changes
+  MISS_CFG only while no frame is in flight, so no test reaches the
+  difference, and a release may carry it.
+- Some top-level checks are looser than the specification. The ternary
+  update bound is checked from the doorbell with 64 cycles added to the
+  1,024 of section 9.3, and a frame's lookup window accepts a command rung
+  up to 48 cycles after the frame's first beat, where section 10.1 gives
+  t + 18. The register tests place the offer of a 60-byte miss's record at
+  t + 38 in their comments and step reports, where section 7.1 gives t + 40,
+  and the token bucket assumption of the nic testbench that a burst of one
+  at period 8 never refuses misses 8 cycles apart does not hold for a
+  one-beat record after a two-beat one (section 7.1). No current test uses
+  that setting. A release may carry these, because each check still fails
+  on a design that breaks the looser bound.
+- A frame whose DROP rule carries a tag push needs the editor input FIFO
+  room of a push, so beyond line rate it can be late where the same frame
+  with no push would be classified and counted in DROP_ACTION. The
+  specification lets overload decide which frames are late (section 6.4),
+  and the identities of section 6.6 hold either way, so a release may
+  carry it.

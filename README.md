@@ -141,6 +141,21 @@ because each testbench build keeps only its binary and each mutant only
 its logs). A build, test, mutant or proof that fails on a runner error or
 runs past its time limit fails the run.
 
+Every run takes its port budgets from syn/constraint.sdc. Each connection
+between two units has one arrival time: the driving unit delivers its
+output by then and the receiving unit takes it a wire allowance later, and
+a hold budget shared by both sides keeps either side from leaving hold
+delay to the other, so the sign-offs of two neighbouring runs compose into
+one period (implementation document, section 2.2). The outputs that depend
+on inputs within the cycle get their connections' times from a table in
+that file. The layout figures of the release sections below were made
+under earlier budgets that did not compose.
+
+The timing of this README covers 8-bit ternary slices. At 4-bit slices the
+slices meet 450 MHz at synthesis at 512 and 2,048 entries, and the match
+part is synthesized but not timed (implementation document, section 5.11,
+and known issues).
+
 Both variants are far past 40,000 cells (1,185,007 for the nic and 931,521
 for the lookup variant at the default point), so make pnr lays them out
 unit by unit, each unit or part from its variant's file list with one
@@ -253,6 +268,8 @@ the closing runs of the release are done (known issues).
 | graph store, editor units, alone, default point | inv_parse_graph 114,619 cells +296.1 ps, inv_edit_rewrite +611.1 ps, inv_edit_disp +483.7 ps at 450 MHz, slow corner; inv_ingress with the ten stages not finished | `make -C syn synth-one RUN=...` (implementation document, section 5.8) |
 | units changed by the key, at 450 MHz, slow corner | inv_exact_path +939.5 ps, inv_cuckoo +568.8 ps, inv_tcam_path +1,194.2 ps, inv_ctrl +424.6 ps, inv_excp +468.6 ps at the default point, inv_exact +854.8 ps at the minimum point | `make -C syn synth-one RUN=...` |
 | layouts run again on the release 2.0 RTL | six runs signed off at WC and BC (inv_resolve, inv_exact_issue, inv_tcam_upd, inv_profile at the default point, inv_cuckoo_fill and inv_tcam_prio at the minimum point); the other 22 not run | `make -C syn pnr-one RUN=...` (implementation document, section 5.9) |
+| layouts under the port budgets that compose | eight runs signed off at WC and BC (inv_age, inv_cuckoo_fill at the minimum point; inv_edit_disp, inv_exact_issue in its second attempt, inv_nic_route, inv_profile, inv_resolve, inv_tcam_upd at the default point); inv_edit_ofifo misses WC setup by 148.0 ps in its first attempt; the other 19 not yet laid out under them | `make -C syn pnr-one RUN=...` (implementation document, section 5.10) |
+| ternary parts at 4-bit slices, slow corner | inv_tcam_slice +273.3 ps at 512 entries and +246.1 ps at 2,048; inv_tcam_match synthesized (147,504 and 571,609 cells) but not timed, its timing reports stopped without a result in two attempts each | `make -C syn synth-slice4`, `make -C syn report-one STAGE=synth` (implementation document, section 5.11) |
 | ternary update under keys on two cycles of three | 794 cycles worst with 8-bit slices, 66 with 4-bit slices, against 1,024 | `make test` (tcam_path/update_time, tcam_path/update_worst) |
 | exact bank occupancy at the first FULL, 512-bit keys | 97.3% to 99.3% in the unit | `make test` (exact_path/table_fill) |
 | exact insert after a kick search, in the unit | 330 cycles worst against 500, FULL 356 cycles worst | `make test` (exact_path tests) |
