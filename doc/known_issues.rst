@@ -341,8 +341,15 @@ fully measured. Measured figures name the make target that measured them.
        3,246 lines and 98.8% of 1,205 branches. The builds' CPU time grew
        to about 6,900 s, so a two-core run is now estimated at about two
        hours, at the limit, and the ten-minute aim of ``make lint elab
-       test`` is missed further. A release may not carry an unmeasured
-       two-core run.
+       test`` is missed further. With the late store-and-forward test,
+       .ci/run on a clean clone with an empty HOME on all eight CPUs, beside
+       two layouts and two timing reports, passed in 3,647 s: ``make lint
+       elab test`` 2,866 s (444 tests), ``make mutants`` 707 s (34 rows),
+       ``make formal`` 468 s beside them and ``make coverage`` 12 s (98.1%
+       of 3,244 lines, 98.8% of 1,207 branches). It used about 18,000 s of
+       CPU, so a two-core run would exceed 120 minutes unless the machine
+       is otherwise idle, and it is not measured. A release may not carry
+       an unmeasured two-core run.
 
 3. Reduced checks at the maximum point
 ======================================
