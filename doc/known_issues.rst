@@ -347,8 +347,8 @@ fully measured. Measured figures name the make target that measured them.
        elab test`` 2,866 s (444 tests), ``make mutants`` 707 s (34 rows),
        ``make formal`` 468 s beside them and ``make coverage`` 12 s (98.1%
        of 3,244 lines, 98.8% of 1,207 branches). It used about 18,000 s of
-       CPU, so a two-core run would exceed 120 minutes unless the machine
-       is otherwise idle, and it is not measured. A release may not carry
+       CPU on the shared machine, which points to a two-core run past the
+       120-minute limit, and that run is not measured. A release may not carry
        an unmeasured two-core run.
 
 3. Reduced checks at the maximum point
