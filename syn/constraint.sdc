@@ -164,17 +164,24 @@ set connections {
 
 # A unit laid out alone sets the rows that name it. A port that two rows
 # name as a receiver takes the later arrival.
+proc unit_ports {design port} {
+  set ports [get_ports -quiet $port]
+  if {[llength $ports] == 0} {
+    error "constraint.sdc: $design has no port $port"
+  }
+  return $ports
+}
+
 set design [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : ""}]
 set input_arrival [dict create]
 foreach row $connections {
   lassign $row arrival driver receivers
+  if {$arrival <= 0 || $arrival + $wire_budget >= $clk_period} {
+    error "constraint.sdc: arrival $arrival of $driver leaves no time to one side"
+  }
   lassign [split $driver /] unit port
   if {$unit == $design} {
-    set ports [get_ports -quiet $port]
-    if {[llength $ports] == 0} {
-      error "constraint.sdc: $design has no port $port"
-    }
-    set_output_delay -clock clk_i -max [expr {$clk_period - $arrival}] $ports
+    set_output_delay -clock clk_i -max [expr {$clk_period - $arrival}] [unit_ports $design $port]
   }
   foreach receiver $receivers {
     lassign [split $receiver /] unit port
@@ -186,11 +193,7 @@ foreach row $connections {
   }
 }
 dict for {port arrival} $input_arrival {
-  set ports [get_ports -quiet $port]
-  if {[llength $ports] == 0} {
-    error "constraint.sdc: $design has no port $port"
-  }
-  set_input_delay -clock clk_i -max [expr {$arrival + $wire_budget}] $ports
+  set_input_delay -clock clk_i -max [expr {$arrival + $wire_budget}] [unit_ports $design $port]
 }
 
 # -----------------------------------------------------------------------------
