@@ -174,6 +174,14 @@ task automatic late_take(output late_snap snap);
   end
 endtask
 
+// classified frames of a group that may be late, from the counter growth
+// left over by the other groups
+function automatic int unsigned late_share(longint grown, int unsigned count);
+  if (grown < 0) return 0;
+  if (grown > longint'(count)) return count;
+  return 32'(grown);
+endfunction
+
 // Once the ports are idle, every port counter, the records and tx frames of
 // the phase and the rule counters against its groups, then the scoreboard.
 task automatic late_settle(input string what, input late_snap opening, ref late_group_t groups[$],
@@ -247,18 +255,12 @@ task automatic late_settle(input string what, input late_snap opening, ref late_
     end
   end
   if (hit_free >= 0) begin
-    longint count;
-    count = delta[LATE_PORT][C_HITS] - hits_fixed;
-    if (count < 0) count = 0;
-    if (count > groups[hit_free].count) count = groups[hit_free].count;
-    groups[hit_free].classified = int'(count);
+    groups[hit_free].classified = late_share(delta[LATE_PORT][C_HITS] - hits_fixed,
+                                             groups[hit_free].count);
   end
   if (miss_free >= 0) begin
-    longint count;
-    count = delta[LATE_PORT][C_MISSES] - misses_fixed;
-    if (count < 0) count = 0;
-    if (count > groups[miss_free].count) count = groups[miss_free].count;
-    groups[miss_free].classified = int'(count);
+    groups[miss_free].classified = late_share(delta[LATE_PORT][C_MISSES] - misses_fixed,
+                                              groups[miss_free].count);
   end
 
   // what the classified frames give, the rest being late
