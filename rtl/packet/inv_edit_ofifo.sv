@@ -107,23 +107,24 @@ module inv_edit_ofifo
   // Reservation
   // ===========================================================================
   // Free beats are neither held nor reserved by an admitted frame. The
-  // reservation is taken off last, because it comes through the disposition
-  // late in the cycle.
+  // reservation comes through the disposition late in the cycle, so it is
+  // registered first and taken off the count one cycle later. The count
+  // meanwhile still holds it, and the port subtracts it on the way out.
   logic [OUT_LEVEL_W-1:0] free_q;
-  logic [OUT_LEVEL_W-1:0] free_back;
+  logic [OUT_LEVEL_W-1:0] reserved_q;
   logic                   pop;
-
-  assign free_back = free_q + OUT_LEVEL_W'(release_beats) + OUT_LEVEL_W'(pop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_q <= OUT_LEVEL_W'(OUT_DEPTH);
+      free_q     <= OUT_LEVEL_W'(OUT_DEPTH);
+      reserved_q <= '0;
     end else begin
-      free_q <= free_back - (reserve_valid_i ? OUT_LEVEL_W'(reserve_beats_i) : '0);
+      free_q     <= free_q - reserved_q + OUT_LEVEL_W'(release_beats) + OUT_LEVEL_W'(pop);
+      reserved_q <= reserve_valid_i ? OUT_LEVEL_W'(reserve_beats_i) : '0;
     end
   end
 
-  assign free_o = free_q;
+  assign free_o = free_q - reserved_q;
 
   // ===========================================================================
   // Read side
@@ -195,8 +196,8 @@ module inv_edit_ofifo
   // Assertions
   // ===========================================================================
   `INV_ASSERT_NEVER(reserve_overrun, reserve_valid_i && (OUT_LEVEL_W'(reserve_beats_i) > free_o))
-  `INV_ASSERT(stored_within_reserve, (wr_ptr_q - rd_ptr_q) <= OUT_LEVEL_W'(OUT_DEPTH) - free_q)
-  `INV_ASSERT(free_in_range, free_q <= OUT_LEVEL_W'(OUT_DEPTH))
+  `INV_ASSERT(stored_within_reserve, (wr_ptr_q - rd_ptr_q) <= OUT_LEVEL_W'(OUT_DEPTH) - free_o)
+  `INV_ASSERT(free_in_range, free_q <= OUT_LEVEL_W'(OUT_DEPTH) && reserved_q <= free_q)
   `INV_ASSERT(cut_through_fits, in_valid_i && !in_tag_i.sf |-> write)
   `INV_ASSERT_NEVER(overflow_undropped, rewind && !in_beat_i.drop)
   `INV_ASSERT_KNOWN(tvalid_known, m_axis_tvalid_o)
