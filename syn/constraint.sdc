@@ -66,8 +66,8 @@ set connections {
   {  350  inv_cuckoo_seq/rule_op_valid_o     {inv_lookup_cmd/exact_rule_op_valid_i} }
   {  350  inv_tcam_upd/rule_op_o             {inv_lookup_cmd/tcam_rule_op_i} }
   {  350  inv_tcam_upd/rule_op_valid_o       {inv_lookup_cmd/tcam_rule_op_valid_i} }
-  {  700  inv_lookup_cmd/rule_op_o           {inv_ctrl/lk_rule_op_i} }
-  {  700  inv_lookup_cmd/rule_op_valid_o     {inv_ctrl/lk_rule_op_valid_i} }
+  {  730  inv_lookup_cmd/rule_op_o           {inv_ctrl/lk_rule_op_i} }
+  {  730  inv_lookup_cmd/rule_op_valid_o     {inv_ctrl/lk_rule_op_valid_i} }
   { 1050  inv_ctrl/age_op_o                  {inv_age/op_i} }
   { 1050  inv_ctrl/age_op_valid_o            {inv_age/op_valid_i} }
   { 1050  inv_ctrl/st_host_o                 {inv_stats/host_i} }
