@@ -72,7 +72,6 @@ set connections {
   { 1050  inv_ctrl/age_op_valid_o            {inv_age/op_valid_i} }
   { 1050  inv_ctrl/st_host_o                 {inv_stats/host_i} }
   { 1050  inv_ctrl/st_host_valid_o           {inv_stats/host_valid_i} }
-  { 1500  inv_stats/scan_ready_o             {inv_age/scan_ready_i} }
 
   {  600  inv_ctrl/lk_rule_op_done_o         {inv_lookup_cmd/rule_op_done_i} }
   {  900  inv_lookup_cmd/exact_rule_op_done_o {inv_cuckoo_seq/rule_op_done_i} }

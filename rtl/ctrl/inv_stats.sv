@@ -178,18 +178,29 @@ module inv_stats
   logic                      side_scan;
   logic                      join_pop;
   logic     [SIDE_CNT_W-1:0] side_count_q;
+  logic                      scan_held_q;
+  logic     [    ADDR_W-1:0] scan_held_rule_q;
+  logic                      scan_collide;
 
   // Host ops win over scans. The age scanner runs for long stretches and a
-  // command waits on its host op.
+  // command waits on its host op. A scan offered beside a host op is held
+  // for one cycle and goes first, so that neither ready depends on the other
+  // side's valid, which arrives late through the control unit.
   assign side_room    = alive_q && (32'(side_count_q) < SIDE_DEPTH);
-  assign host_ready_o = side_room;
-  assign scan_ready_o = side_room && !host_valid_i;
-  assign side_push    = (host_valid_i && host_ready_o) || (scan_valid_i && scan_ready_o);
+  assign host_ready_o = side_room && !scan_held_q;
+  assign scan_ready_o = side_room && !scan_held_q;
+  assign scan_collide = host_valid_i && scan_valid_i && scan_ready_o;
+  assign side_push    = scan_held_q ? side_room
+                      : ((host_valid_i && host_ready_o) || (scan_valid_i && scan_ready_o));
 
   always_comb begin
     side_op   = '0;
     side_scan = 1'b0;
-    if (host_valid_i) begin
+    if (scan_held_q) begin
+      side_op.rule      = scan_held_rule_q;
+      side_scan         = 1'b1;
+      side_op.clear_hit = 1'b1;
+    end else if (host_valid_i) begin
       side_op.rule        = host_i.rule_id[ADDR_W-1:0];
       side_op.clear_count = (host_i.kind == HOP_READ_CLEAR) || (host_i.kind == HOP_CLEAR);
       side_op.clear_hit   = (host_i.kind == HOP_CLEAR);
@@ -197,6 +208,22 @@ module inv_stats
       side_op.rule      = scan_rule_i[ADDR_W-1:0];
       side_scan         = 1'b1;
       side_op.clear_hit = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_held_q <= 1'b0;
+    end else if (scan_held_q) begin
+      scan_held_q <= !side_room;
+    end else begin
+      scan_held_q <= scan_collide;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (scan_collide) begin
+      scan_held_rule_q <= scan_rule_i[ADDR_W-1:0];
     end
   end
 
