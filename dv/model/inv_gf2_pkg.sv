@@ -8,6 +8,7 @@ package inv_gf2_pkg;
   // by elimination from the top bit down. The system must be regular.
   function automatic logic [31:0] solve_gf2(input logic [31:0] columns[32],
                                             input logic [31:0] target);
+    /* verilator no_inline_task */
     logic [31:0] basis [32];
     logic [31:0] combo [32];
     bit          have  [32];

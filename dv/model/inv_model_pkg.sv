@@ -500,6 +500,7 @@ package inv_model_pkg;
                                                    input bit [7:0] length_mask,
                                                    input bit length_by_8,
                                                    input int unsigned length_base);
+    /* verilator no_inline_task */
     return '{kind: kind, look_a: 6'(look_a), look_b: 6'(look_b), length_at: 4'(length_at),
              length_mask: length_mask, length_by_8: length_by_8, length_base: 8'(length_base)};
   endfunction
@@ -511,6 +512,7 @@ package inv_model_pkg;
                                                    input bit last = 1'b0,
                                                    input bit malformed = 1'b0,
                                                    input bit [2:0] user = 3'd0);
+    /* verilator no_inline_task */
     return '{valid: 1'b1, state_value: 5'(state_value), state_mask: state_mask, value: value,
              mask: mask, next_state: 5'(next_state), last: last, malformed: malformed,
              user: user};
@@ -518,6 +520,7 @@ package inv_model_pkg;
 
   // every TPID disabled, every state skip but state 0, no transition
   function automatic inv_graph empty_graph();
+    /* verilator no_inline_task */
     inv_graph graph;
     graph = new();
     foreach (graph.tpid[idx]) begin
@@ -531,6 +534,7 @@ package inv_model_pkg;
   endfunction
 
   function automatic inv_graph graph_copy(input inv_graph graph);
+    /* verilator no_inline_task */
     inv_graph other;
     other = empty_graph();
     other.tpid = graph.tpid;
@@ -2466,6 +2470,7 @@ package inv_model_pkg;
 
   // name of counter word n of a port block, in register order
   function automatic string counter_name(input int unsigned index);
+    /* verilator no_inline_task */
     case (index)
       0:       return "FRAMES_IN";
       1:       return "BYTES_IN";

@@ -2622,6 +2622,174 @@ module tb_edit;
   endtask
 
   // ===========================================================================
+  // Dispatch
+  // ===========================================================================
+  // Each test runs in a process of its own, which keeps every compiled
+  // process small.
+  bit start_test = 1'b0;
+  bit test_finished = 1'b0;
+
+  initial begin
+    wait (start_test);
+    if (test_name == "line_rate") begin
+      test_line_rate();
+      test_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (start_test);
+    if (test_name == "paced") begin
+      test_paced();
+      test_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (start_test);
+    if (test_name == "ct_window") begin
+      test_ct_window();
+      test_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (start_test);
+    if (test_name == "store_forward") begin
+      test_store_forward();
+      test_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (start_test);
+    if (test_name == "late") begin
+      test_late();
+      test_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (start_test);
+    if (test_name == "output_full") begin
+      test_output_full();
+      test_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (start_test);
+    if (test_name == "jumbo") begin
+      test_jumbo();
+      test_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (start_test);
+    if (test_name == "miss_policy") begin
+      test_miss_policy();
+      test_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (start_test);
+    if (test_name == "action_ttl") begin
+      test_action_ttl();
+      test_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (start_test);
+    if (test_name == "push_burst") begin
+      test_push_burst();
+      test_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (start_test);
+    if (test_name == "fop_full") begin
+      test_fop_full();
+      test_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (start_test);
+    if (test_name == "fop_overload") begin
+      test_fop_overload();
+      test_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (start_test);
+    if (test_name == "checksum") begin
+      test_checksum();
+      test_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (start_test);
+    if (test_name == "scapy") begin
+      test_scapy();
+      test_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (start_test);
+    if (test_name == "reset_mid") begin
+      test_reset_mid();
+      test_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (start_test);
+    if (test_name == "random") begin
+      test_random();
+      test_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (start_test);
+    if (test_name == "ipv6") begin
+      test_ipv6();
+      test_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (start_test);
+    if (test_name == "tunnel") begin
+      test_tunnel();
+      test_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (start_test);
+    if (test_name == "reach") begin
+      test_reach();
+      test_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (start_test);
+    if (test_name == "malformed") begin
+      test_malformed();
+      test_finished = 1'b1;
+    end
+  end
+
+  // ===========================================================================
   // Main
   // ===========================================================================
   initial begin
@@ -2665,27 +2833,13 @@ module tb_edit;
     repeat (5) @(posedge clk);
 
     case (test_name)
-      "line_rate":     test_line_rate();
-      "paced":         test_paced();
-      "ct_window":     test_ct_window();
-      "store_forward": test_store_forward();
-      "late":          test_late();
-      "output_full":   test_output_full();
-      "jumbo":         test_jumbo();
-      "miss_policy":   test_miss_policy();
-      "action_ttl":    test_action_ttl();
-      "push_burst":    test_push_burst();
-      "fop_full":      test_fop_full();
-      "fop_overload":  test_fop_overload();
-      "checksum":      test_checksum();
-      "scapy":         test_scapy();
-      "reset_mid":     test_reset_mid();
-      "random":        test_random();
-      "ipv6":          test_ipv6();
-      "tunnel":        test_tunnel();
-      "reach":         test_reach();
-      "malformed":     test_malformed();
-      default:         $fatal(1, "unknown test %s", test_name);
+      "line_rate", "paced", "ct_window", "store_forward", "late", "output_full", "jumbo",
+      "miss_policy", "action_ttl", "push_burst", "fop_full", "fop_overload", "checksum", "scapy",
+      "reset_mid", "random", "ipv6", "tunnel", "reach", "malformed": begin
+        start_test = 1'b1;
+        wait (test_finished);
+      end
+      default: $fatal(1, "unknown test %s", test_name);
     endcase
     if (test_name != "miss_policy") begin
       score();

@@ -36,6 +36,7 @@ package exact_path_model_pkg;
   localparam logic [31:0] MODEL_POLY = 32'h82F6_3B78;
 
   function automatic inv_key_t model_mask(input inv_profile_t prof);
+    /* verilator no_inline_task */
     inv_key_t    mask;
     int unsigned prefix;
     mask = '0;

@@ -127,6 +127,7 @@ module tb_exact_path
 
   // documentation prefix, a few sites and subnets, random interface IDs
   function automatic logic [IP_ADDR_W-1:0] ipv6_like();
+    /* verilator no_inline_task */
     return {32'h2001_0DB8, 16'($urandom_range(3)), 16'($urandom_range(15)), $urandom(),
             $urandom()};
   endfunction
@@ -134,6 +135,7 @@ module tb_exact_path
   // whole-key random values, with IPv4-mapped or IPv6-like addresses in
   // half of them
   function automatic inv_key_t random_key();
+    /* verilator no_inline_task */
     inv_key_t value;
     for (int word = 0; word < KEY_W / 32; word++) begin
       value[word*32+:32] = $urandom();
@@ -580,6 +582,7 @@ module tb_exact_path
   function automatic inv_cmd_t make_cmd(input inv_opcode_e opcode, input int bank,
                                         input inv_key_t value, input bit [RULE_ID_W-1:0] rule,
                                         input bit [PRIO_W-1:0] prio);
+    /* verilator no_inline_task */
     inv_cmd_t command;
     command = '0;
     command.opcode = opcode;

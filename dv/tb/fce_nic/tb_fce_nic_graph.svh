@@ -424,11 +424,13 @@ function automatic graph_layer_t plain_layer(int unsigned seed, int ip, bit [7:0
 endfunction
 
 function automatic void push_bytes(ref byte_q_t data, input bit [255:0] value, input int count);
+  /* verilator no_inline_task */
   for (int idx = count - 1; idx >= 0; idx--) data.push_back(value[8*idx+:8]);
 endfunction
 
 // L4 header, with the tunnel bytes after a UDP header
 function automatic byte_q_t l4_bytes(graph_layer_t layer, byte_q_t tunnel);
+  /* verilator no_inline_task */
   byte_q_t data;
   case (layer.proto)
     PROTO_TCP: begin
@@ -445,6 +447,7 @@ function automatic byte_q_t l4_bytes(graph_layer_t layer, byte_q_t tunnel);
 endfunction
 
 function automatic byte_q_t layer_bytes(graph_layer_t layer, byte_q_t tunnel);
+  /* verilator no_inline_task */
   byte_q_t data;
   byte_q_t upper;
   upper = l4_bytes(layer, tunnel);

@@ -480,7 +480,8 @@ endtask
 // even and on an odd cycle, because which frames are late depends on the
 // phase of the counter lanes. A store-and-forward and a cut-through frame
 // must each be late at least once, or the case was not reached.
-task automatic late_cases(input string what, input ahead_kind_e kind, input int unsigned ahead);
+task automatic late_cases_now(input string what, input ahead_kind_e kind,
+                              input int unsigned ahead);
   int unsigned lengths[$];
   int unsigned store_late;
   int unsigned cut_late;
@@ -520,6 +521,34 @@ task automatic late_cases(input string what, input ahead_kind_e kind, input int 
   note($sformatf("%s, %0d ahead: %0d store-and-forward and %0d cut-through frames late (%s)",
                  what, ahead, store_late, cut_late, seen));
 endtask
+
+// Every caller hands its cases to one process, so the case code exists once
+// in the compiled model instead of once per call.
+string       late_what;
+ahead_kind_e late_kind;
+int unsigned late_ahead;
+bit          late_request;
+bit          late_done;
+
+task automatic late_cases(input string what, input ahead_kind_e kind, input int unsigned ahead);
+  late_what = what;
+  late_kind = kind;
+  late_ahead = ahead;
+  late_done = 1'b0;
+  late_request = 1'b1;
+  wait (late_done);
+endtask
+
+initial begin
+  late_request = 1'b0;
+  late_done = 1'b0;
+  forever begin
+    wait (late_request);
+    late_request = 1'b0;
+    late_cases_now(late_what, late_kind, late_ahead);
+    late_done = 1'b1;
+  end
+end
 
 // =============================================================================
 // late_store_forward

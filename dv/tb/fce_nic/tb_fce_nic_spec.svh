@@ -35,14 +35,11 @@ function automatic bit masked_clash(int bank, inv_key_t key, inv_key_t others[$]
   return 1'b0;
 endfunction
 
-// random bits in every staging field the opcode does not use
-function automatic inv_cmd_t fill_unused(input inv_cmd_t cmd);
-  inv_cmd_t noise;
+// noise in every staging field the opcode does not use
+function automatic inv_cmd_t mix_unused(input inv_cmd_t cmd, input inv_cmd_t noise);
+  /* verilator no_inline_task */
   inv_cmd_t used;
-  logic [4*KEY_W-1:0] bits;
-  bits   = {rng.wide(), rng.wide(), rng.wide(), rng.wide()};
-  noise  = inv_cmd_t'(bits[$bits(inv_cmd_t)-1:0]);
-  used   = '0;
+  used = '0;
   used.opcode = inv_opcode_e'('1);
   used.tag = '1;
   case (cmd.opcode)
@@ -94,6 +91,13 @@ function automatic inv_cmd_t fill_unused(input inv_cmd_t cmd);
     default: ;
   endcase
   return inv_cmd_t'((cmd & used) | (noise & ~used));
+endfunction
+
+// random bits in every staging field the opcode does not use
+function automatic inv_cmd_t fill_unused(input inv_cmd_t cmd);
+  logic [4*KEY_W-1:0] bits;
+  bits = {rng.wide(), rng.wide(), rng.wide(), rng.wide()};
+  return mix_unused(cmd, inv_cmd_t'(bits[$bits(inv_cmd_t)-1:0]));
 endfunction
 
 // a command with noise in its unused fields, which must not change its status
