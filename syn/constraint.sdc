@@ -97,9 +97,9 @@ set connections {
   {  500  inv_tcam_upd/op_slot_o             {inv_tcam_match/op_slot_i} }
   {  500  inv_tcam_upd/op_retire_slot_o      {inv_tcam_match/op_retire_slot_i} }
   { 1250  inv_tcam_match/slot_valid_o        {inv_tcam_upd/slot_valid_i} }
-  { 1250  inv_tcam_match/slot_rule_o         {inv_tcam_upd/slot_rule_i} }
+  { 1290  inv_tcam_match/slot_rule_o         {inv_tcam_upd/slot_rule_i} }
   { 1250  inv_tcam_match/retire_valid_o      {inv_tcam_upd/retire_valid_i} }
-  { 1250  inv_tcam_match/retire_rule_o       {inv_tcam_upd/retire_rule_i} }
+  { 1290  inv_tcam_match/retire_rule_o       {inv_tcam_upd/retire_rule_i} }
   { 1650  inv_tcam_upd/walk_start_o          {inv_tcam_match/walk_start_i inv_tcam_slice/walk_start_i} }
   {  700  inv_tcam_slice/walk_busy_o         {inv_tcam_match/walk_busy_i} }
   { 1250  inv_tcam_match/walk_busy_o         {inv_tcam_upd/walk_busy_i} }
