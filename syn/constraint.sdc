@@ -159,6 +159,15 @@ set connections {
   {  900  inv_edit_disp/fop_valid_o          {inv_stats/fop_valid_i} }
   {  900  inv_pipe_port/fop_valid_o          {inv_stats/fop_valid_i} }
   { 1400  inv_pipe_port/key_accept_o         {inv_lookup_action/key_valid_i inv_lookup_cmd/key_valid_i} }
+
+  {  700  inv_ctrl/graph_rd_addr_o           {inv_parse_graph/reg_rd_addr_i} }
+  { 1650  inv_parse_graph/reg_rd_data_o      {inv_ctrl/graph_rd_data_i} }
+  { 1550  inv_parse_graph/reg_rd_error_o     {inv_ctrl/graph_rd_error_i} }
+  {  550  inv_ctrl/graph_wr_addr_o           {inv_parse_graph/reg_wr_addr_i} }
+  {  550  inv_ctrl/graph_wr_data_o           {inv_parse_graph/reg_wr_data_i} }
+  {  700  inv_ctrl/graph_wr_valid_o          {inv_parse_graph/reg_wr_valid_i} }
+  { 1600  inv_parse_graph/reg_wr_error_o     {inv_ctrl/graph_wr_error_i} }
+  {  400  inv_parse_graph/graph_o            {inv_ingress/graph_i} }
 }
 
 # A unit laid out alone sets the rows that name it. A port that two rows
