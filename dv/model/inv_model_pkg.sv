@@ -1069,8 +1069,8 @@ package inv_model_pkg;
       end
     end
 
-    // L4
-    if (l4 >= 0) begin
+    // L4, whose fields stay 0 without an IP header
+    if (l4 >= 0 && ip >= 0) begin
       int at;
       at = result.headers[l4].offset;
       result.l4_offset = at;
@@ -1081,7 +1081,7 @@ package inv_model_pkg;
       end else begin
         result.key.l4_src = window_word(data, at);
         result.key.l4_dst = window_word(data, at + 2);
-        result.l4_ports = ip >= 0 && !result.key.flags.header_malformed &&
+        result.l4_ports = !result.key.flags.header_malformed &&
             (result.key.ip_proto == PROTO_TCP || result.key.ip_proto == PROTO_UDP);
       end
     end

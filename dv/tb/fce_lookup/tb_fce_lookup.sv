@@ -20,6 +20,9 @@ module tb_fce_lookup #(
   // than an insert that relocates completes within COMMAND_BOUND cycles of
   // its doorbell with the default reservation, polling included
   localparam int unsigned COMMAND_BOUND = 1024 + 64;
+  // a TCAM_WRITE without retire posts its completion within
+  // TCAM_WRITE_BOUND cycles of its doorbell response
+  localparam int unsigned TCAM_WRITE_BOUND = 1024;
   // completion polling adds up to POLL_SLACK cycles to a command
   localparam int unsigned POLL_SLACK = 64;
 

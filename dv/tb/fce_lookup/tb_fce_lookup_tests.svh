@@ -120,9 +120,25 @@ task automatic offer_keys(input int unsigned count, input int unsigned random_pe
   end
 endtask
 
+// A TCAM_WRITE without retire is also held to TCAM_WRITE_BOUND, from its
+// doorbell response to the rise of irq_o, which comes at most IRQ_DELAY
+// cycles after the posting. Callers enable only the cpl cause.
 task automatic check_bound(input inv_cmd_rec rec, input longint bound, input string what);
   check(rec.done && rec.latency() <= bound, $sformatf(
         "%s %s took %0d cycles, bound %0d", what, rec.cmd.opcode.name(), rec.latency(), bound));
+  if (rec.cmd.opcode == CMD_TCAM_WRITE && !rec.cmd.retire_en) begin
+    longint rise;
+    rise = -1;
+    foreach (irq_rises[idx]) begin
+      if (rise < 0 && irq_rises[idx] >= rec.accept_cycle &&
+          irq_rises[idx] <= rec.done_cycle + IRQ_DELAY) begin
+        rise = irq_rises[idx];
+      end
+    end
+    check(rec.done && rise >= 0 && rise - rec.response_cycle <= TCAM_WRITE_BOUND + IRQ_DELAY,
+          $sformatf("%s TCAM_WRITE: irq_o rose %0d cycles after its doorbell response, bound %0d",
+                    what, (rise < 0) ? -1 : rise - rec.response_cycle, TCAM_WRITE_BOUND));
+  end
 endtask
 
 // STATS_READ alone in the command path, timed from its doorbell response
@@ -648,6 +664,7 @@ task automatic test_lane_toggle();
   start_up();
   watch_reserve(3);
   setup_profiles();
+  u_host.reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_CPL);
   // rule IDs from 100 up for the inserts, so none takes the hot rule's ID
   next_rule_id = 100;
   hot.key = random_key();

@@ -99,6 +99,7 @@ task automatic test_wide_line_rate();
   start_up();
   watch_reserve(3);
   setup_profiles();
+  u_host.reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_CPL);
 
   // rules in every bank and in the ternary unit, mostly IPv6
   for (int bank = 0; bank < int'(NUM_BANKS); bank++) begin
@@ -668,7 +669,6 @@ localparam int KIND_NEW = 1;
 localparam int KIND_OLD = 2;
 localparam int KIND_MIX = 3;
 localparam int KIND_OTHER = 4;
-localparam int unsigned TCAM_WRITE_BOUND = 1024;
 
 function automatic inv_key_t slice_mix(input inv_key_t left, input inv_key_t right);
   inv_key_t value;

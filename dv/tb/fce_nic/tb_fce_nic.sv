@@ -15,8 +15,9 @@ module tb_fce_nic #(
 
   localparam int unsigned RULE_IDS = NUM_BANKS * BANK_ENTRIES + TCAM_ENTRIES;
   localparam int unsigned NUM_COUNTERS = 16;
-  // a frame is looked up before its first beat is due on tx
-  localparam int unsigned LOOKUP_BOUND = 48;
+  // a frame is looked up no later than LOOKUP_LAST cycles after its first
+  // rx beat
+  localparam int unsigned LOOKUP_LAST = 18;
   localparam int unsigned PASS_LATENCY = 48;
   // frames whose beats arrive within W_CT cycles are cut through
   localparam int unsigned CUT_SPAN = 34;
@@ -29,6 +30,9 @@ module tb_fce_nic #(
   // doorbell response, irq_o follows within IRQ_DELAY cycles, and a pass of
   // the aging scan ends within AGE_PASS_FACTOR x RULE_IDS cycles of its tick
   localparam int unsigned STATS_READ_BOUND = 96;
+  // a TCAM_WRITE without retire posts its completion within
+  // TCAM_WRITE_BOUND cycles of its doorbell response
+  localparam int unsigned TCAM_WRITE_BOUND = 1024;
   localparam int unsigned IRQ_DELAY = 2;
   localparam int unsigned AGE_PASS_FACTOR = 11;
   // bounds the specification leaves open, chosen here: completion polling
@@ -38,10 +42,13 @@ module tb_fce_nic #(
   localparam int unsigned PASS_SLACK = 48;
   // No record with a token is refused for room while the exc sink is ready
   // and token_period is at least TOKEN_ROOM_PERIOD. Tests that require every
-  // record space their misses so that a period up to TOKEN_AMPLE_PERIOD
-  // always finds a token.
+  // record start their record frames at least TOKEN_AMPLE_PERIOD cycles
+  // apart. A record is offered 40 or 41 cycles after its first beat, so a
+  // one-beat record after a two-beat one can come a cycle early, and the
+  // bucket needs TOKEN_AMPLE_BURST tokens to absorb it.
   localparam int unsigned TOKEN_ROOM_PERIOD = 8;
   localparam int unsigned TOKEN_AMPLE_PERIOD = 8;
+  localparam int unsigned TOKEN_AMPLE_BURST = 2;
   // an IPv4 prefix of n bits is an address prefix of V4_PREFIX + n bits
   localparam int unsigned V4_PREFIX = 96;
   // metadata beat of a record, where hit shares a byte with seq and seq
@@ -427,6 +434,15 @@ module tb_fce_nic #(
   // its first beat.
   inv_graph      graph_list      [$];
   longint        graph_from      [$];
+  // MISS_CFG writes since reset, each with the cycles of its accept and its
+  // response. A frame takes the value in force when its result is taken,
+  // the old one before the accept and the new one after the response.
+  typedef struct {
+    longint        accepted;
+    longint        done;
+    inv_port_cfg_t cfg[2];
+  } miss_write_t;
+  miss_write_t   miss_writes     [$];
 
   function automatic inv_parse_t frame_parse(inv_frame frame);
     for (int idx = graph_list.size() - 1; idx >= 0; idx--) begin
@@ -444,6 +460,7 @@ module tb_fce_nic #(
     u_host.forget();
     graph_list.delete();
     graph_from.delete();
+    miss_writes.delete();
     for (int port = 0; port < 2; port++) begin
       frames[port].delete();
       rec_expect[port].delete();
@@ -521,17 +538,39 @@ module tb_fce_nic #(
 
   task automatic set_miss_cfg(input bit to_queue0, input logic [7:0] queue0, input bit to_queue1,
                               input logic [7:0] queue1);
-    u_host.reg_write(REG_MISS_CFG, {7'h0, to_queue1, queue1, 7'h0, to_queue0, queue0});
+    miss_write_t write;
+    logic [1:0] resp;
+    u_host.u_master.write_timed(REG_MISS_CFG, {7'h0, to_queue1, queue1, 7'h0, to_queue0, queue0},
+                                resp, write.accepted, write.done);
+    check(resp == 2'b00, $sformatf("MISS_CFG write: response %0d", resp));
     port_cfg[0].miss_to_queue = to_queue0;
     port_cfg[0].miss_queue    = queue0;
     port_cfg[1].miss_to_queue = to_queue1;
     port_cfg[1].miss_queue    = queue1;
+    write.cfg = port_cfg;
+    miss_writes.push_back(write);
   endtask
+
+  // the miss policies a frame may take, the certain one first and then any
+  // of a write in progress when the result was taken
+  function automatic void miss_policies(int port, longint taken, ref inv_port_cfg_t options[$]);
+    inv_port_cfg_t settled;
+    settled.miss_to_queue = 1'b1;
+    settled.miss_queue    = '0;
+    foreach (miss_writes[idx]) if (miss_writes[idx].done < taken) settled = miss_writes[idx].cfg[port];
+    options.delete();
+    options.push_back(settled);
+    foreach (miss_writes[idx]) begin
+      if (miss_writes[idx].accepted < taken && miss_writes[idx].done >= taken) begin
+        options.push_back(miss_writes[idx].cfg[port]);
+      end
+    end
+  endfunction
 
   task automatic set_tokens(input int unsigned port, input int unsigned period,
                             input int unsigned burst);
     u_host.reg_write(port == 0 ? REG_TOKEN_CFG0 : REG_TOKEN_CFG1, {12'h0, 4'(burst), 16'(period)});
-    tokens_ample[port] = (burst >= 1) && (period >= TOKEN_ROOM_PERIOD) &&
+    tokens_ample[port] = (burst >= TOKEN_AMPLE_BURST) && (period >= TOKEN_ROOM_PERIOD) &&
         (period <= TOKEN_AMPLE_PERIOD);
   endtask
 
@@ -724,8 +763,8 @@ module tb_fce_nic #(
     return low;
   endfunction
 
-  // commands whose doorbell write started before cycle t
-  function automatic int unsigned rung_before(longint at_cycle);
+  // commands whose doorbell write was accepted by cycle t
+  function automatic int unsigned accepted_by(longint at_cycle);
     int unsigned low;
     int unsigned high;
     low  = 0;
@@ -733,7 +772,7 @@ module tb_fce_nic #(
     while (low < high) begin
       int unsigned middle;
       middle = (low + high) / 2;
-      if (u_host.history[middle].doorbell_cycle < at_cycle) low = middle + 1;
+      if (u_host.history[middle].accept_cycle <= at_cycle) low = middle + 1;
       else high = middle;
     end
     return low;
@@ -747,7 +786,7 @@ module tb_fce_nic #(
       inv_cmd_rec newer;
       older = u_host.history[idx-1];
       newer = u_host.history[idx];
-      if (newer.doorbell_cycle < older.doorbell_cycle ||
+      if (newer.doorbell_cycle < older.doorbell_cycle || newer.accept_cycle < older.accept_cycle ||
           (newer.done && !(older.done && newer.done_cycle >= older.done_cycle))) begin
         disorder = idx;
       end
@@ -927,6 +966,7 @@ module tb_fce_nic #(
       inv_outcome outcomes[$];
       inv_outcome chosen[$];
       int unsigned chosen_ver;
+      inv_port_cfg_t policies[$];
       bit delivered;
       frame = frames[port][frame_index];
       if (frame.resync) continue;
@@ -948,12 +988,14 @@ module tb_fce_nic #(
         continue;
       end
 
-      // versions the lookup may have seen
+      // Versions the lookup may have seen. A command whose doorbell write is
+      // accepted after the last lookup cycle cannot have committed before it.
       parsed  = frame_parse(frame);
       low_ver = done_before(frame.first_cycle);
       if (low_ver < floor_ver[port]) low_ver = floor_ver[port];
-      high_ver = rung_before(frame.first_cycle + LOOKUP_BOUND);
+      high_ver = accepted_by(frame.first_cycle + LOOKUP_LAST);
       if (high_ver < low_ver) high_ver = low_ver;
+      miss_policies(port, frame.first_cycle + HEAD_COMPLETION, policies);
       for (int unsigned at_ver = low_ver; at_ver <= high_ver; at_ver++) begin
         inv_rule rule;
         bit seen;
@@ -962,8 +1004,11 @@ module tb_fce_nic #(
         foreach (rules[idx]) if (rules[idx] == rule) seen = 1'b1;
         if (!seen) begin
           rules.push_back(rule);
-          first_ver.push_back(at_ver);
-          outcomes.push_back(frame_outcome(frame.data, parsed, rule, port_cfg[port]));
+          foreach (policies[option]) begin
+            if (rule != null && option != 0) break;
+            first_ver.push_back(at_ver);
+            outcomes.push_back(frame_outcome(frame.data, parsed, rule, policies[option]));
+          end
         end
       end
 
@@ -1289,7 +1334,7 @@ module tb_fce_nic #(
       "spec_profile_hash", "spec_checksums", "spec_output_fifo",
       // register and queue traces
       "spec_tokens", "spec_register_order", "spec_counter_wrap", "spec_irq", "spec_reset_sweep",
-      "spec_error_clear",
+      "spec_error_clear", "miss_cfg_flight",
       // command, counter and aging traces
       "spec_idle_timers", "spec_aging_pass", "spec_insert_latency", "spec_counter_wrap64",
       // 512-bit key and records
@@ -1299,7 +1344,7 @@ module tb_fce_nic #(
       "dr27_tunnel_edits":
         return 1'b1;
       "graph_regs", "commit_traffic", "commit_idle", "commit_pending_write", "commit_reset",
-      "custom_geneve", "graph_user_flags":
+      "custom_geneve", "graph_user_flags", "graph_no_ip":
         return 1'b1;
       // late frames
       "late_store_forward":
@@ -1644,6 +1689,14 @@ module tb_fce_nic #(
     wait (start_test);
     if (test_name == "spec_error_clear") begin
       test_spec_error_clear();
+      test_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (start_test);
+    if (test_name == "miss_cfg_flight") begin
+      test_miss_cfg_flight();
       test_finished = 1'b1;
     end
   end

@@ -1683,6 +1683,100 @@ task automatic test_graph_user_flags();
 endtask
 
 // =============================================================================
+// graph_no_ip
+// =============================================================================
+// The IPv6 and VXLAN graph with two more Ethernet entries that go straight
+// to the TCP state (EtherType 0x88B5) and to the ICMP state (0x88B6), so a
+// ports or ICMP-like header is recorded without an IP header, also inside a
+// VXLAN tunnel whose outer IP header is not in the key. The L4 fields of
+// such a key are 0. The frames first miss, so their records carry the key,
+// and then hit ternary rules on the same keys.
+localparam logic [15:0] ETYPE_RAW_TCP = 16'h88B5;
+localparam logic [15:0] ETYPE_RAW_ICMP = 16'h88B6;
+
+function automatic graph_image no_ip_image();
+  graph_image graph;
+  graph = vxlan_image();
+  graph.name = "L4 without IP";
+  graph.set_trans(31, 0, 5'h1F, {ETYPE_RAW_TCP, 16'h0}, 32'hFFFF_0000, 2);
+  graph.set_trans(32, 0, 5'h1F, {ETYPE_RAW_ICMP, 16'h0}, 32'hFFFF_0000, 4);
+  return graph;
+endfunction
+
+task automatic test_graph_no_ip();
+  graph_flow_t flows[$];
+  graph_image graph;
+  graph_image graphs[$];
+  longint response;
+  int unsigned bare;
+  graph_start(1'b1);
+  set_tokens(0, 8, 8);
+  set_tokens(1, 8, 8);
+  graph = no_ip_image();
+  graph_load(graph);
+  graph_commit("commit of the graph with L4 headers without IP", response);
+  graph_counters_snapshot();
+
+  // L4 headers without IP, plain, tagged and tunneled, and one IPv4 flow
+  begin
+    graph_flow_t flow;
+    flows.push_back(simple_flow(80, 0, PROTO_TCP));
+    flow = simple_flow(81, 0, PROTO_ICMP);
+    flow.outer.ether_type = ETYPE_RAW_ICMP;
+    flows.push_back(flow);
+    flow = simple_flow(82, 0, PROTO_TCP);
+    flow.outer.tags = 2;
+    flow.outer.tpid = '{16'h88A8, TPID_CTAG};
+    flows.push_back(flow);
+    flows.push_back(tunnel_flow(83, TUNNEL_VXLAN, 4, 0, PROTO_TCP));
+    flow = tunnel_flow(84, TUNNEL_VXLAN, 6, 0, PROTO_ICMP);
+    flow.inner.ether_type = ETYPE_RAW_ICMP;
+    flow.inner.tags = 1;
+    flows.push_back(flow);
+    flows.push_back(simple_flow(85, 4, PROTO_TCP));
+  end
+
+  // what the keys must show, so the test covers what it claims
+  bare = 0;
+  foreach (flows[idx]) begin
+    inv_key_t key;
+    graph_layer_t layer;
+    layer = (flows[idx].tunnel != TUNNEL_NONE) ? flows[idx].inner : flows[idx].outer;
+    key = graph_key(graph, flow_bytes(flows[idx], 0), 0);
+    check(!key.flags.parse_incomplete && !key.flags.header_malformed &&
+              key.flags.tunnel == (flows[idx].tunnel != TUNNEL_NONE) && layer.l4_src != 0 &&
+              layer.l4_dst != 0, $sformatf(
+          "flow %0d: the model gives incomplete %b, malformed %b, tunnel %b", idx,
+          key.flags.parse_incomplete, key.flags.header_malformed, key.flags.tunnel));
+    if (layer.ip == 0) begin
+      check(key.eth_type == layer.ether_type && key.ip_proto == 0 && key.l4_src == 0 &&
+                key.l4_dst == 0, $sformatf(
+            "flow %0d without IP: the model gives eth_type %h, ip_proto %0d, l4 %0d %0d", idx,
+            key.eth_type, key.ip_proto, key.l4_src, key.l4_dst));
+      bare++;
+    end else begin
+      check(key.l4_src == layer.l4_src && key.l4_dst == layer.l4_dst, $sformatf(
+            "flow %0d over IPv4: the model gives l4 %0d %0d", idx, key.l4_src, key.l4_dst));
+    end
+  end
+  check(bare == 5, $sformatf("%0d flows without an IP header, 5 expected", bare));
+
+  // misses, then hits on rules for the same keys
+  for (int round = 0; round < 2; round++) begin
+    foreach (flows[idx]) graph_send((idx + round) % 2, flow_bytes(flows[idx], 90 * round), 40);
+  end
+  wait_sources();
+  graph_settle("L4 headers without IP, no rules", 1'b1);
+  graphs.push_back(graph);
+  graph_rules(flows, graphs);
+  for (int round = 0; round < 2; round++) begin
+    foreach (flows[idx]) graph_send((idx + round) % 2, flow_bytes(flows[idx], 90 * round), 40);
+  end
+  wait_sources();
+  graph_settle("L4 headers without IP, rules on their keys", 1'b0);
+endtask
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 initial begin
@@ -1737,6 +1831,14 @@ initial begin
   wait (tb_fce_nic.start_test);
   if (test_name == "graph_user_flags") begin
     test_graph_user_flags();
+    tb_fce_nic.test_finished = 1'b1;
+  end
+end
+
+initial begin
+  wait (tb_fce_nic.start_test);
+  if (test_name == "graph_no_ip") begin
+    test_graph_no_ip();
     tb_fce_nic.test_finished = 1'b1;
   end
 end

@@ -768,15 +768,27 @@ function automatic inv_frame beats_frame(input int unsigned port, input int unsi
   return make_frame(port, spec);
 endfunction
 
-// a two-beat frame whose last beat comes after the cut-through span
-function automatic inv_frame store_frame(input int unsigned port);
+// A frame whose last beat comes span cycles after its first and every beat
+// within rule 1 of the stream rules. It takes the shortest length whose
+// last beat may come that late (0.036 cycles a byte past the first beat),
+// and its other beats come back to back.
+function automatic inv_frame spread_frame(input int unsigned port, input int unsigned span);
   inv_frame_spec_t spec;
   inv_frame frame;
+  int unsigned length;
+  length = KEEP_W + 1;
+  while (((length - KEEP_W) * 36 + 999) / 1000 < span) length++;
   spec = random_flow(0);
-  spec.length = 128;
+  spec.length = int'(length);
   frame = make_frame(port, spec);
-  frame.beat_at.push_back(STORE_SPAN);
+  for (int beat = 1; beat < int'(frame.beats()) - 1; beat++) frame.beat_at.push_back(beat);
+  frame.beat_at.push_back(span);
   return frame;
+endfunction
+
+// a frame whose last beat comes after the cut-through span
+function automatic inv_frame store_frame(input int unsigned port);
+  return spread_frame(port, STORE_SPAN);
 endfunction
 
 task automatic fifo_case(input int unsigned port, input int unsigned room,
@@ -856,7 +868,8 @@ endfunction
 
 // Store-and-forward frames of several spans with the sink ready: the first
 // beat leaves only after the last beat came in, and never before the
-// cut-through time. Copies ending with a MAC error never leave.
+// cut-through time. Copies ending with a MAC error never leave. Every beat
+// comes within rule 1 of the stream rules.
 task automatic store_latency();
   int unsigned spans[$];
   inv_frame list[$];
@@ -866,12 +879,8 @@ task automatic store_latency();
   check_latency = 1'b1;
   foreach (spans[idx]) begin
     for (int error = 0; error < 2; error++) begin
-      inv_frame_spec_t spec;
       inv_frame frame;
-      spec = random_flow(0);
-      spec.length = 65 + int'(rng.below(63));
-      frame = make_frame(0, spec);
-      frame.beat_at.push_back(spans[idx]);
+      frame = spread_frame(0, spans[idx]);
       frame.mac_error = error;
       frame.gap = 100;
       send_frame(frame);
@@ -896,12 +905,8 @@ task automatic store_latency();
 
   // a frame at the span limit is still cut through
   begin
-    inv_frame_spec_t spec;
     inv_frame frame;
-    spec = random_flow(0);
-    spec.length = 100;
-    frame = make_frame(0, spec);
-    frame.beat_at.push_back(CUT_SPAN);
+    frame = spread_frame(0, CUT_SPAN);
     frame.gap = 100;
     send_frame(frame);
     list.push_back(frame);

@@ -173,8 +173,11 @@ endtask
 // =============================================================================
 localparam logic [31:0] SINGLE_TOKEN = {12'h0, 4'd1, 16'(LONG_PERIOD)};
 localparam logic [31:0] DOUBLE_TOKEN = {12'h0, 4'd2, 16'(LONG_PERIOD)};
-localparam int COLLIDE_FIRST = -6;
-localparam int COLLIDE_LAST = 14;
+localparam int COLLIDE_FIRST = -8;
+localparam int COLLIDE_LAST = 12;
+// a 60-byte miss completes 38 cycles after its first beat and offers its
+// one-beat record RECORD_OFFER cycles after it
+localparam int unsigned RECORD_OFFER = 40;
 
 task automatic test_spec_tokens();
   bit seen[$];
@@ -248,13 +251,13 @@ task automatic test_spec_tokens();
   settle();
 
   // TOKEN_CFG0 write against a record of port 0. The bucket holds one token
-  // and is empty before each step. The record is offered when its frame
-  // completes, HEAD_COMPLETION cycles after its first beat, and the write
-  // response is placed from COLLIDE_FIRST to COLLIDE_LAST cycles after that,
-  // so one step puts the write and the record in one cycle. Whichever comes
-  // first, exactly one of the probe and the next miss takes the refilled
-  // token. A write that has answered has taken effect, so the probe must
-  // take it whenever the response is no later than its offer.
+  // and is empty before each step. The record is offered RECORD_OFFER
+  // cycles after its frame's first beat, and the write response is placed
+  // from COLLIDE_FIRST to COLLIDE_LAST cycles after that, so one step puts
+  // the write and the record in one cycle. Whichever comes first, exactly
+  // one of the probe and the next miss takes the refilled token. A write
+  // that has answered has taken effect, so the probe must take it whenever
+  // the response is no later than its offer.
   set_tokens(0, LONG_PERIOD, 1);
   tokens_ample[0] = 1'b0;
   write_latency(REG_TOKEN_CFG0, SINGLE_TOKEN, latency);
@@ -266,7 +269,7 @@ task automatic test_spec_tokens();
     longint   first;
     longint   offer;
     first = cycle + 40;
-    offer = first + HEAD_COMPLETION;
+    offer = first + RECORD_OFFER;
     probe = timed_miss(0, first, 60);
     send_frame(probe);
     write_done_at(REG_TOKEN_CFG0, SINGLE_TOKEN, offer + step, latency, $sformatf(
@@ -341,7 +344,7 @@ task automatic test_spec_tokens();
     miss_train(0, 1, 1, seen);
     check(seen[0], "a full bucket of two refused its record");
     first = cycle + 40;
-    offer = first + HEAD_COMPLETION;
+    offer = first + RECORD_OFFER;
     probe = timed_miss(0, first, 60);
     send_frame(probe);
     write_done_at(REG_TOKEN_CFG0, DOUBLE_TOKEN, offer + step, latency, $sformatf(
@@ -685,6 +688,69 @@ endtask
 // with real doorbells, events and frames. The preload is written between
 // clock edges with the block idle, so no increment is lost to it.
 localparam int unsigned HOLD_SPAN = 1500;
+localparam int unsigned HOLD_QUEUE = 5;
+
+// The held frame of port 0 breaks rule 1, so its key is not specified. With
+// only its own forwarding rule installed and misses delivered, it must still
+// be counted once, as a hit, a miss or late, and leave whole with the tuser
+// and tdest of that outcome or not at all. A miss sends one record with its
+// leading bytes, whatever key the record carries. Its outputs and counts are
+// then handed to the scoreboard.
+task automatic held_outcome(input inv_frame frame, input int unsigned rule_id,
+                            input logic [31:0] start_counts[NUM_COUNTERS]);
+  logic [31:0] after[NUM_COUNTERS];
+  logic [31:0] moved[NUM_COUNTERS];
+  inv_out_frame outs[$];
+  int unsigned records;
+  bit hit;
+  bit miss;
+  u_host.read_counters(0, after);
+  foreach (after[idx]) moved[idx] = after[idx] - start_counts[idx];
+  outs = u_tx0.frames;
+  u_tx0.frames.delete();
+  records = u_exc.frames.size();
+  hit = (moved[C_HITS] == 1);
+  miss = (moved[C_MISSES] == 1);
+  check(frame.sent && moved[C_FRAMES_IN] == 1 && moved[C_BYTES_IN] == frame.data.size() &&
+            moved[C_HITS] + moved[C_MISSES] + moved[C_LATE] == 1,
+        $sformatf("held frame: FRAMES_IN +%0d, BYTES_IN +%0d, HITS +%0d, MISSES +%0d, DROP_LATE +%0d",
+                  moved[C_FRAMES_IN], moved[C_BYTES_IN], moved[C_HITS], moved[C_MISSES],
+                  moved[C_LATE]));
+  for (int idx = C_RUNT; idx <= C_EDIT_HOST; idx++) begin
+    if (idx == C_LATE || idx == C_EXC_SENT) continue;
+    check(moved[idx] == 0, $sformatf("held frame: %s moved by %0d", counter_name(idx), moved[idx]));
+  end
+  check(outs.size() == ((hit || miss) ? 1 : 0) && records == (miss ? 1 : 0) &&
+            moved[C_EXC_SENT] == records,
+        $sformatf("held frame: %0d frames on tx and %0d records (EXC_SENT +%0d), hit %0d miss %0d",
+                  outs.size(), records, moved[C_EXC_SENT], hit, miss));
+  if (outs.size() == 1 && (hit || miss)) begin
+    logic [TUSER_W-1:0] tuser;
+    logic [QUEUE_W-1:0] queue;
+    tuser = '0;
+    queue = port_cfg[0].miss_queue;
+    if (hit) begin
+      tuser = {1'b1, RULE_ID_W'(rule_id)};
+      queue = QUEUE_W'(HOLD_QUEUE);
+    end
+    check(first_difference(frame.data, outs[0].data) < 0 && outs[0].tuser == tuser &&
+              outs[0].tdest == queue,
+          $sformatf("held frame, %s: left with len %0d tuser %h tdest %0d", hit ? "hit" : "miss",
+                    outs[0].data.size(), outs[0].tuser, outs[0].tdest));
+  end
+  if (records == 1) check(record_seen(frame), "held frame: the record misses its leading bytes");
+  u_exc.frames.delete();
+  note($sformatf("held frame: %s", hit ? "hit" : miss ? "miss" : "late"));
+
+  for (int idx = 0; idx < C_EXC_SENT; idx++) begin
+    exp_low[0][idx]  += moved[idx];
+    exp_high[0][idx] += moved[idx];
+  end
+  tx_total[0]  += outs.size();
+  exc_total[0] += records;
+  rec_low[0]   += records;
+  rec_high[0]  += records;
+endtask
 
 task automatic preload_counter(input int unsigned port, input int unsigned index,
                                input logic [31:0] value);
@@ -788,7 +854,9 @@ task automatic test_spec_counter_wrap();
   logic [31:0] value;
   logic [1:0] resp;
   int unsigned hold_slot;
+  int unsigned hold_rule;
   int unsigned accepted;
+  logic [31:0] hold_counts[NUM_COUNTERS];
   start_up();
   setup_profiles();
   all_sinks_ready();
@@ -799,21 +867,25 @@ task automatic test_spec_counter_wrap();
   // A TCAM_DELETE completes only after drain, and drain waits for a frame
   // still on rx. A frame of the deleted rule has its last beat held back
   // HOLD_SPAN cycles, so the delete executes throughout while NOPs are rung.
+  // That beat breaks rule 1 of the stream rules, so the frame is kept out of
+  // the scoreboard and checked by held_outcome.
   hold_spec = random_flow(0);
   hold_spec.length = 200;
   hold_slot = alloc_slot();
+  hold_rule = alloc_rule();
   begin
     inv_key_t mask;
     mask = full_mask();
     mask.in_port = '0;
-    tcam_write(hold_slot, key_of(hold_spec, 0), mask, alloc_rule(), 50, forward_to(5), 1'b0, 0,
-               rec);
+    tcam_write(hold_slot, key_of(hold_spec, 0), mask, hold_rule, 50, forward_to(HOLD_QUEUE), 1'b0,
+               0, rec);
     u_host.wait_done(rec, 5000);
   end
+  u_host.read_counters(0, hold_counts);
   held = make_frame(0, hold_spec);
   held.burst = 1'b1;
   held.beat_at = '{1, 2, HOLD_SPAN};
-  send_frame(held);
+  u_rx0.send(held);
   while (held.first_cycle < 0) @(posedge clk);
   repeat (HEAD_COMPLETION + 16) @(posedge clk);
   cmd = blank_cmd(CMD_TCAM_DELETE);
@@ -873,6 +945,8 @@ task automatic test_spec_counter_wrap();
       held.last_cycle
       ));
   u_host.reg_write(REG_ERROR, 32'h1);
+  drain();
+  held_outcome(held, hold_rule, hold_counts);
   settle();
 
   // ---------------------------------------------------------------------------
@@ -1008,6 +1082,86 @@ task automatic test_spec_counter_wrap();
     end
     set_miss_cfg(1'b1, 8'd0, 1'b1, 8'd0);
   end
+endtask
+
+// =============================================================================
+// miss_cfg_flight
+// =============================================================================
+// MISS_CFG is rewritten every few dozen cycles while frames of both ports,
+// most of them misses, are in flight. Each missed frame takes the policy in
+// force when its result is taken, 38 cycles after its first beat, and the
+// scoreboard decides it from the accept and the response of every write.
+// On each port some misses must start under one policy and take their
+// result under another, so the test tells that rule from one that uses the
+// policy of the first beat or the last policy written.
+localparam int unsigned FLIGHT_GAP_MIN = 12;
+localparam int unsigned FLIGHT_GAP_SPAN = 60;
+
+function automatic bit same_policy(inv_port_cfg_t left, inv_port_cfg_t right);
+  return left.miss_to_queue == right.miss_to_queue && left.miss_queue == right.miss_queue;
+endfunction
+
+task automatic test_miss_cfg_flight();
+  bit traffic_done;
+  int unsigned writes;
+  int unsigned moved[2];
+  int unsigned open_policy[2];
+  int unsigned missed[2];
+  start_up();
+  setup_profiles();
+  install_flows(2 * NUM_BANKS, 1'b0, 25);
+  all_sinks_ready();
+  check_latency = 1'b1;
+
+  traffic_done = 1'b0;
+  writes = 0;
+  fork
+    begin
+      offer_traffic(0, frames_or(800), '{60, 64, 65, 128, 300}, 75);
+      offer_traffic(1, frames_or(800), '{60, 64, 65, 128, 300}, 75);
+      wait_sources();
+      traffic_done = 1'b1;
+    end
+    begin
+      repeat (100) @(posedge clk);
+      while (!traffic_done) begin
+        set_miss_cfg(writes % 2 == 0, 8'(rng.below(256)), writes % 3 != 0, 8'(rng.below(256)));
+        writes++;
+        repeat (FLIGHT_GAP_MIN + rng.below(FLIGHT_GAP_SPAN)) @(posedge clk);
+      end
+    end
+  join
+
+  // misses whose policy changed between the first beat and the result
+  moved = '{0, 0};
+  open_policy = '{0, 0};
+  missed = '{0, 0};
+  for (int port = 0; port < 2; port++) begin
+    foreach (frames[port][idx]) begin
+      inv_frame frame;
+      inv_port_cfg_t at_first[$];
+      inv_port_cfg_t at_result[$];
+      frame = frames[port][idx];
+      if (frame.resync || model.lookup(frame_parse(frame).key, model.version) != null) continue;
+      missed[port]++;
+      miss_policies(port, frame.first_cycle, at_first);
+      miss_policies(port, frame.first_cycle + HEAD_COMPLETION, at_result);
+      if (at_result.size() > 1) open_policy[port]++;
+      else if (!same_policy(at_first[0], at_result[0])) moved[port]++;
+    end
+  end
+  settle();
+  check_flow_stats();
+  for (int port = 0; port < 2; port++) begin
+    check(moved[port] > 0, $sformatf(
+          "port %0d: no miss of %0d took its result under another policy than at its first beat",
+          port, missed[port]));
+    note($sformatf(
+         "port %0d: %0d misses, %0d under a policy changed after the first beat, %0d during a write",
+         port, missed[port], moved[port], open_policy[port]));
+  end
+  note($sformatf("%0d MISS_CFG writes under traffic", writes));
+  set_miss_cfg(1'b1, 8'd0, 1'b1, 8'd0);
 endtask
 
 // =============================================================================

@@ -293,6 +293,12 @@ task automatic timed_stats_read(input int unsigned rule_id, input bit clear, out
         rule_id, rec.status.name(), latency, STATS_READ_BOUND));
 endtask
 
+// first rise of irq_o from one cycle to another, -1 if none
+function automatic longint rise_within(longint from, longint up_to);
+  foreach (irq_rises[idx]) if (irq_rises[idx] >= from && irq_rises[idx] <= up_to) return irq_rises[idx];
+  return -1;
+endfunction
+
 // one frame of each pool flow every few hundred cycles, so hot rules stay
 // hit while the ports are otherwise idle
 task automatic keep_alive(ref bit enable);
@@ -1259,6 +1265,7 @@ task automatic test_tcam_retire_hitless();
   int unsigned slot_b;
   start_up();
   setup_profiles();
+  u_host.reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_CPL);
 
   // one ternary rule covers a /16 of destinations
   spec = random_flow(0);
@@ -1300,12 +1307,21 @@ task automatic test_tcam_retire_hitless();
       u_host.wait_done(rec, 5000);
       repeat (500) @(posedge clk);
 
-      // a new slot without retire completes within 1,024 cycles
+      // A new slot without retire, alone in the command path, posts its
+      // completion within TCAM_WRITE_BOUND cycles of its doorbell response.
+      // irq_o rises at most IRQ_DELAY cycles after the posting.
       tcam_write(20, key_of(random_flow(0), 0), full_mask(), 310, 5, forward_to(9), 1'b0, 0, rec);
       u_host.wait_done(rec, 5000);
-      check(rec.latency() <= 1024 + POLL_SLACK, $sformatf(
-            "ternary write took %0d cycles under load", rec.latency()));
-      note($sformatf("ternary write under load: %0d cycles", rec.latency()));
+      begin
+        longint rise;
+        rise = rise_within(rec.accept_cycle, rec.done_cycle + IRQ_DELAY);
+        check(rec.done && rise >= 0 && rise - rec.response_cycle <= TCAM_WRITE_BOUND + IRQ_DELAY,
+              $sformatf(
+              "ternary write under load: irq_o rose %0d cycles after the doorbell response, bound %0d",
+              (rise < 0) ? -1 : rise - rec.response_cycle, TCAM_WRITE_BOUND));
+        note($sformatf("ternary write under load: posted by %0d cycles after its doorbell response",
+                       rise - rec.response_cycle));
+      end
       repeat (300) @(posedge clk);
 
       // the match moves to a new slot with the old one retired
