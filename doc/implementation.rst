@@ -107,9 +107,9 @@ either rule. The values are listed below.
      - 4 fF
      - about four cell inputs on every output
 
-Twelve units have outputs that depend on inputs within the cycle (53
-ports, all of them handshakes, grants, selects and the disposition of the
-editor). A path through such a unit crosses two connections in one cycle,
+Twelve units have outputs that depend on inputs within the cycle (55
+ports, all of them handshakes, grants, selects, the disposition of the
+editor and the register reads of the parse graph store). A path through such a unit crosses two connections in one cycle,
 and a path through two or three of them in a row crosses three or four.
 Uniform budgets cannot cover these paths, so each connection on them has an
 arrival time of its own, set in a table of ``syn/constraint.sdc``. The
@@ -126,8 +126,8 @@ below with the arrival times of their connections in order.
    * - Path
      - Arrival times (ps)
    * - rule operation from the kick engine or the ternary updater through
-       ``inv_lookup_cmd``, ``inv_ctrl`` and ``inv_stats`` to ``inv_age``
-     - 350, 700, 1,050, 1,500
+       ``inv_lookup_cmd`` and ``inv_ctrl`` to ``inv_stats`` and ``inv_age``
+     - 350, 730, 1,050
    * - completion of a rule operation back to its engine
      - 600, 900
    * - update slot request and grant through ``inv_lookup_cmd``, then
@@ -135,7 +135,7 @@ below with the arrival times of their connections in order.
      - 600 or 800, 1,250, 1,650
    * - ternary slot read through ``inv_tcam_match`` and the column walk
        start to every slice
-     - 500, 1,250, 1,650
+     - 500, 1,250 (1,290 for the slot and retire rules), 1,650
    * - slice busy flags through ``inv_tcam_match``
      - 700, 1,250
    * - ready of the exact banks through ``inv_exact_issue`` and
@@ -158,13 +158,19 @@ below with the arrival times of their connections in order.
      - 600, 900
    * - key accept of the lookup variant through ``inv_pipe_port``
      - 500 (reservation), 1,400
+   * - register read and write of the parse graph store between two ports
+       of ``inv_ctrl``
+     - 550 or 700, 1,550 to 1,650
+   * - parse graph to the parse steps of both ``inv_ingress``
+     - 400
 
 The arrival times were chosen from the path delays of every run at
 synthesis, read through each port at the slow corner, with room left on
 each side for the wires and buffers that layout adds. The ports
 of the two tops keep the default budgets, which the integrating chip
-meets. The parse graph store is in no layout run (section 4.1), so its
-register read path between two ports of ``inv_ctrl`` is not budgeted.
+meets. The parse graph rows were set from the synthesized netlists of
+``inv_parse_graph`` and ``inv_ctrl`` timed under them, because the parse
+graph store is in no layout run (section 4.1).
 
 The timer keeps one reference pin per port and clock edge, shared by the
 minimum and maximum delay of that port, so a later reference replaces an

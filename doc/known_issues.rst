@@ -354,18 +354,13 @@ fully measured. Measured figures name the make target that measured them.
 3. Reduced checks at the maximum point
 ======================================
 
-``make test`` runs at the maximum point only the tests of what that point
-alone has, and ``make regress`` runs every test there (README, Build and
-test). The tests below still run in ``make test`` at the maximum point with
-shorter stimulus than at the other points, to bound the run time.
-
-- ``fce_lookup/table_fill`` fills one bank (``+banks=1``), so the 90%
-  occupancy at the top is measured on bank 0 only in ``make test``.
-  ``make regress`` also fills all eight banks
-  (``fce_lookup/table_fill_all_banks``).
-- ``exact_path/random_ops``, ``tcam_path/random_ops`` and
-  ``lookup/random_mixed`` run 300 operations, 12 operations and 60
-  commands.
+``make test`` runs four top-level tests at the maximum point and no unit
+test there, and ``make regress`` runs every test there (README, Build and
+test). In ``make regress``, ``fce_lookup/table_fill`` fills one bank
+(``+banks=1``) and ``fce_lookup/table_fill_all_banks`` all eight, and
+``exact_path/random_ops``, ``tcam_path/random_ops`` and
+``lookup/random_mixed`` run 300 operations, 12 operations and 100
+commands at the maximum point.
 
 ``make regress`` runs the maximum-point tests that left ``make test`` at
 full length, among them the timed aging pass of
@@ -373,9 +368,10 @@ full length, among them the timed aging pass of
 regress`` below), the
 insert load over all banks of ``fce_lookup/insert_load``, the 40% fill of
 ``fce_nic/hitless_update`` and the whole pass of
-``fce_nic/stats_under_load``. A release may carry the shorter runs of
-``make test``, because ``make regress`` runs the same tests at full
-length.
+``fce_nic/stats_under_load``. A release may carry the shorter runs,
+because the same tests run at full length at the other points and
+``fce_lookup/table_fill_all_banks`` fills every bank at the maximum
+point.
 
 ``make regress`` was run whole on the release code (README, Build and
 test) and passed all 440 tests, among them the 21 maximum-point runs of
@@ -398,12 +394,8 @@ by a failing test. Each says why a release may carry it.
   zero by the parse steps that the fixed schedule runs before them. Such
   input breaks the stream rules, and the specification leaves the frame's
   key unspecified (section 2.3). The frame is still classified, delivered
-  and counted as one frame, so a release may carry it. Some top-level
-  tests send such frames and expect the key of the whole frame
-  (``store_frame`` and ``store_latency`` of the specification path tests,
-  and a last beat 1,500 cycles late in the register tests). Their headers
-  lie in the first beat, so the expectation holds for this design, but it
-  rests on behaviour that the specification does not promise.
+  and counted as one frame, which ``fce_nic/spec_counter_wrap`` checks for
+  a last beat 1,500 cycles late, so a release may carry it.
 - The editor takes the old values of the DSCP, the IPv4 addresses and the
   L4 ports for its checksum updates from the key, not from the frame. This
   holds because the key fields are extracted from the same header bytes
@@ -564,28 +556,6 @@ by a failing test. Each says why a release may carry it.
   register or RAM model by name, so a renamed instance fails the build
   rather than the check. This is a limit of the testbench, and it cannot
   let a check pass unnoticed.
-- The reference model fills the L4 fields from a recorded L4 header even
-  without an IP header, where the specification and the design give 0
-  (specification, section 3.2). The reset graph and the IPv6 and VXLAN
-  graph always put an IP header before an L4 header, so no test reaches
-  the difference, and a release may carry it until a custom graph test
-  does.
-- The nic testbench applies a MISS_CFG write to frames as soon as it is
-  written, while the design takes the value in force when the frame's
-  result is taken (specification, section 6.5). Every test changes
-  MISS_CFG only while no frame is in flight, so no test reaches the
-  difference, and a release may carry it.
-- Some top-level checks are looser than the specification. The ternary
-  update bound is checked from the doorbell with 64 cycles added to the
-  1,024 of section 9.3, and a frame's lookup window accepts a command rung
-  up to 48 cycles after the frame's first beat, where section 10.1 gives
-  t + 18. The register tests place the offer of a 60-byte miss's record at
-  t + 38 in their comments and step reports, where section 7.1 gives t + 40,
-  and the token bucket assumption of the nic testbench that a burst of one
-  at period 8 never refuses misses 8 cycles apart does not hold for a
-  one-beat record after a two-beat one (section 7.1). No current test uses
-  that setting. A release may carry these, because each check still fails
-  on a design that breaks the looser bound.
 - A frame whose DROP rule carries a tag push needs the editor input FIFO
   room of a push, so beyond line rate it can be late where the same frame
   with no push would be classified and counted in DROP_ACTION. The

@@ -189,8 +189,11 @@ slot field can exceed TCAM_ENTRIES. The aging initialization sweep
 testbench's own size of 16 rule IDs, and the tie order of inv_lookup
 (lookup/tie_order) at the minimum and maximum points.
 ``make test``, which CI runs, takes every test at the minimum and default
-points and, at the maximum point and at 4-bit slices, only the tests of
-what those builds alone have. dv/regress.txt lists the tests that only
+points. At the maximum point it runs four top-level tests (fce_nic
+line_rate, miss_cfg_flight and graph_no_ip, and fce_lookup
+worked_example), so that 8 banks of 16K entries, 2,048 ternary entries
+and rule ID bit 17 are built and run in every landing, and at 4-bit
+slices the tests of what that build alone has. dv/regress.txt lists the tests that only
 ``make regress`` runs. The tests that run with shorter stimulus or fewer
 checks at the maximum point are listed in section 3 of the known issues.
 The nic tests hand out rule IDs and ternary slots from the top of their
@@ -575,7 +578,9 @@ against its command.
      - Frames other than IPv4 have every IPv4 and L4 field, ip_fragment and
        header_malformed at zero
      - 3.2
-     - parse_directed
+     - parse_directed, graph_no_ip (a custom graph that goes from the
+       EtherType straight to TCP or ICMP, plain, tagged and under VXLAN over
+       IPv4 and IPv6, with the record keys and rule hits compared)
    * - 23
      - in_port is the receive port
      - 3.2
@@ -806,7 +811,10 @@ against its command.
      - A miss offers a MISS record and follows the port's miss policy,
        independent of the record
      - 6.5
-     - accounting, parse_directed
+     - accounting, parse_directed, miss_cfg_flight (MISS_CFG rewritten every
+       12 to 71 cycles under traffic of 75% misses, each miss held to the
+       value before the write's accept, after its response, or either
+       between, and some misses on each port see a change)
    * - 65
      - A classified frame completes in cycle max(t + 38, l + 4)
      - 6.6
@@ -988,7 +996,7 @@ against its command.
    * - 99
      - MISS_CFG sets the miss queue and policy of each port
      - 8.3
-     - accounting, parse_directed
+     - accounting, parse_directed, miss_cfg_flight
    * - 100
      - The staging registers keep their values after a doorbell and read back
        as written

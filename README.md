@@ -168,25 +168,23 @@ are synthesized at the maximum point (`make -C syn synth-max`) but not laid
 out there (implementation document, sections 4 and 5.5).
 
 make test leaves out the tests listed in dv/regress.txt, so that CI stays
-within its time on a machine of two cores. At the maximum point these are
-the nic tests other than smoke, line rate and accounting (beats back to back
-and paced), ternary retire and the counter edge test (stats_edge), the
-lookup-variant tests other than the
-worked example and the fill of one bank, and the exact-path insert-load
-test. The full-bank insert streams of both tops are among them, because
-each fills a bank of 16K entries and reads back every rule.
-At 4-bit slices they are the random tests of the lookup variant and of
-inv_lookup. They repeat at the maximum point what the smaller points check,
-while what only the maximum point has stays in make test: 8 banks of 16K
-entries, 2,048 ternary entries, rule ID bit 17, line rate and accounting.
-The ternary unit keeps all its tests at 4-bit slices, and the nic top keeps
-its ternary retire test there. make regress runs every test, and runs the
-aging, table-fill, insert-load, hitless-update and statistics-load tests of
-the maximum point at full length.
+within its time on a machine of two cores. At the maximum point make test
+keeps four top-level tests, the nic line rate, MISS_CFG and custom-graph
+tests and the worked example of the lookup variant, so that 8 banks of 16K
+entries, 2,048 ternary entries and rule ID bit 17 are built and run in
+every landing. Every other maximum-point test, those of the unit
+testbenches included, repeats there what the smaller points check and is
+in dv/regress.txt. At 4-bit slices they are the random tests of the lookup
+variant and of inv_lookup. The ternary unit keeps all its tests at 4-bit
+slices, and the nic top keeps its ternary retire test there. make regress
+runs every test, and runs the aging, table-fill, insert-load,
+hitless-update and statistics-load tests of the maximum point at full
+length.
 
 The runner compiles at most one top-level testbench a 5 GB of the
-machine's memory at once (four on 24 GB), because the compiler of each
-peaks at about 3.5 GB with the 512-bit key.
+machine's memory at once (four on 24 GB). The compiler of the nic
+testbench peaks at about 2.4 GB, and the rest is left to the simulations
+beside it.
 
 `make test TESTS=regex` runs a subset. The regex is searched in
 `tb/test/point`, not anchored, so `fce_nic/smoke/min` runs one test at one
