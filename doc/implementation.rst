@@ -3627,11 +3627,11 @@ issues, section 2).
 5.10 Layouts under the composed port budgets
 --------------------------------------------
 
-The runs below were laid out again under the port budgets of section 2.2,
-on the RTL with the disposition fix and the output FIFO reservation taken
-off last, by ``make -C syn pnr-one RUN=<run>`` with ``NUM_CORES=4`` on a
-copy of the repository, two at a time beside simulations. The rows are
-those of ``syn/report_table.py final --minutes``.
+The runs below were laid out under the port budgets of section 2.2 by
+``make -C syn pnr-one RUN=<run>`` with ``NUM_CORES=4`` on a copy of the
+repository, two at a time beside simulations, each on the RTL and the
+connection rows in force when it ran. The rows are those of
+``syn/report_table.py final --minutes``.
 
 .. list-table:: Layout results at 450 MHz under the composed port budgets
    :header-rows: 1
@@ -3700,22 +3700,54 @@ those of ``syn/report_table.py final --minutes``.
      - 0
      - 0
      - 26
+   * - ``inv_edit_excq``
+     - default
+     - 23,663
+     - 0
+     - 6
+     - 171.5
+     - 199.8
+     - 100.1
+     - 121.7
+     - +32.2
+     - +63.0
+     - +285.6
+     - +23.3
+     - 0
+     - 0
+     - 31
+   * - ``inv_edit_line``
+     - default
+     - 16,763
+     - 9
+     - 530
+     - 198.4
+     - 238.7
+     - 116.0
+     - 146.0
+     - +17.8
+     - +31.2
+     - +353.8
+     - +14.5
+     - 0
+     - 0
+     - 26
    * - ``inv_edit_ofifo``
      - default
-     - 18,661
+     - 18,107
      - 36
-     - 4,283
-     - 237.7
-     - 321.3
-     - 143.6
-     - 203.9
-     - -148.0
-     - +56.4
-     - +253.5
-     - +24.0
+     - 3,703
+     - 234.4
+     - 313.3
+     - 141.5
+     - 198.4
+     - +8.8
+     - +45.8
+     - +363.0
+     - +21.7
      - 0
      - 0
-     - 38
+     - 40
    * - ``inv_exact_issue``
      - default
      - 2,597
@@ -3732,6 +3764,38 @@ those of ``syn/report_table.py final --minutes``.
      - 0
      - 0
      - 10
+   * - ``inv_key_arb``
+     - default
+     - 13,220
+     - 0
+     - 1,054
+     - 156.6
+     - 181.7
+     - 87.5
+     - 104.3
+     - +192.0
+     - +52.7
+     - +546.1
+     - +19.8
+     - 0
+     - 0
+     - 25
+   * - ``inv_lookup_cmd``
+     - default
+     - 12,812
+     - 0
+     - 3,713
+     - 162.2
+     - 204.4
+     - 94.2
+     - 124.3
+     - +2.7
+     - +51.3
+     - +83.5
+     - +19.3
+     - 0
+     - 0
+     - 18
    * - ``inv_nic_route``
      - default
      - 17
@@ -3748,6 +3812,22 @@ those of ``syn/report_table.py final --minutes``.
      - 0
      - 0
      - 2
+   * - ``inv_pipe_port``
+     - default
+     - 8,421
+     - 0
+     - 620
+     - 126.7
+     - 152.7
+     - 69.3
+     - 87.0
+     - +28.6
+     - +40.3
+     - +109.2
+     - +21.5
+     - 0
+     - 0
+     - 18
    * - ``inv_profile``
      - default
      - 17,602
@@ -3780,6 +3860,70 @@ those of ``syn/report_table.py final --minutes``.
      - 0
      - 0
      - 3
+   * - ``inv_stats``
+     - min
+     - 20,690
+     - 72
+     - 1,913
+     - 297.7
+     - 420.7
+     - 172.0
+     - 282.8
+     - +197.9
+     - +58.6
+     - +380.4
+     - +11.0
+     - 0
+     - 0
+     - 36
+   * - ``inv_tcam_match``
+     - min
+     - 27,550
+     - 0
+     - 3,770
+     - 166.9
+     - 210.6
+     - 94.6
+     - 124.2
+     - -13.4
+     - +24.1
+     - +258.1
+     - +18.4
+     - 0
+     - 0
+     - 66
+   * - ``inv_tcam_prio``
+     - min
+     - 8,776
+     - 0
+     - 48
+     - 107.6
+     - 125.4
+     - 58.0
+     - 71.1
+     - +42.5
+     - +41.9
+     - +598.3
+     - +24.8
+     - 0
+     - 0
+     - 9
+   * - ``inv_tcam_slice``
+     - default
+     - 10,348
+     - 16
+     - 73
+     - 182.7
+     - 252.2
+     - 109.4
+     - 164.2
+     - +171.5
+     - +63.9
+     - +313.1
+     - +20.1
+     - 0
+     - 0
+     - 17
    * - ``inv_tcam_upd``
      - default
      - 8,426
@@ -3795,34 +3939,112 @@ those of ``syn/report_table.py final --minutes``.
      - +18.4
      - 0
      - 0
-     - 14
+     - 10
 
-Every run above signed off at both corners except ``inv_edit_ofifo``.
-``inv_exact_issue`` missed WC setup by 9.8 ps in its first attempt, on the
-path from ``key_valid_i`` through the 512-bit key select to
-``profile_key_o`` (6 levels), so its connection to ``inv_profile``, whose
-``key_i`` goes straight to flops, was moved from 1,200 to 1,300 ps, and
-the second attempt above signed off. ``inv_edit_ofifo`` misses WC setup by
-148.0 ps in its first attempt, on the path from ``reserve_valid_i`` into
-the free count (15 levels), which the reservation reaches at 1,611 ps
-through the disposition. Two earlier detailed routes of that run were
-stopped by the kernel for lack of memory and are not counted as attempts.
+Every run in the table signed off at both corners except
+``inv_tcam_match`` at the minimum point, whose second attempt is shown.
+
+Each attempt that missed, and the change made for the next one, is
+listed below.
+
+.. list-table:: Attempts that missed under the composed port budgets
+   :header-rows: 1
+
+   * - Run
+     - Attempt
+     - Miss
+     - Change
+   * - ``inv_exact_issue``
+     - 1
+     - WC setup -9.8 ps, ``key_valid_i`` through the 512-bit key select to
+       ``profile_key_o`` (6 levels)
+     - issued key to ``inv_profile``, whose ``key_i`` goes straight to
+       flops, from 1,200 to 1,300 ps
+   * - ``inv_edit_ofifo``
+     - 1
+     - WC setup -148.0 ps, ``reserve_valid_i`` into the free count (15
+       levels), with the reservation at 1,611 ps through the disposition
+     - the reservation is registered and taken off the count one cycle
+       later, and ``free_o`` subtracts the registered reservation, so it
+       shows the same value in every cycle as before
+   * - ``inv_lookup_cmd``
+     - 1
+     - WC setup -5.4 ps, ``tcam_rule_op_i`` to ``rule_op_o`` (4 levels)
+     - rule operation to ``inv_ctrl`` from 700 to 730 ps
+   * - ``inv_tcam_match``, minimum point
+     - 1
+     - WC setup -6.0 ps, ``op_retire_slot_i`` to ``retire_rule_o`` (11
+       levels)
+     - slot and retire rules to ``inv_tcam_upd``, which go through one
+       multiplexer to flops, from 1,250 to 1,290 ps, and ``inv_tcam_upd``
+       laid out again under them with the same figures
+   * - ``inv_tcam_match``, minimum point
+     - 2
+     - WC setup -13.4 ps, ``op_slot_i`` to ``slot_rule_o`` (10 levels), with
+       3,770 hold buffers against 3,543
+     - none, listed as a miss after two attempts with its best figure of
+       -6.0 ps (known issues)
+   * - ``inv_stats``, minimum point
+     - 1
+     - WC setup -120.9 ps, ``host_valid_i`` through one AND gate to
+       ``scan_ready_o`` (12 cells, 6 of them hold buffers), with 134.5 ps
+       between its latest and earliest clock pins at WC
+     - a scan offered beside a host op is held for one cycle and goes
+       first, so that both readys come from flops, and the scan ready
+       takes the default arrival time
+   * - ``inv_lookup_action``, minimum point
+     - 1
+     - global routing ended with 31 overflowed edges, all at the east die
+       edge beside the action and delay-line macros, after 9,445 hold
+       buffers for 2,035 endpoints
+     - none yet
+
+An output must hold its value until the hold budget has passed after the
+latest clock pin, so every output flop clocked earlier needs that skew in
+hold delay as well. In ``inv_lookup_action`` the pins were placed on all
+four edges, and the clock tree that reached the flops beside them spread
+from 316.7 ps to 492.3 ps at BC. About 75% of its hold buffers sit on
+``result_o`` and ``issue_key_o``, and about 790 pins were placed on the
+east edge facing the macros, where the overflow is. A trial not in the
+flow, which keeps pins off every die edge that faces a macro within
+20 um, cut the BC clock spread to 132.0 ps and the hold buffers after the
+clock tree to 6,771, and its global routing finished without overflow.
+After the repair on global routes it had 11,430 hold buffers and missed
+WC setup by 0.5 ps at ``result_valid_o``, so it was not laid out further.
 
 Hold buffers grew with the hold budget, which now requires of each side
-what neither side had covered: ``inv_edit_ofifo`` has 4,283 against 198
+what neither side had covered: ``inv_edit_ofifo`` has 3,703 against 198
 in section 5.4.1, and ``inv_tcam_upd`` 2,038 and ``inv_profile`` 4,112
 against none in section 5.9.
 
-The detailed route of ``inv_pipe_port`` was stopped by the kernel for lack
-of memory, and the runs of ``inv_tcam_prio`` and ``inv_lookup_cmd`` were
-stopped to free memory for the simulations. None of them counts as an
-attempt. The other runs of ``make pnr`` are not yet laid out under these
-budgets: ``inv_pipe_port``, ``inv_tcam_prio``, ``inv_lookup_cmd``,
-``inv_lookup_action``, ``inv_tcam_slice``, ``inv_edit_line``,
-``inv_ingress``, ``inv_key_arb``, ``inv_tcam_match``, ``inv_stats``,
-``inv_edit_excq``, ``inv_edit_rewrite``, ``inv_cuckoo_slots``,
-``inv_exact``, ``inv_cuckoo_seq``, ``inv_cuckoo_search``, ``inv_ctrl``,
-``inv_edit_shift`` and ``inv_excp``.
+``inv_age`` was laid out while the scan ready of ``inv_stats`` had its own
+arrival time of 1,500 ps. Its input now takes the default, which is
+earlier, and its minimum delays are unchanged, so its sign-off holds.
+
+Runs that the kernel stopped for lack of memory, or that were stopped to
+free memory for another run or for simulations, are not counted as
+attempts: ``inv_pipe_port``, ``inv_tcam_prio``, ``inv_lookup_cmd``,
+``inv_tcam_match`` and ``inv_edit_excq`` once each and ``inv_edit_ofifo``
+twice, each laid out again from synthesis.
+
+The other runs of ``make pnr`` are not yet laid out under these budgets:
+``inv_edit_rewrite``, ``inv_edit_shift``,
+``inv_cuckoo_search``, ``inv_cuckoo_seq``, ``inv_cuckoo_slots``,
+``inv_exact`` at the minimum point, ``inv_ctrl``, ``inv_excp`` and
+``inv_ingress``.
+
+``inv_ingress`` cannot be laid out whole on the release 2.0 RTL, and its
+synthesis does not finish. Separate syntheses (``make -C syn synth-one``)
+give the parser with its ten steps left as black boxes 250,890 cells,
+about 182,000 of them in the copy selects of the stages, each step
+25,748 cells without its input registers and the capture part 4,132
+cells, so one port comes to about 512,000 cells. A stage with its step
+and copy select is about 49,000 cells, past 40,000 as well. Its layout
+needs the parser split into modules that are runs of their own (the
+capture part, a parse stage, the copy select of a stage and the key
+extraction) with connection rows between the stages, and
+``inv_parse_graph`` (114,619 cells) needs a scope of its own. Neither is
+done.
 
 5.11 Ternary parts with 4-bit slices
 ------------------------------------

@@ -133,13 +133,13 @@ fully measured. Measured figures name the make target that measured them.
        5.8). The synthesis of ``inv_ingress`` with its ten stages was
        stopped after 65 minutes in technology mapping, so the parse stage
        in place, behind its copy and window multiplexers, is not timed.
-       Six layouts of ``make pnr`` were run again on this RTL and signed
-       off (section 5.9). Not yet run on this RTL: ``make synth`` of both
-       variants, the maximum point, and the other layouts of ``make pnr``,
-       whose figures below are of the release 1.0 RTL. ``inv_excp`` (63,195
-       cells), ``inv_cuckoo`` and ``inv_parse_graph`` are past 40,000
-       cells, and ``inv_ingress`` has grown with the stages, so the layout
-       scope must be revisited. A release may not carry this.
+       The layouts on this RTL are listed in the row on port budgets
+       below. Not yet run on this RTL: ``make synth`` of both variants and
+       the maximum point. ``inv_excp`` (63,195 cells), ``inv_cuckoo`` and
+       ``inv_parse_graph`` are past 40,000 cells, and ``inv_ingress`` with
+       the ten parse stages is about 512,000 cells a port, so the layout
+       scope must be revisited (implementation document, section 5.10). A
+       release may not carry this.
    * - 450 MHz with 4-bit slices
      - ``make -C syn synth-slice4`` synthesizes the ternary parts that take
        the slice width at 4-bit slices with 512 entries and with 2,048
@@ -168,26 +168,35 @@ fully measured. Measured figures name the make target that measured them.
        not carry this until they are timed again under the composed
        budgets.
    * - Port budgets that compose
-     - The budgets under which the layouts below were signed off gave each
-       side of a port 70% of the period, let an output change 20 ps before
-       the neighbour's clock and took the input to change 111 ps after it,
-       so a joined path could take 140% of the period and 131 ps of hold
-       delay was required of neither side. ``syn/constraint.sdc`` now
-       gives every connection one arrival time for both sides, a wire
-       allowance and a hold budget shared by both sides, with rows of
-       their own for the 53 outputs that depend on inputs within the
-       cycle, and it stops on budgets that break either rule (shown on
-       the earlier values). Laid out again under these budgets (``make -C
-       syn pnr-one``, implementation document, section 5.10) and signed
-       off at WC and BC: ``inv_age`` and ``inv_cuckoo_fill`` at the minimum point,
-       ``inv_edit_disp``, ``inv_exact_issue`` (in its second attempt),
-       ``inv_nic_route``, ``inv_profile``, ``inv_resolve`` and
-       ``inv_tcam_upd``. Missed: ``inv_edit_ofifo`` in its first attempt, by 148.0 ps of WC
-       setup on the path from its reservation input into its free count,
-       which comes through the disposition late in the cycle. Not yet
-       laid out under them: the other 19 runs of ``make pnr``, listed in that section. The parse graph store is in
-       no layout run, so its register read path between two ports of
-       ``inv_ctrl`` is budgeted nowhere. A release may not carry this.
+     - The budgets under which the layouts of the next row were signed off
+       gave each side of a port 70% of the period and left 131 ps of hold
+       delay to neither side, so they did not compose.
+       ``syn/constraint.sdc`` gives every connection one arrival time for
+       both sides, a wire allowance and a hold budget shared by both
+       sides, with rows of their own for the 55 outputs that depend on
+       inputs within the cycle, and it stops on budgets that break either
+       rule. Signed off under these budgets at WC and BC (``make -C syn
+       pnr-one``, implementation document, section 5.10), 17 runs:
+       ``inv_age``, ``inv_cuckoo_fill``, ``inv_stats`` and
+       ``inv_tcam_prio`` at the minimum point, and ``inv_edit_disp``,
+       ``inv_edit_excq``, ``inv_edit_line``, ``inv_edit_ofifo``,
+       ``inv_exact_issue``, ``inv_key_arb``, ``inv_lookup_cmd``,
+       ``inv_nic_route``, ``inv_pipe_port``, ``inv_profile``,
+       ``inv_resolve``, ``inv_tcam_slice`` and ``inv_tcam_upd``. Missed:
+       ``inv_tcam_match`` at the minimum point after two attempts, best
+       WC setup -6.0 ps on the slot read from ``op_slot_i`` and
+       ``op_retire_slot_i`` to the slot and retire rules (10 to 12
+       levels), and ``inv_lookup_action`` at the minimum point in its
+       first attempt, whose global routing overflowed at the east die edge
+       after 9,445 hold buffers. Not yet laid out under them:
+       ``inv_edit_rewrite``, ``inv_edit_shift``, ``inv_cuckoo_search``,
+       ``inv_cuckoo_seq``, ``inv_cuckoo_slots``, ``inv_exact``,
+       ``inv_ctrl`` and ``inv_excp``. ``inv_ingress`` cannot be laid out
+       whole with the ten parse stages (about 512,000 cells a port) until
+       the parser is split into runs of its own, and ``inv_parse_graph``
+       (114,619 cells) is in no layout run. Its paths between two ports of
+       ``inv_ctrl`` and its graph to the parse steps are budgeted by
+       connection rows. A release may not carry this.
    * - ``make pnr`` sign-off of every run
      - The sign-offs in this row were made under the port budgets that did
        not compose (row above). The port delays are referred to each unit's own clock pins, the
@@ -308,48 +317,18 @@ fully measured. Measured figures name the make target that measured them.
    * - CI run time
      - The requirements aim at ten minutes for ``make lint elab test`` and
        at half an hour for the whole CI run, and the project keeps the run
-       within 120 minutes on two cores. The .ci/run on the release code, on a clean
-       clone with an empty HOME and two CPUs (``taskset``), beside the
-       regression, a layout and the gate-level runs for its first hour,
-       passed in 4,907 s (81.8 minutes): ``make lint elab test`` 3,737 s
-       (370 tests, 34 builds), ``make rewrite`` 1 s, ``make regs`` under
-       1 s, ``make mutants`` 487 s (31 rows), ``make formal`` 675 s (4
-       jobs) and ``make coverage`` 7 s (99.4% of 2,820 lines, 98.5% of
-       1,094 branches). The two-core limit was met. The last run on all
-       eight CPUs, on earlier test code, took 1,631 s, which met the
-       half-hour aim, with 1,054 s
-       for ``make lint elab test``, so the ten-minute aim was not met on
-       either. Most of that time is the Verilator builds (5,537 s of build
-       wall time on two slots in the release run). A release may carry
-       this, because the aims are aims and the two-core limit holds.
-       With the 512-bit key, .ci/run on a clean clone with an empty HOME
-       on all eight CPUs passed in 1,312 s: ``make lint elab test`` 994 s
-       (398 tests, 35 builds), ``make mutants`` 309 s (31 rows), ``make
-       formal`` 340 s beside them and ``make coverage`` 8 s (99.4% of 2,907
-       lines, 98.6% of 1,106 branches). It was not run on two CPUs. From
-       the CPU time of its builds and tests (about 7,000 s) and of the
-       proofs (about 3,500 s, the relocation proof grown from 66 s to about
-       340 s a task), a two-core run is estimated at about 100 minutes,
-       within the limit but with little margin, and it must be measured.
-       With the parser, .ci/run on a clean clone with an empty HOME on all
-       eight CPUs ran ``make lint elab test`` in 1,815 s (442 tests passed,
-       37 builds, each top-level build about 950 s of one CPU), ``make
-       mutants`` in 642 s (34 rows, every one killed or waived) and ``make
-       formal`` in 362 s beside them. Its coverage step found the parse
-       graph testbench without reset snapshots and the pending-cut cover
-       point unreachable, both fixed since on the same RTL, with 98.1% of
-       3,246 lines and 98.8% of 1,205 branches. The builds' CPU time grew
-       to about 6,900 s, so a two-core run is now estimated at about two
-       hours, at the limit, and the ten-minute aim of ``make lint elab
-       test`` is missed further. With the late store-and-forward test,
-       .ci/run on a clean clone with an empty HOME on all eight CPUs, beside
-       two layouts and two timing reports, passed in 3,647 s: ``make lint
-       elab test`` 2,866 s (444 tests), ``make mutants`` 707 s (34 rows),
-       ``make formal`` 468 s beside them and ``make coverage`` 12 s (98.1%
-       of 3,244 lines, 98.8% of 1,207 branches). It used about 18,000 s of
-       CPU on the shared machine, which points to a two-core run past the
-       120-minute limit, and that run is not measured. A release may not carry
-       an unmeasured two-core run.
+       within 120 minutes on two cores. The last .ci/run, on a clean clone
+       with an empty HOME on all eight CPUs beside one or two layouts,
+       passed in 1,666 s, which meets the half-hour aim: ``make lint elab
+       test`` 1,273 s (415 tests, 32 builds), ``make mutants`` 377 s (34
+       rows, every one killed, proved equivalent or waived), ``make
+       formal`` 228 s (4 jobs) and ``make coverage`` 11 s (98.1% of 3,262
+       lines, 98.8% of 1,217 branches). The ten-minute aim is missed. Its
+       builds took 3,971 s of CPU and its tests 3,303 s, so on two cores
+       ``make lint elab test`` is estimated at about 62 minutes and the
+       whole run, with the mutants and the proofs after it, at about 95
+       minutes. The two-core run is estimated, not measured, and a release
+       may not carry an unmeasured two-core run.
 
 3. Reduced checks at the maximum point
 ======================================
