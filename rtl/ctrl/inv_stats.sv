@@ -180,32 +180,31 @@ module inv_stats
   logic     [SIDE_CNT_W-1:0] side_count_q;
   logic                      scan_held_q;
   logic     [    ADDR_W-1:0] scan_held_rule_q;
+  logic                      intake_open;
   logic                      scan_collide;
+  logic     [    ADDR_W-1:0] scan_rule;
 
   // Host ops win over scans. The age scanner runs for long stretches and a
   // command waits on its host op. A scan offered beside a host op is held
   // for one cycle and goes first, so that neither ready depends on the other
   // side's valid, which arrives late through the control unit.
   assign side_room    = alive_q && (32'(side_count_q) < SIDE_DEPTH);
-  assign host_ready_o = side_room && !scan_held_q;
-  assign scan_ready_o = side_room && !scan_held_q;
-  assign scan_collide = host_valid_i && scan_valid_i && scan_ready_o;
-  assign side_push    = scan_held_q ? side_room
-                      : ((host_valid_i && host_ready_o) || (scan_valid_i && scan_ready_o));
+  assign intake_open  = side_room && !scan_held_q;
+  assign host_ready_o = intake_open;
+  assign scan_ready_o = intake_open;
+  assign scan_collide = intake_open && host_valid_i && scan_valid_i;
+  assign side_push    = scan_held_q ? side_room : (intake_open && (host_valid_i || scan_valid_i));
+  assign scan_rule    = scan_held_q ? scan_held_rule_q : scan_rule_i[ADDR_W-1:0];
 
   always_comb begin
     side_op   = '0;
     side_scan = 1'b0;
-    if (scan_held_q) begin
-      side_op.rule      = scan_held_rule_q;
-      side_scan         = 1'b1;
-      side_op.clear_hit = 1'b1;
-    end else if (host_valid_i) begin
+    if (host_valid_i && !scan_held_q) begin
       side_op.rule        = host_i.rule_id[ADDR_W-1:0];
       side_op.clear_count = (host_i.kind == HOP_READ_CLEAR) || (host_i.kind == HOP_CLEAR);
       side_op.clear_hit   = (host_i.kind == HOP_CLEAR);
     end else begin
-      side_op.rule      = scan_rule_i[ADDR_W-1:0];
+      side_op.rule      = scan_rule;
       side_scan         = 1'b1;
       side_op.clear_hit = 1'b1;
     end
