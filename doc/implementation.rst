@@ -4017,6 +4017,11 @@ what neither side had covered: ``inv_edit_ofifo`` has 3,703 against 198
 in section 5.4.1, and ``inv_tcam_upd`` 2,038 and ``inv_profile`` 4,112
 against none in section 5.9.
 
+The intake of ``inv_stats`` was written more simply after its layout. The
+two versions were proved equivalent at RULE_IDS = 64 by ``equiv_make`` and
+``equiv_induct`` in Yosys, which finds the planted scan fault of the
+mutant table unproven, so the layout stands for the current RTL.
+
 ``inv_age`` was laid out while the scan ready of ``inv_stats`` had its own
 arrival time of 1,500 ps. Its input now takes the default, which is
 earlier, and its minimum delays are unchanged, so its sign-off holds.
