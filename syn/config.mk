@@ -127,6 +127,11 @@ export PRE_GLOBAL_PLACE_TCL         = $(SYN_DIR)/reset_untimed.tcl
 # with macro rows. Its clock tree then reached the registers in the pin
 # channels over 291 ps to 696 ps at BC, and hold repair on the inputs
 # stopped at the buffer cap, so its macros count at the target as well.
+#
+# Its macro rows also reach the east die edge, and the pins placed along
+# them overflowed global routing there, so no pin goes on a stretch of edge
+# within 20 um of a macro (pin_tracks.tcl).
 ifeq ($(DESIGN_NAME):$(INV_POINT),inv_lookup_action:min)
-  export INV_MACROS_AT_TARGET = 1
+  export INV_MACROS_AT_TARGET     = 1
+  export INV_PINS_CLEAR_OF_MACROS = 20
 endif

@@ -39,7 +39,17 @@ proc inv_clock_extremes {} {
 # The delay values are read back from the constraints in force, so
 # constraint.sdc stays their only source. Nothing changes while clk_i is
 # ideal.
-proc inv_refer_port_delays {check corner} {
+#
+# Hold repair guards setup as it inserts buffers, but under the hold
+# references it would see the setup check of a port from the wrong clock
+# pin: an input launched from the earliest pin and an output captured at
+# the latest, which makes a port path look up to the clock spread longer
+# in setup slack than it is. With setup_guard set, a hold reference keeps
+# its minimum delays and adds the spread between the latest and earliest
+# clock pins at WC to every maximum delay, so the guard sees no more setup
+# slack than the setup check has. inv_restore_port_delays puts the values
+# of the constraints back afterwards.
+proc inv_refer_port_delays {check corner {setup_guard 0}} {
   set ::inv_reference_cells {}
   if {![get_property [get_clocks clk_i] is_propagated]} {
     return {}
@@ -95,13 +105,37 @@ proc inv_refer_port_delays {check corner} {
       error "port_reference: no single pin $pin"
     }
   }
+  set shift 0.0
+  if {$check == "hold" && $setup_guard} {
+    lassign [dict get $extremes WC] wc_early - wc_late -
+    set shift [expr {$wc_late - $wc_early}]
+  }
+  set ::inv_port_delays {}
   dict for {key ports} $groups {
     lassign $key kind bound value
     set pin [expr {$kind == "input" ? $input_pin : $output_pin}]
+    lappend ::inv_port_delays [list $kind $bound $value $pin $ports]
+    if {$bound == "max"} {
+      set value [expr {$value + $shift}]
+    }
     set_${kind}_delay -clock clk_i -$bound -add_delay -reference_pin [get_pins $pin] \
       $value [get_ports $ports]
   }
-  puts [format "port reference %s %s: inputs from %s, outputs at %s" \
-    $check $corner $input_pin $output_pin]
+  puts [format "port reference %s %s: inputs from %s, outputs at %s%s" \
+    $check $corner $input_pin $output_pin \
+    [expr {$shift > 0.0 ? [format ", maximum delays %.1f ps later for the setup guard" $shift] : ""}]]
   return $extremes
+}
+
+# Puts back the delay values of the constraints on the references of the
+# last inv_refer_port_delays, after a repair under the setup guard.
+proc inv_restore_port_delays {} {
+  if {![info exists ::inv_port_delays]} {
+    return
+  }
+  foreach entry $::inv_port_delays {
+    lassign $entry kind bound value pin ports
+    set_${kind}_delay -clock clk_i -$bound -add_delay -reference_pin [get_pins $pin] \
+      $value [get_ports $ports]
+  }
 }

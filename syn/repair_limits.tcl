@@ -10,7 +10,8 @@ source [file join [file dirname [info script]] port_reference.tcl]
 # the resizer's default cap of 20% of its instances, so the cap is raised.
 # Each repair after the clock tree first refers the port delays to the
 # tree as it stands (constraint.sdc, port budgets), for setup at the slow
-# corner and for hold at the fast one.
+# corner and for hold at the fast one, and the hold pass guards setup
+# with the maximum delays moved by the clock spread (port_reference.tcl).
 rename repair_timing_helper repair_timing_helper_default
 
 proc repair_timing_helper {args} {
@@ -32,7 +33,7 @@ proc repair_timing_helper {args} {
   # the only failing load of a net. Hold repair only inserts buffers and
   # sizes its own, so the references are released for the hold pass.
   if {$hold} {
-    inv_refer_port_delays hold BC
+    inv_refer_port_delays hold BC 1
     set references {}
     if {[llength $::inv_reference_cells] > 0} {
       set references [get_cells $::inv_reference_cells]
@@ -42,5 +43,6 @@ proc repair_timing_helper {args} {
     if {[llength $references] > 0} {
       set_dont_touch $references
     }
+    inv_restore_port_delays
   }
 }
