@@ -131,7 +131,15 @@ export PRE_GLOBAL_PLACE_TCL         = $(SYN_DIR)/reset_untimed.tcl
 # Its macro rows also reach the east die edge, and the pins placed along
 # them overflowed global routing there, so no pin goes on a stretch of edge
 # within 20 um of a macro (pin_tracks.tcl).
+#
+# Its output registers then sit along the edges that keep their pins, and
+# the default clock tree reached some of them over long leaf wires, 197.8 ps
+# after the earliest register at BC. Buffers every 40 um and clusters of at
+# most 16 sinks within 30 um brought the spread to 134.9 ps.
 ifeq ($(DESIGN_NAME):$(INV_POINT),inv_lookup_action:min)
   export INV_MACROS_AT_TARGET     = 1
   export INV_PINS_CLEAR_OF_MACROS = 20
+  export CTS_BUF_DISTANCE         = 40
+  export CTS_CLUSTER_DIAMETER     = 30
+  export CTS_CLUSTER_SIZE         = 16
 endif
