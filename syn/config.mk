@@ -143,3 +143,14 @@ ifeq ($(DESIGN_NAME):$(INV_POINT),inv_lookup_action:min)
   export CTS_CLUSTER_DIAMETER     = 30
   export CTS_CLUSTER_SIZE         = 16
 endif
+
+# The exact banks at the minimum point reached a twentieth of their
+# registers 80 ps to 200 ps after the rest, over long unbuffered wires from
+# the last branch of the tree to leaf buffers beside the macros. Buffers
+# every 40 um, clusters of at most 16 sinks within 30 um and a tree that
+# may cross the macros took the BC spread from 265.4 ps to 207.9 ps.
+ifeq ($(DESIGN_NAME):$(INV_POINT),inv_exact:min)
+  export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -distance_between_buffers 40 \
+                    -sink_clustering_max_diameter 30 -sink_clustering_size 16 \
+                    -no_obstruction_aware
+endif
