@@ -107,7 +107,7 @@ either rule. The values are listed below.
      - 4 fF
      - about four cell inputs on every output
 
-Twelve units have outputs that depend on inputs within the cycle (55
+Twelve units have outputs that depend on inputs within the cycle (51
 ports, all of them handshakes, grants, selects, the disposition of the
 editor and the register reads of the parse graph store). A path through such a unit crosses two connections in one cycle,
 and a path through two or three of them in a row crosses three or four.
@@ -126,7 +126,8 @@ below with the arrival times of their connections in order.
    * - Path
      - Arrival times (ps)
    * - rule operation from the kick engine or the ternary updater through
-       ``inv_lookup_cmd`` and ``inv_ctrl`` to ``inv_stats`` and ``inv_age``
+       ``inv_lookup_cmd`` to ``inv_ctrl``, which registers it, and from
+       ``inv_ctrl`` to ``inv_stats`` and ``inv_age``
      - 350, 730, 1,050
    * - completion of a rule operation back to its engine
      - 600, 900

@@ -173,7 +173,7 @@ fully measured. Measured figures name the make target that measured them.
        delay to neither side, so they did not compose.
        ``syn/constraint.sdc`` gives every connection one arrival time for
        both sides, a wire allowance and a hold budget shared by both
-       sides, with rows of their own for the 55 outputs that depend on
+       sides, with rows of their own for the 51 outputs that depend on
        inputs within the cycle, and it stops on budgets that break either
        rule. Signed off under these budgets at WC and BC (``make -C syn
        pnr-one``, implementation document, section 5.10), 17 runs:

@@ -239,19 +239,35 @@ module inv_ctrl_seq
   // the other kinds go to the age entry only
   // ===========================================================================
 
-  logic rop_stats_need;
-  logic rop_stats_sent_q;
-  logic rop_stats_done_q;
-  logic rop_age_sent_q;
-  logic rop_age_done_q;
-  logic rop_done_q;
-  logic rop_stats_valid;
-  logic seq_stats_valid;
+  logic         rop_valid_q;
+  inv_rule_op_t rop_q;
+  logic         rop_stats_need;
+  logic         rop_stats_sent_q;
+  logic         rop_stats_done_q;
+  logic         rop_age_sent_q;
+  logic         rop_age_done_q;
+  logic         rop_done_q;
+  logic         rop_stats_valid;
+  logic         seq_stats_valid;
 
-  assign rop_stats_need = (lk_rule_op_i.kind == RULE_PREP);
-  assign rop_stats_valid = lk_rule_op_valid_i && rop_stats_need && !rop_stats_sent_q && !rop_done_q;
-  assign age_op_valid_o = lk_rule_op_valid_i && !rop_age_sent_q && !rop_done_q;
-  assign age_op_o = lk_rule_op_i;
+  // The rule op is registered on its way in, so that no path runs from the
+  // lookup unit through this one to the counters or the age unit in one
+  // cycle. The copy drops with the done pulse, before the engine drops its
+  // request, so one op is never taken twice.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rop_valid_q <= 1'b0;
+      rop_q       <= '0;
+    end else begin
+      rop_valid_q <= lk_rule_op_valid_i && !rop_done_q;
+      rop_q       <= lk_rule_op_i;
+    end
+  end
+
+  assign rop_stats_need = (rop_q.kind == RULE_PREP);
+  assign rop_stats_valid = rop_valid_q && rop_stats_need && !rop_stats_sent_q && !rop_done_q;
+  assign age_op_valid_o = rop_valid_q && !rop_age_sent_q && !rop_done_q;
+  assign age_op_o = rop_q;
   assign seq_stats_valid = (state_q == SEQ_STATS_REQ);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -282,7 +298,7 @@ module inv_ctrl_seq
       if (rop_age_sent_q && age_op_done_i) begin
         rop_age_done_q <= 1'b1;
       end
-      rop_done_q <= lk_rule_op_valid_i && rop_age_done_q && (rop_stats_done_q || !rop_stats_need);
+      rop_done_q <= rop_valid_q && rop_age_done_q && (rop_stats_done_q || !rop_stats_need);
     end
   end
 
@@ -297,7 +313,7 @@ module inv_ctrl_seq
       st_host_o.rule_id = cur_rule_q;
     end else begin
       st_host_o.kind    = HOP_CLEAR;
-      st_host_o.rule_id = lk_rule_op_i.rule_id;
+      st_host_o.rule_id = rop_q.rule_id;
     end
   end
 
