@@ -76,7 +76,9 @@ proc inv_refer_port_delays {check corner {setup_guard 0}} {
     }
   }
   set ::inv_reference_cells [lsort -unique $cells]
+  inv_release_references
   set_dont_touch [get_cells $::inv_reference_cells]
+  odb::dbStringProperty_create [ord::get_db_block] inv_reference_cells $::inv_reference_cells
 
   set sdc [file join $::env(OBJECTS_DIR) port_reference.sdc]
   write_sdc -no_timestamp $sdc
@@ -125,6 +127,24 @@ proc inv_refer_port_delays {check corner {setup_guard 0}} {
     $check $corner $input_pin $output_pin \
     [expr {$shift > 0.0 ? [format ", maximum delays %.1f ps later for the setup guard" $shift] : ""}]]
   return $extremes
+}
+
+# The mark stays in the database from one step to the next, and a cell that
+# is no longer a reference would keep it and stop the hold repair of a
+# later step on its output (RSZ-3009). The block keeps the names of the
+# last references, so every call first releases those.
+proc inv_release_references {} {
+  set block [ord::get_db_block]
+  set property [odb::dbStringProperty_find $block inv_reference_cells]
+  if {$property == "NULL"} {
+    return
+  }
+  set names [$property getValue]
+  odb::dbProperty_destroy $property
+  set cells [get_cells -quiet $names]
+  if {[llength $cells] > 0} {
+    unset_dont_touch $cells
+  }
 }
 
 # Puts back the delay values of the constraints on the references of the
