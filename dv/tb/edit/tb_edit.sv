@@ -2624,170 +2624,28 @@ module tb_edit;
   // ===========================================================================
   // Dispatch
   // ===========================================================================
-  // Each test runs in a process of its own, which keeps every compiled
-  // process small.
-  bit start_test = 1'b0;
-  bit test_finished = 1'b0;
+  `include "tb_dispatch.svh"
 
-  initial begin
-    wait (start_test);
-    if (test_name == "line_rate") begin
-      test_line_rate();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "paced") begin
-      test_paced();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "ct_window") begin
-      test_ct_window();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "store_forward") begin
-      test_store_forward();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "late") begin
-      test_late();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "output_full") begin
-      test_output_full();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "jumbo") begin
-      test_jumbo();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "miss_policy") begin
-      test_miss_policy();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "action_ttl") begin
-      test_action_ttl();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "push_burst") begin
-      test_push_burst();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "fop_full") begin
-      test_fop_full();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "fop_overload") begin
-      test_fop_overload();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "checksum") begin
-      test_checksum();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "scapy") begin
-      test_scapy();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "reset_mid") begin
-      test_reset_mid();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "random") begin
-      test_random();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "ipv6") begin
-      test_ipv6();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "tunnel") begin
-      test_tunnel();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "reach") begin
-      test_reach();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "malformed") begin
-      test_malformed();
-      test_finished = 1'b1;
-    end
-  end
+  `TB_TEST(line_rate)
+  `TB_TEST(paced)
+  `TB_TEST(ct_window)
+  `TB_TEST(store_forward)
+  `TB_TEST(late)
+  `TB_TEST(output_full)
+  `TB_TEST(jumbo)
+  `TB_TEST(miss_policy)
+  `TB_TEST(action_ttl)
+  `TB_TEST(push_burst)
+  `TB_TEST(fop_full)
+  `TB_TEST(fop_overload)
+  `TB_TEST(checksum)
+  `TB_TEST(scapy)
+  `TB_TEST(reset_mid)
+  `TB_TEST(random)
+  `TB_TEST(ipv6)
+  `TB_TEST(tunnel)
+  `TB_TEST(reach)
+  `TB_TEST(malformed)
 
   // ===========================================================================
   // Main
@@ -2832,15 +2690,8 @@ module tb_edit;
     rst_n = 1'b1;
     repeat (5) @(posedge clk);
 
-    case (test_name)
-      "line_rate", "paced", "ct_window", "store_forward", "late", "output_full", "jumbo",
-      "miss_policy", "action_ttl", "push_burst", "fop_full", "fop_overload", "checksum", "scapy",
-      "reset_mid", "random", "ipv6", "tunnel", "reach", "malformed": begin
-        start_test = 1'b1;
-        wait (test_finished);
-      end
-      default: $fatal(1, "unknown test %s", test_name);
-    endcase
+    `TB_RUN_TEST
+    if (!test_found) $fatal(1, "unknown test %s", test_name);
     if (test_name != "miss_policy") begin
       score();
       check_intents();

@@ -710,6 +710,7 @@ module tb_fce_lookup #(
   // ===========================================================================
   // Tests
   // ===========================================================================
+  `include "tb_dispatch.svh"
   `include "tb_fce_lookup_tests.svh"
   `include "tb_fce_lookup_corner_tests.svh"
   `include "tb_fce_lookup_spec.svh"
@@ -719,297 +720,46 @@ module tb_fce_lookup #(
   // ===========================================================================
   // Dispatch
   // ===========================================================================
-  // Each test runs in a process of its own, which keeps every compiled
-  // process small.
-  bit start_test = 1'b0;
-  bit test_finished = 1'b0;
-
-  function automatic bit test_exists(string name);
-    /* verilator no_inline_task */
-    case (name)
-      // test sequences
-      "smoke", "worked_example", "reserve_updates", "lane_toggle", "table_fill", "random",
-      "counters_directed", "reserved_action", "evt_overflow", "accept_rate", "insert_load",
-      "credit_window", "full_insert", "reset_mid_traffic", "register_map", "reset_doorbell",
-      // corner cases
-      "tie_order", "bad_args", "delete_in_flight", "age_rules",
-      // specification traces
-      "spec_counter_wrap", "spec_command_fifo", "spec_drain_read", "spec_register_order",
-      "spec_aging_rules", "spec_age_collision", "spec_refused_insert", "spec_age_stop",
-      // wide key
-      "wide_line_rate", "wide_prefixes", "family_split", "wide_fill", "wide_tcam_update":
-        return 1'b1;
-      default: return 1'b0;
-    endcase
-  endfunction
-
   // test sequences
-  initial begin
-    wait (start_test);
-    if (test_name == "smoke") begin
-      test_smoke();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "worked_example") begin
-      test_worked_example();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "reserve_updates") begin
-      test_reserve_updates();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "lane_toggle") begin
-      test_lane_toggle();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "table_fill") begin
-      test_table_fill();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "random") begin
-      test_random();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "counters_directed") begin
-      test_counters_directed();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "reserved_action") begin
-      test_reserved_action();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "evt_overflow") begin
-      test_evt_overflow();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "accept_rate") begin
-      test_accept_rate();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "insert_load") begin
-      test_insert_load();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "credit_window") begin
-      test_credit_window();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "full_insert") begin
-      test_full_insert();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "reset_mid_traffic") begin
-      test_reset_mid_traffic();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "register_map") begin
-      test_register_map();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "reset_doorbell") begin
-      test_reset_doorbell();
-      test_finished = 1'b1;
-    end
-  end
+  `TB_TEST(smoke)
+  `TB_TEST(worked_example)
+  `TB_TEST(reserve_updates)
+  `TB_TEST(lane_toggle)
+  `TB_TEST(table_fill)
+  `TB_TEST(random)
+  `TB_TEST(counters_directed)
+  `TB_TEST(reserved_action)
+  `TB_TEST(evt_overflow)
+  `TB_TEST(accept_rate)
+  `TB_TEST(insert_load)
+  `TB_TEST(credit_window)
+  `TB_TEST(full_insert)
+  `TB_TEST(reset_mid_traffic)
+  `TB_TEST(register_map)
+  `TB_TEST(reset_doorbell)
 
   // corner cases
-  initial begin
-    wait (start_test);
-    if (test_name == "tie_order") begin
-      test_tie_order();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "bad_args") begin
-      test_bad_args();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "delete_in_flight") begin
-      test_delete_in_flight();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "age_rules") begin
-      test_age_rules();
-      test_finished = 1'b1;
-    end
-  end
+  `TB_TEST(tie_order)
+  `TB_TEST(bad_args)
+  `TB_TEST(delete_in_flight)
+  `TB_TEST(age_rules)
 
   // specification traces
-  initial begin
-    wait (start_test);
-    if (test_name == "spec_counter_wrap") begin
-      test_spec_counter_wrap();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "spec_command_fifo") begin
-      test_spec_command_fifo();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "spec_drain_read") begin
-      test_spec_drain_read();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "spec_register_order") begin
-      test_spec_register_order();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "spec_aging_rules") begin
-      test_spec_aging_rules();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "spec_age_collision") begin
-      test_spec_age_collision();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "spec_refused_insert") begin
-      test_spec_refused_insert();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "spec_age_stop") begin
-      test_spec_age_stop();
-      test_finished = 1'b1;
-    end
-  end
+  `TB_TEST(spec_counter_wrap)
+  `TB_TEST(spec_command_fifo)
+  `TB_TEST(spec_drain_read)
+  `TB_TEST(spec_register_order)
+  `TB_TEST(spec_aging_rules)
+  `TB_TEST(spec_age_collision)
+  `TB_TEST(spec_refused_insert)
+  `TB_TEST(spec_age_stop)
 
   // wide key
-  initial begin
-    wait (start_test);
-    if (test_name == "wide_line_rate") begin
-      test_wide_line_rate();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "wide_prefixes") begin
-      test_wide_prefixes();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "family_split") begin
-      test_family_split();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "wide_fill") begin
-      test_wide_fill();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "wide_tcam_update") begin
-      test_wide_tcam_update();
-      test_finished = 1'b1;
-    end
-  end
+  `TB_TEST(wide_line_rate)
+  `TB_TEST(wide_prefixes)
+  `TB_TEST(family_split)
+  `TB_TEST(wide_fill)
+  `TB_TEST(wide_tcam_update)
 
   // ===========================================================================
   // Main
@@ -1036,9 +786,8 @@ module tb_fce_lookup #(
          TCAM_ENTRIES,
          TCAM_SLICE_BITS
          ));
-    if (test_exists(test_name)) begin
-      start_test = 1'b1;
-      wait (test_finished);
+    `TB_RUN_TEST
+    if (test_found) begin
       // Reads after the last settle. Keys still unmatched are settled
       // first, so every read can be checked against its window.
       if (model.reads_left() != 0 && (u_keys.accepted.size() != 0 || !u_keys.idle())) settle();

@@ -6,4 +6,5 @@
 ../../bfm/inv_axil_master_bfm.sv
 ../../bfm/inv_host_bfm.sv
 +incdir+.
++incdir+../common
 tb_fce_nic.sv

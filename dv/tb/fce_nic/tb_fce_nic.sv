@@ -1300,6 +1300,7 @@ module tb_fce_nic #(
   // ===========================================================================
   // Tests
   // ===========================================================================
+  `include "tb_dispatch.svh"
   `include "tb_fce_nic_tests.svh"
   `include "tb_fce_nic_spec.svh"
   `include "tb_fce_nic_spec_path.svh"
@@ -1313,507 +1314,87 @@ module tb_fce_nic #(
   // ===========================================================================
   // Dispatch
   // ===========================================================================
-  // Each test runs in a process of its own, which keeps every compiled
-  // process small.
-  bit start_test = 1'b0;
-  bit test_finished = 1'b0;
-
-  function automatic bit test_exists(string name);
-    /* verilator no_inline_task */
-    case (name)
-      // test sequences
-      "smoke", "line_rate", "accounting", "drops", "parse_directed", "rewrite", "exc_both_ports",
-      "exc_burst", "late_burst", "jumbo", "oversize", "push_burst", "hitless_update",
-      "tcam_retire_hitless", "retire_reuse", "stats_under_load", "reset_mid_traffic",
-      "rule_hit_every_cycle", "delete_in_flight", "line_rate_paced", "accounting_paced",
-      "rewrite_paced", "overload", "token_refill", "full_insert", "stats_edge", "register_map",
-      "reset_doorbell",
-      // specification traces
-      "command_errors", "tie_order", "event_overflow", "malformed_edits",
-      // frame path traces
-      "spec_profile_hash", "spec_checksums", "spec_output_fifo",
-      // register and queue traces
-      "spec_tokens", "spec_register_order", "spec_counter_wrap", "spec_irq", "spec_reset_sweep",
-      "spec_error_clear", "miss_cfg_flight",
-      // command, counter and aging traces
-      "spec_idle_timers", "spec_aging_pass", "spec_insert_latency", "spec_counter_wrap64",
-      // 512-bit key and records
-      "wide_records", "wide_prefixes_nic", "family_split_nic",
-      // programmable parser and tunnel edits
-      "line_rate_v6", "must_parse", "parse_limits", "ipv6_ext", "rewrite_v6", "dr26_families",
-      "dr27_tunnel_edits":
-        return 1'b1;
-      "graph_regs", "commit_traffic", "commit_idle", "commit_pending_write", "commit_reset",
-      "custom_geneve", "graph_user_flags", "graph_no_ip":
-        return 1'b1;
-      // late frames
-      "late_store_forward":
-        return 1'b1;
-      default: return 1'b0;
-    endcase
-  endfunction
-
   // test sequences
-  initial begin
-    wait (start_test);
-    if (test_name == "smoke") begin
-      test_smoke();
-      test_finished = 1'b1;
-    end
-  end
+  `TB_TEST(smoke)
+  `TB_TEST(line_rate)
+  `TB_TEST(accounting)
+  `TB_TEST(drops)
+  `TB_TEST(parse_directed)
+  `TB_TEST(rewrite)
+  `TB_TEST(exc_both_ports)
+  `TB_TEST(exc_burst)
+  `TB_TEST(late_burst)
+  `TB_TEST(jumbo)
+  `TB_TEST(oversize)
+  `TB_TEST(push_burst)
+  `TB_TEST(hitless_update)
+  `TB_TEST(tcam_retire_hitless)
+  `TB_TEST(retire_reuse)
+  `TB_TEST(stats_under_load)
+  `TB_TEST(reset_mid_traffic)
+  `TB_TEST(rule_hit_every_cycle)
+  `TB_TEST(delete_in_flight)
 
-  initial begin
-    wait (start_test);
-    if (test_name == "line_rate") begin
-      test_line_rate();
-      test_finished = 1'b1;
-    end
-  end
+  `TB_TEST_STEPS(line_rate_paced, start_paced();
+                                  test_line_rate();
+                                  check_paced();)
 
-  initial begin
-    wait (start_test);
-    if (test_name == "accounting") begin
-      test_accounting();
-      test_finished = 1'b1;
-    end
-  end
+  `TB_TEST_STEPS(accounting_paced, start_paced();
+                                   test_accounting();
+                                   check_paced();
+                                   print_latency();)
 
-  initial begin
-    wait (start_test);
-    if (test_name == "drops") begin
-      test_drops();
-      test_finished = 1'b1;
-    end
-  end
+  `TB_TEST_STEPS(rewrite_paced, start_paced();
+                                test_rewrite();
+                                check_paced();
+                                print_latency();)
 
-  initial begin
-    wait (start_test);
-    if (test_name == "parse_directed") begin
-      test_parse_directed();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "rewrite") begin
-      test_rewrite();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "exc_both_ports") begin
-      test_exc_both_ports();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "exc_burst") begin
-      test_exc_burst();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "late_burst") begin
-      test_late_burst();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "jumbo") begin
-      test_jumbo();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "oversize") begin
-      test_oversize();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "push_burst") begin
-      test_push_burst();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "hitless_update") begin
-      test_hitless_update();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "tcam_retire_hitless") begin
-      test_tcam_retire_hitless();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "retire_reuse") begin
-      test_retire_reuse();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "stats_under_load") begin
-      test_stats_under_load();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "reset_mid_traffic") begin
-      test_reset_mid_traffic();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "rule_hit_every_cycle") begin
-      test_rule_hit_every_cycle();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "delete_in_flight") begin
-      test_delete_in_flight();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "line_rate_paced") begin
-      start_paced();
-      test_line_rate();
-      check_paced();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "accounting_paced") begin
-      start_paced();
-      test_accounting();
-      check_paced();
-      print_latency();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "rewrite_paced") begin
-      start_paced();
-      test_rewrite();
-      check_paced();
-      print_latency();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "overload") begin
-      test_overload();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "token_refill") begin
-      test_token_refill();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "full_insert") begin
-      test_full_insert();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "stats_edge") begin
-      test_stats_edge();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "register_map") begin
-      test_register_map();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "reset_doorbell") begin
-      test_reset_doorbell();
-      test_finished = 1'b1;
-    end
-  end
+  `TB_TEST(overload)
+  `TB_TEST(token_refill)
+  `TB_TEST(full_insert)
+  `TB_TEST(stats_edge)
+  `TB_TEST(register_map)
+  `TB_TEST(reset_doorbell)
 
   // specification traces
-  initial begin
-    wait (start_test);
-    if (test_name == "command_errors") begin
-      test_command_errors();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "tie_order") begin
-      test_tie_order();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "event_overflow") begin
-      test_event_overflow();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "malformed_edits") begin
-      test_malformed_edits();
-      test_finished = 1'b1;
-    end
-  end
+  `TB_TEST(command_errors)
+  `TB_TEST(tie_order)
+  `TB_TEST(event_overflow)
+  `TB_TEST(malformed_edits)
 
   // frame path traces
-  initial begin
-    wait (start_test);
-    if (test_name == "spec_profile_hash") begin
-      test_spec_profile_hash();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "spec_checksums") begin
-      test_spec_checksums();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "spec_output_fifo") begin
-      test_spec_output_fifo();
-      test_finished = 1'b1;
-    end
-  end
+  `TB_TEST(spec_profile_hash)
+  `TB_TEST(spec_checksums)
+  `TB_TEST(spec_output_fifo)
 
   // register and queue traces
-  initial begin
-    wait (start_test);
-    if (test_name == "spec_tokens") begin
-      test_spec_tokens();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "spec_register_order") begin
-      test_spec_register_order();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "spec_counter_wrap") begin
-      test_spec_counter_wrap();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "spec_irq") begin
-      test_spec_irq();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "spec_reset_sweep") begin
-      test_spec_reset_sweep();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "spec_error_clear") begin
-      test_spec_error_clear();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "miss_cfg_flight") begin
-      test_miss_cfg_flight();
-      test_finished = 1'b1;
-    end
-  end
+  `TB_TEST(spec_tokens)
+  `TB_TEST(spec_register_order)
+  `TB_TEST(spec_counter_wrap)
+  `TB_TEST(spec_irq)
+  `TB_TEST(spec_reset_sweep)
+  `TB_TEST(spec_error_clear)
+  `TB_TEST(miss_cfg_flight)
 
   // command, counter and aging traces
-  initial begin
-    wait (start_test);
-    if (test_name == "spec_idle_timers") begin
-      test_spec_idle_timers();
-      test_finished = 1'b1;
-    end
-  end
+  `TB_TEST(spec_idle_timers)
+  `TB_TEST(spec_aging_pass)
+  `TB_TEST(spec_insert_latency)
+  `TB_TEST(spec_counter_wrap64)
 
-  initial begin
-    wait (start_test);
-    if (test_name == "spec_aging_pass") begin
-      test_spec_aging_pass();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "spec_insert_latency") begin
-      test_spec_insert_latency();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "spec_counter_wrap64") begin
-      test_spec_counter_wrap64();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "wide_records") begin
-      test_wide_records();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "wide_prefixes_nic") begin
-      test_wide_prefixes_nic();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "family_split_nic") begin
-      test_family_split_nic();
-      test_finished = 1'b1;
-    end
-  end
+  // 512-bit key and records
+  `TB_TEST(wide_records)
+  `TB_TEST(wide_prefixes_nic)
+  `TB_TEST(family_split_nic)
 
   // programmable parser and tunnel edits
-  initial begin
-    wait (start_test);
-    if (test_name == "line_rate_v6") begin
-      test_line_rate_v6();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "must_parse") begin
-      test_must_parse();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "parse_limits") begin
-      test_parse_limits();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "ipv6_ext") begin
-      test_ipv6_ext();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "rewrite_v6") begin
-      test_rewrite_v6();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "dr26_families") begin
-      test_dr26_families();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (start_test);
-    if (test_name == "dr27_tunnel_edits") begin
-      test_dr27_tunnel_edits();
-      test_finished = 1'b1;
-    end
-  end
+  `TB_TEST(line_rate_v6)
+  `TB_TEST(must_parse)
+  `TB_TEST(parse_limits)
+  `TB_TEST(ipv6_ext)
+  `TB_TEST(rewrite_v6)
+  `TB_TEST(dr26_families)
+  `TB_TEST(dr27_tunnel_edits)
 
   // ===========================================================================
   // Main
@@ -1840,9 +1421,8 @@ module tb_fce_nic #(
          TCAM_ENTRIES,
          TCAM_SLICE_BITS
          ));
-    if (test_exists(test_name)) begin
-      start_test = 1'b1;
-      wait (test_finished);
+    `TB_RUN_TEST
+    if (test_found) begin
       // Reads after the last settle. Frames still unmatched are settled
       // first, so every read can be checked against its window.
       if (model.reads_left() != 0 &&

@@ -1779,66 +1779,11 @@ endtask
 // =============================================================================
 // Dispatch
 // =============================================================================
-initial begin
-  wait (tb_fce_nic.start_test);
-  if (test_name == "graph_regs") begin
-    test_graph_regs();
-    tb_fce_nic.test_finished = 1'b1;
-  end
-end
-
-initial begin
-  wait (tb_fce_nic.start_test);
-  if (test_name == "commit_traffic") begin
-    test_commit_traffic();
-    tb_fce_nic.test_finished = 1'b1;
-  end
-end
-
-initial begin
-  wait (tb_fce_nic.start_test);
-  if (test_name == "commit_idle") begin
-    test_commit_idle();
-    tb_fce_nic.test_finished = 1'b1;
-  end
-end
-
-initial begin
-  wait (tb_fce_nic.start_test);
-  if (test_name == "commit_pending_write") begin
-    test_commit_pending_write();
-    tb_fce_nic.test_finished = 1'b1;
-  end
-end
-
-initial begin
-  wait (tb_fce_nic.start_test);
-  if (test_name == "commit_reset") begin
-    test_commit_reset();
-    tb_fce_nic.test_finished = 1'b1;
-  end
-end
-
-initial begin
-  wait (tb_fce_nic.start_test);
-  if (test_name == "custom_geneve") begin
-    test_custom_geneve();
-    tb_fce_nic.test_finished = 1'b1;
-  end
-end
-
-initial begin
-  wait (tb_fce_nic.start_test);
-  if (test_name == "graph_user_flags") begin
-    test_graph_user_flags();
-    tb_fce_nic.test_finished = 1'b1;
-  end
-end
-
-initial begin
-  wait (tb_fce_nic.start_test);
-  if (test_name == "graph_no_ip") begin
-    test_graph_no_ip();
-    tb_fce_nic.test_finished = 1'b1;
-  end
-end
+`TB_TEST(graph_regs)
+`TB_TEST(commit_traffic)
+`TB_TEST(commit_idle)
+`TB_TEST(commit_pending_write)
+`TB_TEST(commit_reset)
+`TB_TEST(custom_geneve)
+`TB_TEST(graph_user_flags)
+`TB_TEST(graph_no_ip)

@@ -582,10 +582,4 @@ endtask
 // =============================================================================
 // Dispatch
 // =============================================================================
-initial begin
-  wait (tb_fce_nic.start_test);
-  if (test_name == "late_store_forward") begin
-    test_late_store_forward();
-    tb_fce_nic.test_finished = 1'b1;
-  end
-end
+`TB_TEST(late_store_forward)
