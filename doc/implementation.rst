@@ -107,7 +107,7 @@ either rule. The values are listed below.
      - 4 fF
      - about four cell inputs on every output
 
-Twelve units have outputs that depend on inputs within the cycle (51
+Eleven units have outputs that depend on inputs within the cycle (51
 ports, all of them handshakes, grants, selects, the disposition of the
 editor and the register reads of the parse graph store). A path through such a unit crosses two connections in one cycle,
 and a path through two or three of them in a row crosses three or four.
@@ -126,9 +126,12 @@ below with the arrival times of their connections in order.
    * - Path
      - Arrival times (ps)
    * - rule operation from the kick engine or the ternary updater through
-       ``inv_lookup_cmd`` to ``inv_ctrl``, which registers it, and from
-       ``inv_ctrl`` to ``inv_stats`` and ``inv_age``
-     - 350, 730, 1,050
+       ``inv_lookup_cmd`` to the input register of ``inv_ctrl``
+     - 350, 730
+   * - rule operation from the registers of ``inv_ctrl`` to ``inv_stats``
+       and ``inv_age``, kept from before the register, under which both
+       receivers were laid out
+     - 1,050
    * - completion of a rule operation back to its engine
      - 600, 900
    * - update slot request and grant through ``inv_lookup_cmd``, then
@@ -178,7 +181,8 @@ minimum and maximum delay of that port, so a later reference replaces an
 earlier one. The timing report therefore sets the references of each check
 at each corner before it times that check, and timing repair sets those of
 setup at WC before the setup pass and those of hold at BC before the hold
-pass. The references are taken again before every timing repair after the
+pass, during which the maximum delays are raised by the WC clock spread
+(section 2.5). The references are taken again before every timing repair after the
 clock tree (``syn/repair_limits.tcl``) and in the timing report of each
 stage on that stage's wires, so the routed sign-off uses the tree as
 routed. The delay values are read back from the constraints in force, so
@@ -352,6 +356,30 @@ macros at the utilization target as well, which leaves its logic one open
 area beside the rows. Only ``inv_lookup_action`` at the minimum point is
 named, and it gets a core of about 68,000 um2 at 40%.
 
+Its macro rows come within 20 um of the die edge on several sides of that
+core. Pins placed there share the strip between the macros and the edge
+with the wires of their neighbours, and its global routing overflowed at
+the east edge under the port budgets of section 2.2.
+``INV_PINS_CLEAR_OF_MACROS`` (20 um for this unit) keeps the pins off every
+stretch of die edge that faces a macro closer than that, and
+``syn/pin_tracks.tcl`` passes those stretches to the pin placer as
+excluded regions.
+
+Its output registers then gather along the edges that keep their pins, and
+the default clock tree reached one cluster of them over a long unbuffered
+leaf wire. In trials of the clock tree step alone on the placed netlist of
+its second attempt, the spread between the earliest and the latest clock
+pin at BC was 197.8 ps with the default settings and 134.9 ps with a buffer
+every 40 um and sink clusters of at most 16 sinks within 30 um.
+``syn/config.mk`` sets these values for ``inv_lookup_action`` at the
+minimum point.
+
+The same kind of leaf wire delayed about a twentieth of the registers of
+``inv_exact`` at the minimum point by 80 ps to 200 ps. Its own
+``CTS_ARGS`` give it the same spacing and clusters and let the tree cross
+the macros, which took its BC spread from 265.4 ps to 207.9 ps in the same
+kind of trial.
+
 2.5 Hold repair
 ---------------
 
@@ -380,6 +408,23 @@ latest-clocked counter tile of ``inv_stats`` at the minimum point.
 held and the hold pass with them released. Hold repair only inserts
 buffers and sizes the buffers it inserted, so no reference pin is replaced,
 and a run whose hold repair finds no violation is not changed.
+
+The mark is kept in the database. A cell that was a reference in the clock
+tree step and is not one after global routing therefore still refused
+buffers at its pins, and the hold repair of ``inv_lookup_action`` stopped
+with the same error at the output of such a register. The block now
+records the names of its references, and each new choice first releases
+the cells of the last one.
+
+Hold repair checks that a buffer it inserts leaves setup slack. Under the
+hold references an input is launched from the earliest clock pin and an
+output is captured at the latest. A port path then shows up to the clock
+spread more setup slack than its setup check has, and buffers inserted on
+it can turn into setup violations. During the hold pass every maximum port
+delay is therefore increased by the spread between the latest and the
+earliest clock pin at WC, and the values of the constraints are restored
+after it. Where the same pins are the extremes at both corners this is the
+exact difference, and otherwise it is larger, which is conservative.
 
 3. RAM macros
 =============
@@ -984,7 +1029,7 @@ gives the interim rows of a run still in detailed routing, and
 Sections 3 and 4 and sections 5.1 to 5.5 give the release 1.0 RTL with the
 256-bit key, on which every layout of section 5.4 was signed off. Section
 5.7 gives the units that the 512-bit key changed, synthesized again at
-450 MHz. Their layouts have not been run again.
+450 MHz. Sections 5.9 and 5.10 give the layouts made again on that RTL.
 
 5.1 Synthesis of the units
 --------------------------
@@ -3370,7 +3415,8 @@ by the parser work. The rows are those of ``syn/report_table.py final
 each run signed off at both corners. The run of ``inv_lookup_action`` at
 the minimum point was stopped in placement to free memory for the
 simulations and is not counted as an attempt. The other runs of ``make
-pnr`` have not been laid out on this RTL yet.
+pnr`` were laid out on this RTL only under the composed budgets (section
+5.10).
 
 .. list-table:: Layout results at 450 MHz on the release 2.0 RTL
    :header-rows: 1
@@ -3998,7 +4044,33 @@ listed below.
      - global routing ended with 31 overflowed edges, all at the east die
        edge beside the action and delay-line macros, after 9,445 hold
        buffers for 2,035 endpoints
-     - none yet
+     - the pin rule and clock tree settings of section 2.4 and the setup
+       guard of the hold repair (section 2.5)
+   * - ``inv_lookup_action``, minimum point
+     - 2
+     - global routing without overflow (11.1% of the resources), then WC
+       setup -109.1 ps after the repair on global routes, at the key
+       registers behind ``key_i`` (1,273 endpoints), with the WC clock
+       spread at 154.7 ps. The hold repair after it stopped with RSZ-3009
+       on a register that had been a port reference in the clock tree step
+     - none, listed as a miss after two attempts (known issues). The
+       release of old references (section 2.5) removes this stop in later
+       runs
+   * - ``inv_exact``, minimum point
+     - 1
+     - after the clock tree, WC setup -18.1 ps and hold unrepaired at
+       -108.6 ps at BC with 23,606 hold buffers, at the buffer cap, and the
+       detailed placement of the clock tree step could not place them
+       (DPL-0036). The clock reached a twentieth of the registers 80 ps to
+       200 ps after the rest (BC spread 265.4 ps)
+     - the clock tree settings of section 2.4 and the setup guard of the
+       hold repair (section 2.5)
+   * - ``inv_exact``, minimum point
+     - 2
+     - after the clock tree, WC setup +2.9 ps and BC hold -21.1 ps (7,902
+       endpoints before repair), with 12,950 hold buffers that the detailed
+       placement could again not place (DPL-0036)
+     - none, listed as a miss after two attempts (known issues)
 
 An output must hold its value until the hold budget has passed after the
 latest clock pin, so every output flop clocked earlier needs that skew in
@@ -4006,12 +4078,17 @@ hold delay as well. In ``inv_lookup_action`` the pins were placed on all
 four edges, and the clock tree that reached the flops beside them spread
 from 316.7 ps to 492.3 ps at BC. About 75% of its hold buffers sit on
 ``result_o`` and ``issue_key_o``, and about 790 pins were placed on the
-east edge facing the macros, where the overflow is. A trial not in the
-flow, which keeps pins off every die edge that faces a macro within
-20 um, cut the BC clock spread to 132.0 ps and the hold buffers after the
-clock tree to 6,771, and its global routing finished without overflow.
-After the repair on global routes it had 11,430 hold buffers and missed
-WC setup by 0.5 ps at ``result_valid_o``, so it was not laid out further.
+east edge facing the macros, where the overflow is. A trial on the
+netlist of the first attempt, made before the pin rule of section 2.4
+entered the flow and with the default clock tree, cut the BC clock spread
+to 132.0 ps and the hold buffers after the clock tree to 6,771, and its
+global routing finished without overflow. After the repair on global
+routes it had 11,430 hold buffers and missed WC setup by 0.5 ps at
+``result_valid_o``, so it was not laid out further and is not counted as
+an attempt. The second attempt, with the pin rule, the clock tree settings
+of section 2.4 and the setup guard of section 2.5, had 5,375 hold buffers
+after the clock tree and met setup and hold there, but missed setup by
+109.1 ps on the global routes.
 
 Hold buffers grew with the hold budget, which now requires of each side
 what neither side had covered: ``inv_edit_ofifo`` has 3,703 against 198

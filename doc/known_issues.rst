@@ -5,16 +5,16 @@ Known issues
 This list holds every test that fails, every target not yet met or not
 yet measured, every feature not yet built and every weakness found by a
 probe, a review or by reasoning. A failing test, a feature not yet built, a
-known data corruption and a hang each block a release. The requirements
-ask that a release pass ``make pnr``. A layout run that missed sign-off in
+known data corruption and a hang each block a release. The specification
+asks that a release pass ``make pnr``. A layout run that missed sign-off in
 two attempts may stay as an accepted deviation from that, named with its
 reason in the release section of the README. Every other item below states
 whether a release may carry it and why.
 
-Every unit of the requirements is built. Both variants are built and
+Every unit of the specification is built. Both variants are built and
 tested at the minimum, default and maximum points and with 4-bit slices
 (verification document, section 2). Of the first item of the
-requirements' later work, IPv6 and VXLAN keys from a programmable parser,
+specification's later work, IPv6 and VXLAN keys from a programmable parser,
 the 512-bit key is built through every unit, and the programmable parser,
 its graph registers with commits and the editor on IPv6 and tunneled
 frames are built and tested at the top level. Release 2.0 still needs the
@@ -25,7 +25,7 @@ mark), and the ID register still reads release 1.0.
 ================
 
 No test fails. In the latest run of .ci/run with the parser (section 2,
-CI run time), every test of ``make test`` passed (442 tests), and
+CI run time), all 415 tests of ``make test`` passed, and
 dv/known_failures.txt lists none.
 
 A soak ran every test of both tops at the minimum point on seeds that CI
@@ -88,7 +88,7 @@ stimulus and checks are those of the test before the fix.
 2. Targets not met or not measured
 ==================================
 
-The table below lists the requirements' targets that were not met or not
+The table below lists the specification's targets that were not met or not
 fully measured. Measured figures name the make target that measured them.
 
 .. list-table:: Open targets
@@ -202,8 +202,8 @@ fully measured. Measured figures name the make target that measured them.
        not compose (row above). The port delays are referred to each unit's own clock pins, the
        earliest or the latest at each corner, whichever makes the check at
        hand harder (implementation document, section 2.2), so every run was
-       laid out again. Signed off with the port references on the current
-       RTL (every net routed, no DRC violation, no negative slack at WC or
+       laid out again. Signed off with the port references on the release
+       1.0 RTL (every net routed, no DRC violation, no negative slack at WC or
        BC, ``make -C syn pnr-one``, routed databases timed again by ``make
        -C syn report-one STAGE=final``): all 28 runs. Among them
        ``inv_edit_ofifo`` in its second attempt (198 hold buffers against
@@ -258,7 +258,7 @@ fully measured. Measured figures name the make target that measured them.
        table sizes, are laid out at the minimum point only
        (implementation document, section 4.1). ``inv_age`` was tried at the
        default point first, and both attempts there failed in detailed
-       routing. The requirements allow a design past 40,000 cells to be
+       routing. The specification allows a design past 40,000 cells to be
        laid out at reduced sizes, and every one of these parts meets
        450 MHz at synthesis at the maximum point (implementation document, section 5.5), so a release may carry this as well.
    * - Relocation proof
@@ -311,11 +311,11 @@ fully measured. Measured figures name the make target that measured them.
        verification document, section 4). The unbounded counter proof (task
        ``prove``, run by ``sby -f stats.sby prove`` in formal/stats,
        outside ``make formal``) did not finish in 15 minutes and is not
-       run. A release may carry this, because the requirements ask for
+       run. A release may carry this, because the specification asks for
        proofs at small sizes, and the bounded proofs, with their depths,
        run in CI.
    * - CI run time
-     - The requirements aim at ten minutes for ``make lint elab test`` and
+     - The specification aims at ten minutes for ``make lint elab test`` and
        at half an hour for the whole CI run, and the project keeps the run
        within 120 minutes on two cores. The last .ci/run, on a clean clone
        with an empty HOME on all eight CPUs beside one or two layouts,
@@ -526,7 +526,9 @@ by a failing test. Each says why a release may carry it.
   without waiting for its age operation. The completion also waits for the
   commit to settle and for the drain, which in every delete of
   ``fce_lookup/spec_age_collision`` ended at least 12 cycles after the age
-  entry was written, so the fault has no effect at the ports. A release
+  entry was written, so the fault has no effect at the ports. The margin
+  was measured before ``inv_ctrl`` registered the rule operation, which
+  writes the age entry one cycle later and leaves about 11 cycles. A release
   may carry this gap of the tests, because the design does wait for the
   age operation before it completes the delete, and the later waits for
   the commit and the drain hide the order from every test at the ports.

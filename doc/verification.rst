@@ -420,9 +420,9 @@ under keys on two cycles of three throughout. The fill of ``full_time``
 runs under random keys on 33% of the cycles, and its full bank under both
 patterns. The counts and worst times (in cycles) of those two tests are
 given below, measured by the tests of ``make test`` and, for
-``insert_load`` at the maximum point, of ``make regress``, on the current
-RTL and on the testbench before its two kick-search watchers were merged
-into one.
+``insert_load`` at the maximum point, of ``make regress``, on the release
+1.0 RTL and on the testbench before its two kick-search watchers were
+merged into one.
 
 ===================================================  ================  ==================  ====================
 Figure                                               min               default             max
@@ -2239,8 +2239,8 @@ as concurrent SVA). The tasks of formal/cuckoo are listed below. A run
 time is the wall-clock time of the task on a machine of eight CPUs while
 other jobs kept its load between 5 and 12, with the solver's own time in
 parentheses. The tasks of formal/cuckoo were timed in separate sby runs,
-two at a time. In the latest .ci/run on two CPUs, on the code before the
-ID change, ``make formal`` took 1,254 s in all.
+two at a time. In a two-CPU run of .ci/run on the code before the ID
+change, ``make formal`` took 1,254 s in all.
 
 ================  ===============================================  =====  =====  ===========================
 Task              Start and size                                   Depth  In CI  Result
@@ -2514,11 +2514,12 @@ The faults below are deliberate test bugs as well. Each was applied to a
 copy of the tree and run once, outside ``make mutants``, to show that a
 test of the specification traces fails on the fault by its own
 comparisons. Every fault but A10 and A11 was run on the code before the
-shared test dispatch of the top testbenches, and A10 and A11 on the code
+tests of each top testbench were started from one list, and A10 and A11 on the code
 before the ternary slice enables, the grouped action RAM write data and
 the ID change. None was run again on the 512-bit key. The fault of C3 was
 written against the bound of 32 of that code, and the bound is now 128. The error counts are those of these runs, and the line
-numbers are those of the current RTL. For ``command_errors`` and
+numbers are those of the code on which each fault was run, and
+that code has changed since, so a line may now hold other text. For ``command_errors`` and
 ``malformed_edits`` the copy was built with ``-DSYNTHESIS``, which
 compiles out the RTL assertion macros, while the testbench kept its own
 assertions. Every run was at the minimum point.
@@ -2625,7 +2626,9 @@ could queue an event of the deleted rule after the completion. The
 completion also waits for the commit to settle and for the drain of
 section 9.3 of the specification, and in every delete of
 spec_age_collision, in a bucket or in the stash, irq_o rose at least 12
-cycles after the age entry was written, with or without the fault. The
+cycles after the age entry was written, with or without the fault. This
+was measured before the rule operation was registered in inv_ctrl, which
+writes the age entry one cycle later and leaves about 11 cycles. The
 age unit issues command operations ahead of scan updates, so the margin
 does not shrink under load. The fault therefore has no effect at the
 ports in this design. The argument is not proved.

@@ -58,7 +58,9 @@ set_load 4 [all_outputs]
 # driving unit and port, and every receiving unit and port in either
 # variant. A row later than the default lists every receiver, because a
 # receiver left out would take the input too early. A row earlier than the
-# default tightens only its driver, so it may leave receivers out.
+# default tightens only its driver, so it may leave receivers out. The
+# outputs of inv_ctrl to inv_stats and inv_age come from registers, and
+# their rows keep the arrival time under which both receivers were laid out.
 #
 #   arrival  driver                             receivers
 set connections {

@@ -1,5 +1,5 @@
 # =============================================================================
-# pin_tracks.tcl : pins on every track for a pin-bound core
+# pin_tracks.tcl : pin tracks and pin-free edges for the pin placer
 # =============================================================================
 
 source [file join [file dirname [info script]] reset_untimed.tcl]

@@ -252,8 +252,8 @@ module inv_ctrl_seq
 
   // The rule op is registered on its way in, so that no path runs from the
   // lookup unit through this one to the counters or the age unit in one
-  // cycle. The copy drops with the done pulse, before the engine drops its
-  // request, so one op is never taken twice.
+  // cycle. The copy falls in the cycle after the done pulse, together with
+  // the request of the engine, so one op is never taken twice.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rop_valid_q <= 1'b0;
