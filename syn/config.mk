@@ -154,3 +154,10 @@ ifeq ($(DESIGN_NAME):$(INV_POINT),inv_exact:min)
                     -sink_clustering_max_diameter 30 -sink_clustering_size 16 \
                     -no_obstruction_aware
 endif
+
+# The power report of the flow's own metrics had not finished after 35
+# minutes in the resizer step of the kick engine slots, whose 24,899 pins
+# each get a port buffer, so that unit skips the metrics reports.
+ifeq ($(DESIGN_NAME),inv_cuckoo_slots)
+  export SKIP_REPORT_METRICS = 1
+endif
