@@ -4071,6 +4071,27 @@ listed below.
        endpoints before repair), with 12,950 hold buffers that the detailed
        placement could again not place (DPL-0036)
      - none, listed as a miss after two attempts (known issues)
+   * - ``inv_cuckoo_slots``
+     - 1
+     - its 24,899 pins, twice those of release 1.0, set a core of 263 um
+       at 7.1%. Global placement ended after 79 minutes without reaching
+       its routability target, and the power report of the flow's metrics
+       had not finished after 40 minutes in the resizer step. Continued
+       from global placement with those reports skipped, it missed WC
+       setup by 37.9 ps after the clock tree at ``acc_write_a_o`` (29
+       endpoints), with 15,765 hold buffers, and its global routing was
+       stopped for memory
+     - none for time, listed as a miss (known issues)
+   * - ``inv_excp``
+     - 1
+     - routed with no DRC violation and hold met at both corners, but WC
+       setup -66.4 ps from ``hdr_valid_i`` through the record decision to
+       the write enable of the key FIFO flops (11 levels, 200 endpoints
+       and more) and -37.4 ps in recovery from ``rst_ni`` to the output
+       data flops (60 endpoints)
+     - none for time, listed as a miss (known issues). The mends belong in
+       the RTL: a key FIFO that writes its tail entry in every cycle and
+       advances only on a push, and output data flops without reset
 
 An output must hold its value until the hold budget has passed after the
 latest clock pin, so every output flop clocked earlier needs that skew in

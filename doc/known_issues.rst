@@ -323,12 +323,17 @@ fully measured. Measured figures name the make target that measured them.
        test`` 1,273 s (415 tests, 32 builds), ``make mutants`` 377 s (34
        rows, every one killed, proved equivalent or waived), ``make
        formal`` 228 s (4 jobs) and ``make coverage`` 11 s (98.1% of 3,262
-       lines, 98.8% of 1,217 branches). The ten-minute aim is missed. Its
-       builds took 3,971 s of CPU and its tests 3,303 s, so on two cores
-       ``make lint elab test`` is estimated at about 62 minutes and the
-       whole run, with the mutants and the proofs after it, at about 95
-       minutes. The two-core run is estimated, not measured, and a release
-       may not carry an unmeasured two-core run.
+       lines, 98.8% of 1,217 branches). The ten-minute aim is missed.
+
+       On two CPUs (``taskset -c 0,1``, clean clone, empty HOME), with
+       layouts on the other six CPUs, ``make lint elab test`` took 4,573 s
+       (415 tests passed, 4,765 s of build and 3,951 s of test CPU). The
+       run was stopped in ``make mutants`` to free memory for a layout, so
+       the whole two-core run is not measured. With the mutants and proofs
+       of the earlier two-core runs (487 s and up to 1,254 s) it comes to
+       about 105 minutes, within the project's limit of 120 minutes by a
+       small margin, and a release may not carry it until it is measured
+       whole.
 
 3. Reduced checks at the maximum point
 ======================================
