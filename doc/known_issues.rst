@@ -328,12 +328,16 @@ fully measured. Measured figures name the make target that measured them.
        On two CPUs (``taskset -c 0,1``, clean clone, empty HOME), with
        layouts on the other six CPUs, ``make lint elab test`` took 4,573 s
        (415 tests passed, 4,765 s of build and 3,951 s of test CPU). The
-       run was stopped in ``make mutants`` to free memory for a layout, so
-       the whole two-core run is not measured. With the mutants and proofs
-       of the earlier two-core runs (487 s and up to 1,254 s) it comes to
-       about 105 minutes, within the project's limit of 120 minutes by a
-       small margin, and a release may not carry it until it is measured
-       whole.
+       run was stopped in ``make mutants`` to free memory for a layout, and
+       its remaining steps were run in the same clone on the same two CPUs:
+       ``make mutants`` 1,599 s (34 rows), ``make formal`` 786 s (4 jobs)
+       and ``make coverage`` 15 s (98.1% of lines, 98.8% of branches). The
+       steps add up to 6,979 s (116.3 minutes), within the project's limit
+       of 120 minutes by 3.7 minutes. The longest test of that run,
+       ``fce_nic/event_overflow`` at the default point (554 s), then moved
+       to ``make regress``, which takes about 4.6 minutes off a two-core
+       run. The whole run was not measured in one go, and the margin is
+       small, so a release may not carry it until it is.
 
 3. Reduced checks at the maximum point
 ======================================
