@@ -3715,6 +3715,22 @@ connection rows in force when it ran. The rows are those of
      - 0
      - 0
      - 12
+   * - ``inv_ctrl``
+     - default
+     - 54,445
+     - 31
+     - 2,134
+     - 258.1
+     - 336.6
+     - 153.5
+     - 204.8
+     - -79.6
+     - +28.5
+     - +151.1
+     - +16.1
+     - 0
+     - 0
+     - 80
    * - ``inv_cuckoo_fill``
      - min
      - 5,872
@@ -3731,6 +3747,22 @@ connection rows in force when it ran. The rows are those of
      - 0
      - 0
      - 17
+   * - ``inv_cuckoo_search``
+     - default
+     - 32,417
+     - 0
+     - 177
+     - 194.3
+     - 226.6
+     - 112.6
+     - 135.8
+     - -43.4
+     - +58.9
+     - +193.4
+     - +29.5
+     - 0
+     - 0
+     - 105
    * - ``inv_edit_disp``
      - default
      - 12,598
@@ -3811,6 +3843,22 @@ connection rows in force when it ran. The rows are those of
      - 0
      - 0
      - 10
+   * - ``inv_excp``
+     - default
+     - 68,687
+     - 26
+     - 2,524
+     - 300.1
+     - 365.9
+     - 173.2
+     - 219.2
+     - -66.4
+     - +41.3
+     - +316.2
+     - +12.5
+     - 0
+     - 0
+     - 105
    * - ``inv_key_arb``
      - default
      - 13,220
@@ -3988,7 +4036,8 @@ connection rows in force when it ran. The rows are those of
      - 0
      - 10
 
-Every run in the table signed off at both corners except
+Every run in the table signed off at both corners except ``inv_ctrl``,
+``inv_cuckoo_search`` and ``inv_excp`` in their first attempts and
 ``inv_tcam_match`` at the minimum point, whose second attempt is shown.
 
 Each attempt that missed, and the change made for the next one, is
@@ -4082,6 +4131,27 @@ listed below.
        endpoints), with 15,765 hold buffers, and its global routing was
        stopped for memory
      - none for time, listed as a miss (known issues)
+   * - ``inv_ctrl``
+     - 1
+     - on the registered rule operation, after global routing WC setup
+       +13.9 ps and hold met with 2,134 hold buffers in all, but after
+       detailed routing WC setup -79.6 ps in recovery from ``rst_ni`` to
+       the command staging and counter flops (10 levels), -48.4 ps from
+       ``tables_ready_i`` to the write enable of the completion FIFO flops
+       (10 levels, 147 endpoints) and -38.0 ps at ``graph_wr_data_o``,
+       whose early row of 550 ps the flops behind it do not meet
+     - none for time, listed as a miss (known issues). The mends belong in
+       the RTL and the rows: no reset on the wide staging and data flops,
+       ``tables_ready_i`` registered before the sequencer, and a later row
+       for the graph write data
+   * - ``inv_cuckoo_search``
+     - 1
+     - after global routing WC setup +2.6 ps, after detailed routing
+       -43.4 ps from ``issue_pair_q`` through the pair select to
+       ``read_row_a_o`` and ``read_row_b_o`` (15 levels) and -19.9 ps to
+       ``read_want_o`` (11 levels), 13 endpoints
+     - none for time, listed as a miss (known issues). The read rows want
+       a register after the pair select
    * - ``inv_excp``
      - 1
      - routed with no DRC violation and hold met at both corners, but WC
@@ -4129,7 +4199,12 @@ Runs that the kernel stopped for lack of memory, or that were stopped to
 free memory for another run or for simulations, are not counted as
 attempts: ``inv_pipe_port``, ``inv_tcam_prio``, ``inv_lookup_cmd``,
 ``inv_tcam_match`` and ``inv_edit_excq`` once each and ``inv_edit_ofifo``
-twice, each laid out again from synthesis.
+twice, each laid out again from synthesis. ``inv_ctrl`` was stopped twice
+in detailed routing. The first run, on the rule operation as it passed
+through the unit in one cycle, had missed WC setup by 21.5 ps at
+``st_host_valid_o`` after global routing, which led to the register of
+section 2.2. The second, on that register, was stopped by the kernel and
+continued from its global routes as the attempt in the tables.
 
 The other runs of ``make pnr`` are not yet laid out under these budgets:
 ``inv_edit_rewrite``, ``inv_edit_shift``,
