@@ -182,21 +182,51 @@ fully measured. Measured figures name the make target that measured them.
        ``inv_edit_excq``, ``inv_edit_line``, ``inv_edit_ofifo``,
        ``inv_exact_issue``, ``inv_key_arb``, ``inv_lookup_cmd``,
        ``inv_nic_route``, ``inv_pipe_port``, ``inv_profile``,
-       ``inv_resolve``, ``inv_tcam_slice`` and ``inv_tcam_upd``. Missed:
-       ``inv_tcam_match`` at the minimum point after two attempts, best
-       WC setup -6.0 ps on the slot read from ``op_slot_i`` and
-       ``op_retire_slot_i`` to the slot and retire rules (10 to 12
-       levels), and ``inv_lookup_action`` at the minimum point in its
-       first attempt, whose global routing overflowed at the east die edge
-       after 9,445 hold buffers. Not yet laid out under them:
-       ``inv_edit_rewrite``, ``inv_edit_shift``, ``inv_cuckoo_search``,
-       ``inv_cuckoo_seq``, ``inv_cuckoo_slots``, ``inv_exact``,
-       ``inv_ctrl`` and ``inv_excp``. ``inv_ingress`` cannot be laid out
-       whole with the ten parse stages (about 512,000 cells a port) until
-       the parser is split into runs of its own, and ``inv_parse_graph``
-       (114,619 cells) is in no layout run. Its paths between two ports of
-       ``inv_ctrl`` and its graph to the parse steps are budgeted by
-       connection rows. A release may not carry this.
+       ``inv_resolve``, ``inv_tcam_slice`` and ``inv_tcam_upd``.
+
+       Missed after two attempts, each with its best figure:
+       ``inv_tcam_match`` at the minimum point, WC setup -6.0 ps on the
+       slot read from ``op_slot_i`` and ``op_retire_slot_i`` to the slot
+       and retire rules (10 to 12 levels); ``inv_lookup_action`` at the
+       minimum point, WC setup -109.1 ps on the global routes at the key
+       registers behind ``key_i``, after a first attempt whose global
+       routing overflowed; and ``inv_exact`` at the minimum point, whose
+       12,950 hold buffers after the clock tree (BC hold -21.1 ps) could
+       not be placed.
+
+       Missed in one attempt, with no second attempt for time:
+       ``inv_ctrl``, WC setup -79.6 ps in recovery from ``rst_ni``, with
+       -48.4 ps from ``tables_ready_i`` and -38.0 ps at the graph write
+       data; ``inv_excp``, WC setup -66.4 ps from ``hdr_valid_i`` to the
+       key FIFO write enable and -37.4 ps in recovery from ``rst_ni``;
+       ``inv_cuckoo_search``, WC setup -43.4 ps from the pair select to
+       its read rows; and ``inv_cuckoo_slots``, WC setup -37.9 ps after
+       the clock tree at ``acc_write_a_o`` with 15,765 hold buffers, not
+       routed.
+
+       Most of the misses share one cause. The budgets refer inputs to the
+       latest clock pin of a unit and outputs to its earliest, so the clock
+       spread of a unit is taken from every path through its ports, on
+       both sides. The units with macros or very wide ports had spreads of
+       66 ps (``inv_excp``) to 326 ps (``inv_exact``) at WC, and a reset
+       that reaches thousands of flops from an input with the default
+       arrival time takes most of the period in its buffer tree.
+       ``inv_cuckoo_search``, with a spread of 32 ps, misses on a path of
+       15 levels that detailed routing made 46 ps longer than on its
+       global routes. The mends are in the
+       RTL and the clock tree: registers at the ports that carry wide or
+       late paths, no reset on wide data registers, and clock trees with
+       less spread for the units with macros (implementation document,
+       section 5.10, lists the mend for each run).
+
+       ``inv_ingress`` cannot be laid out whole with the ten parse stages
+       (about 512,000 cells a port) until the parser is split into runs of
+       its own, and ``inv_parse_graph`` (114,619 cells) is in no layout
+       run. Its paths between two ports of ``inv_ctrl`` and its graph to
+       the parse steps are budgeted by connection rows. A run that missed
+       in two attempts may stay as a deviation named in the README release
+       section, but the runs missed in one attempt and the parser not laid
+       out are open, so a release may not carry this.
    * - ``make pnr`` sign-off of every run
      - The sign-offs in this row were made under the port budgets that did
        not compose (row above). The port delays are referred to each unit's own clock pins, the
