@@ -3827,6 +3827,22 @@ connection rows in force when it ran. The rows are those of
      - 0
      - 0
      - 40
+   * - ``inv_edit_shift``
+     - default
+     - 47,743
+     - 0
+     - 1,562
+     - 219.1
+     - 255.1
+     - 131.1
+     - 156.4
+     - -17.0
+     - +68.2
+     - +244.6
+     - +18.0
+     - 0
+     - 0
+     - 99
    * - ``inv_exact_issue``
      - default
      - 2,597
@@ -4037,8 +4053,9 @@ connection rows in force when it ran. The rows are those of
      - 10
 
 Every run in the table signed off at both corners except ``inv_ctrl``,
-``inv_cuckoo_search`` and ``inv_excp`` in their first attempts and
-``inv_tcam_match`` at the minimum point, whose second attempt is shown.
+``inv_cuckoo_search``, ``inv_edit_shift`` and ``inv_excp`` in their first
+attempts and ``inv_tcam_match`` at the minimum point, whose second attempt
+is shown.
 
 Each attempt that missed, and the change made for the next one, is
 listed below.
@@ -4152,6 +4169,14 @@ listed below.
        ``read_want_o`` (11 levels), 13 endpoints
      - none for time, listed as a miss (known issues). The read rows want
        a register after the pair select
+   * - ``inv_edit_shift``
+     - 1
+     - after global routing WC setup +0.2 ps, after detailed routing
+       -17.0 ps in recovery from ``rst_ni`` to the output beat flops (8
+       levels, 61 endpoints) and from ``frame_valid_i`` to the write enable
+       of the frame FIFO flops (126 endpoints)
+     - none for time, listed as a miss (known issues). The mends are those
+       of ``inv_excp`` below
    * - ``inv_excp``
      - 1
      - routed with no DRC violation and hold met at both corners, but WC
@@ -4207,9 +4232,7 @@ section 2.2. The second, on that register, was stopped by the kernel and
 continued from its global routes as the attempt in the tables.
 
 The other runs of ``make pnr`` are not yet laid out under these budgets:
-``inv_edit_rewrite``, ``inv_edit_shift``,
-``inv_cuckoo_search``, ``inv_cuckoo_seq``, ``inv_cuckoo_slots``,
-``inv_exact`` at the minimum point, ``inv_ctrl``, ``inv_excp`` and
+``inv_edit_rewrite`` and ``inv_cuckoo_seq``, for time, and
 ``inv_ingress``.
 
 ``inv_ingress`` cannot be laid out whole on the release 2.0 RTL, and its

@@ -200,9 +200,12 @@ fully measured. Measured figures name the make target that measured them.
        data; ``inv_excp``, WC setup -66.4 ps from ``hdr_valid_i`` to the
        key FIFO write enable and -37.4 ps in recovery from ``rst_ni``;
        ``inv_cuckoo_search``, WC setup -43.4 ps from the pair select to
-       its read rows; and ``inv_cuckoo_slots``, WC setup -37.9 ps after
+       its read rows; ``inv_edit_shift``, WC setup -17.0 ps in recovery
+       from ``rst_ni`` and from ``frame_valid_i`` to the frame FIFO write
+       enable; and ``inv_cuckoo_slots``, WC setup -37.9 ps after
        the clock tree at ``acc_write_a_o`` with 15,765 hold buffers, not
-       routed.
+       routed. Not laid out under these budgets for time:
+       ``inv_edit_rewrite`` and ``inv_cuckoo_seq``.
 
        Most of the misses share one cause. The budgets refer inputs to the
        latest clock pin of a unit and outputs to its earliest, so the clock
