@@ -4233,7 +4233,9 @@ continued from its global routes as the attempt in the tables.
 
 The other runs of ``make pnr`` are not yet laid out under these budgets:
 ``inv_edit_rewrite`` and ``inv_cuckoo_seq``, for time, and
-``inv_ingress``.
+``inv_ingress``. ``inv_cuckoo_seq`` was taken through the clock tree, where
+it met setup and hold with 2,425 hold buffers, and stopped in global
+routing.
 
 ``inv_ingress`` cannot be laid out whole on the release 2.0 RTL, and its
 synthesis does not finish. Separate syntheses (``make -C syn synth-one``)
