@@ -25,7 +25,7 @@ mark), and the ID register still reads release 1.0.
 ================
 
 No test fails. In the latest run of .ci/run with the parser (section 2,
-CI run time), all 415 tests of ``make test`` passed, and
+CI run time), all 414 tests of ``make test`` passed, and
 dv/known_failures.txt lists none.
 
 A soak ran every test of both tops at the minimum point on seeds that CI
@@ -351,12 +351,14 @@ fully measured. Measured figures name the make target that measured them.
      - The specification aims at ten minutes for ``make lint elab test`` and
        at half an hour for the whole CI run, and the project keeps the run
        within 120 minutes on two cores. The last .ci/run, on a clean clone
-       with an empty HOME on all eight CPUs beside one or two layouts,
-       passed in 1,666 s, which meets the half-hour aim: ``make lint elab
-       test`` 1,273 s (415 tests, 32 builds), ``make mutants`` 377 s (34
-       rows, every one killed, proved equivalent or waived), ``make
-       formal`` 228 s (4 jobs) and ``make coverage`` 11 s (98.1% of 3,262
-       lines, 98.8% of 1,217 branches). The ten-minute aim is missed.
+       with an empty HOME on all eight CPUs, beside one layout for its
+       first 29 minutes, passed in 2,144 s: ``make lint elab test``
+       1,769 s (414 tests, 32 builds), ``make mutants`` 358 s (34 rows,
+       every one killed, proved equivalent or waived), ``make formal``
+       500 s (4 jobs, beside the other steps) and ``make coverage`` 11 s
+       (98.1% of 3,265 lines, 98.8% of 1,220 branches). That run misses
+       the half-hour aim by 5.7 minutes, and the run before it, beside
+       layouts as well, met it in 1,666 s. The ten-minute aim is missed.
 
        On two CPUs (``taskset -c 0,1``, clean clone, empty HOME), with
        layouts on the other six CPUs, ``make lint elab test`` took 4,573 s

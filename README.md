@@ -268,6 +268,7 @@ the closing runs of the release are done (known issues).
 | units changed by the key, at 450 MHz, slow corner | inv_exact_path +939.5 ps, inv_cuckoo +568.8 ps, inv_tcam_path +1,194.2 ps, inv_ctrl +424.6 ps, inv_excp +468.6 ps at the default point, inv_exact +854.8 ps at the minimum point | `make -C syn synth-one RUN=...` |
 | layouts run again on the release 2.0 RTL | six runs signed off at WC and BC (inv_resolve, inv_exact_issue, inv_tcam_upd, inv_profile at the default point, inv_cuckoo_fill and inv_tcam_prio at the minimum point). The other runs were laid out on this RTL only under the composed budgets (next row) | `make -C syn pnr-one RUN=...` (implementation document, section 5.9) |
 | layouts under the port budgets that compose | 17 runs signed off at WC and BC: inv_age, inv_cuckoo_fill, inv_stats and inv_tcam_prio at the minimum point, and inv_edit_disp, inv_edit_excq, inv_edit_line, inv_edit_ofifo, inv_exact_issue, inv_key_arb, inv_lookup_cmd, inv_nic_route, inv_pipe_port, inv_profile, inv_resolve, inv_tcam_slice and inv_tcam_upd at the default point. Missed after two attempts: inv_tcam_match (-6.0 ps at best), inv_lookup_action (-109.1 ps) and inv_exact (hold buffers not placed), all at the minimum point. Missed in one attempt: inv_ctrl (-79.6 ps), inv_excp (-66.4 ps), inv_cuckoo_search (-43.4 ps), inv_edit_shift (-17.0 ps) and inv_cuckoo_slots (-37.9 ps after the clock tree, not routed). inv_edit_rewrite and inv_cuckoo_seq are not laid out under them, and inv_ingress is not laid out whole with the parser (known issues) | `make -C syn pnr-one RUN=...` (implementation document, section 5.10) |
+| CI, clean clone, empty HOME, eight CPUs | passed in 2,144 s beside one layout for its first 29 minutes: `make lint elab test` 1,769 s (414 tests), mutants 358 s (34 rows), formal 500 s, coverage 98.1% of lines and 98.8% of branches | `.ci/run` |
 | CI, clean clone, empty HOME, two CPUs beside layouts | `make lint elab test` 4,573 s (415 tests passed), then in the same clone mutants 1,599 s (34 rows), formal 786 s and coverage 15 s (98.1% of lines, 98.8% of branches), 6,979 s in all, within 120 minutes by 3.7 minutes. Not measured in one go (known issues) | `.ci/run` under `taskset -c 0,1` |
 | ternary parts at 4-bit slices, slow corner | inv_tcam_slice +273.3 ps at 512 entries and +246.1 ps at 2,048; inv_tcam_match synthesized (147,504 and 571,609 cells) but not timed, its timing reports stopped without a result in two attempts each | `make -C syn synth-slice4`, `make -C syn report-one STAGE=synth` (implementation document, section 5.11) |
 | ternary update under keys on two cycles of three | 794 cycles worst with 8-bit slices, 66 with 4-bit slices, against 1,024 | `make test` (tcam_path/update_time, tcam_path/update_worst) |
