@@ -185,27 +185,32 @@ fully measured. Measured figures name the make target that measured them.
        ``inv_resolve``, ``inv_tcam_slice`` and ``inv_tcam_upd``.
 
        Missed after two attempts, each with its best figure:
-       ``inv_tcam_match`` at the minimum point, WC setup -6.0 ps on the
-       slot read from ``op_slot_i`` and ``op_retire_slot_i`` to the slot
-       and retire rules (10 to 12 levels); ``inv_lookup_action`` at the
-       minimum point, WC setup -109.1 ps on the global routes at the key
-       registers behind ``key_i``, after a first attempt whose global
-       routing overflowed; and ``inv_exact`` at the minimum point, whose
-       12,950 hold buffers after the clock tree (BC hold -21.1 ps) could
-       not be placed.
+
+       - ``inv_tcam_match`` at the minimum point, WC setup -6.0 ps on the
+         slot read from ``op_slot_i`` and ``op_retire_slot_i`` to the slot
+         and retire rules (10 to 12 levels)
+       - ``inv_lookup_action`` at the minimum point, WC setup -109.1 ps on
+         the global routes at the key registers behind ``key_i``, after a
+         first attempt whose global routing overflowed
+       - ``inv_exact`` at the minimum point, whose 12,950 hold buffers
+         after the clock tree (BC hold -21.1 ps) could not be placed
 
        Missed in one attempt, with no second attempt for time:
-       ``inv_ctrl``, WC setup -79.6 ps in recovery from ``rst_ni``, with
-       -48.4 ps from ``tables_ready_i`` and -38.0 ps at the graph write
-       data; ``inv_excp``, WC setup -66.4 ps from ``hdr_valid_i`` to the
-       key FIFO write enable and -37.4 ps in recovery from ``rst_ni``;
-       ``inv_cuckoo_search``, WC setup -43.4 ps from the pair select to
-       its read rows; ``inv_edit_shift``, WC setup -17.0 ps in recovery
-       from ``rst_ni`` and from ``frame_valid_i`` to the frame FIFO write
-       enable; and ``inv_cuckoo_slots``, WC setup -37.9 ps after
-       the clock tree at ``acc_write_a_o`` with 15,765 hold buffers, not
-       routed. Not laid out under these budgets for time:
-       ``inv_edit_rewrite`` and ``inv_cuckoo_seq``.
+
+       - ``inv_ctrl``, WC setup -79.6 ps in recovery from ``rst_ni``, with
+         -48.4 ps from ``tables_ready_i`` and -38.0 ps at the graph write
+         data
+       - ``inv_excp``, WC setup -66.4 ps from ``hdr_valid_i`` to the key
+         FIFO write enable and -37.4 ps in recovery from ``rst_ni``
+       - ``inv_cuckoo_search``, WC setup -43.4 ps from the pair select to
+         its read rows
+       - ``inv_edit_shift``, WC setup -17.0 ps in recovery from ``rst_ni``
+         and from ``frame_valid_i`` to the frame FIFO write enable
+       - ``inv_cuckoo_slots``, WC setup -37.9 ps after the clock tree at
+         ``acc_write_a_o`` with 15,765 hold buffers, not routed
+
+       ``inv_edit_rewrite`` and ``inv_cuckoo_seq`` were not laid out under
+       these budgets for time.
 
        Most of the misses share one cause. The budgets refer inputs to the
        latest clock pin of a unit and outputs to its earliest, so the clock
@@ -216,11 +221,11 @@ fully measured. Measured figures name the make target that measured them.
        arrival time takes most of the period in its buffer tree.
        ``inv_cuckoo_search``, with a spread of 32 ps, misses on a path of
        15 levels that detailed routing made 46 ps longer than on its
-       global routes. The mends are in the
-       RTL and the clock tree: registers at the ports that carry wide or
-       late paths, no reset on wide data registers, and clock trees with
-       less spread for the units with macros (implementation document,
-       section 5.10, lists the mend for each run).
+       global routes. The mends are in the RTL and the clock tree:
+       registers at the ports that carry wide or late paths, no reset on
+       wide data registers, and clock trees with less spread for the units
+       with macros (implementation document, section 5.10, lists the mend
+       for each run).
 
        ``inv_ingress`` cannot be laid out whole with the ten parse stages
        (about 512,000 cells a port) until the parser is split into runs of
